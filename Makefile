@@ -1,0 +1,56 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and flows of the hub
+# =============================================================================
+
+BUILD_DIR ?= $(CURDIR)/build
+BUILDS    := large small
+export BUILD_DIR
+
+.PHONY: all lint test elab model synth pnr mutants clean
+
+all: lint test elab
+
+# =============================================================================
+# Lint: Verilator -Wall and slang on each shipped build
+# =============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/nsk_$*.f --top-module nsk_top
+	slang -Werror --top nsk_top -f rtl/nsk_$*.f
+
+# =============================================================================
+# Tests: self-checking unit and top-level tests
+# =============================================================================
+
+test:
+	dv/run_tests.sh
+
+# =============================================================================
+# Elaboration: latches, loops, undriven and multiply driven nets
+# =============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	syn/elab.sh $*
+
+# =============================================================================
+# Outside CI
+# =============================================================================
+
+model:
+	model/run_models.sh
+
+synth:
+	syn/synth.sh large
+
+pnr:
+	syn/pnr.sh small
+
+mutants:
+	dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

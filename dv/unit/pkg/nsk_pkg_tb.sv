@@ -1,0 +1,89 @@
+// =============================================================================
+// nsk_pkg_tb.sv : frame packing and CRC against an independent model
+// =============================================================================
+
+module nsk_pkg_tb;
+  import nsk_pkg::*;
+
+  int errors = 0;
+
+  // ===========================================================================
+  // Reference CRC by polynomial long division
+  // ===========================================================================
+
+  function automatic logic [15:0] ref_crc(input logic [63:0] msg);
+    logic [79:0] rem;
+    rem = {msg, 16'h0000};
+    for (int i = 79; i >= 16; i--) begin
+      if (rem[i]) rem[i-:17] = rem[i-:17] ^ {1'b1, 16'h1021};
+    end
+    return rem[15:0];
+  endfunction
+
+  function automatic logic [15:0] pkg_crc_bytes(input logic [71:0] bytes);
+    logic [15:0] crc;
+    crc = '0;
+    for (int i = 71; i >= 0; i--) crc = crc16_update(crc, bytes[i]);
+    return crc;
+  endfunction
+
+  initial begin
+    dn_frame_t   dn_in;
+    dn_frame_t   dn_out;
+    up_frame_t   up_in;
+    up_frame_t   up_out;
+    logic [79:0] frame;
+    logic [79:0] bad;
+
+    // Check vector of CRC-16/XMODEM: "123456789" gives 0x31C3
+    if (pkg_crc_bytes(72'h31_32_33_34_35_36_37_38_39) !== 16'h31C3) begin
+      $display("ERROR: CRC check vector");
+      errors++;
+    end
+
+    for (int n = 0; n < 2000; n++) begin
+      dn_in = dn_frame_t'({$urandom, $urandom});
+      frame = dn_pack(dn_in);
+      dn_out = dn_unpack(frame);
+      if (frame[79:76] !== FRAME_HEADER) errors++;
+      if (frame[15:0] !== ref_crc(frame[79:16])) begin
+        $display("ERROR: downstream CRC %h", frame);
+        errors++;
+      end
+      if (dn_out !== dn_in || !frame_crc_ok(frame)) begin
+        $display("ERROR: downstream round trip %h", frame);
+        errors++;
+      end
+      bad = frame ^ (80'd1 << ($urandom % 80));
+      if (frame_crc_ok(bad) && bad[79:76] == FRAME_HEADER) begin
+        $display("ERROR: single-bit error not seen %h", bad);
+        errors++;
+      end
+
+      up_in = up_frame_t'({$urandom, $urandom});
+      frame = up_pack(up_in);
+      up_out = up_unpack(frame);
+      if (frame[15:0] !== ref_crc(frame[79:16])) begin
+        $display("ERROR: upstream CRC %h", frame);
+        errors++;
+      end
+      if (up_out !== up_in) begin
+        $display("ERROR: upstream round trip %h", frame);
+        errors++;
+      end
+
+      // Almost-full and error sit in word 1
+      if ((frame[39:32] ^ WHITEN_PATTERN[23:16]) !== up_in.almost_full) errors++;
+      if ((frame[31:24] ^ WHITEN_PATTERN[15:8]) !== up_in.error) errors++;
+    end
+
+    // Idle frames keep transitions on the line
+    frame = dn_pack('0);
+    if (frame[79:40] == '0 || frame[39:0] == '0) errors++;
+
+    if (errors == 0) $display("PASS nsk_pkg_tb");
+    else $display("FAIL nsk_pkg_tb: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

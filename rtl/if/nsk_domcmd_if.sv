@@ -1,0 +1,33 @@
+// =============================================================================
+// nsk_domcmd_if.sv : local fast-control commands from the domain controllers
+// =============================================================================
+
+interface nsk_domcmd_if #(
+  parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+) ();
+  import nsk_pkg::*;
+
+  // Head of each domain's local queue, or the controller's command when the
+  // queue is empty. Taken in a sel cycle of nsk_time_if.
+  logic [NUM_DOMAINS-1:0] head_valid;
+  code_t                  head_code [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] head_taken;
+
+  // Throttle on, outside the queues and the position limit. The selector
+  // merges this mask into the reserved position of the next frame.
+  dmask_t                 throttle_on;
+  logic                   throttle_on_taken;
+
+  logic [NUM_DOMAINS-1:0] head_wait;      // pulse: head found no free position
+
+  modport dom (
+    output head_valid, head_code, throttle_on,
+    input  head_taken, throttle_on_taken, head_wait
+  );
+
+  modport arb (
+    input  head_valid, head_code, throttle_on,
+    output head_taken, throttle_on_taken, head_wait
+  );
+
+endinterface

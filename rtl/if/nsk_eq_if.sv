@@ -1,0 +1,45 @@
+// =============================================================================
+// nsk_eq_if.sv : equalization updates from calibration to transmit lanes
+// =============================================================================
+
+interface nsk_eq_if #(
+  parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
+) ();
+  import nsk_pkg::*;
+
+  // One update request per push pulse, for the port in push_port
+  logic                     push;
+  logic [PORT_IDX_W-1:0]    push_port;
+  logic [FRAME_COUNT_W-1:0] frame;
+  logic [EQ_DEPTH_W-1:0]    depth;
+  logic                     parity;
+  logic [FINE_W-1:0]        fine;
+
+  // Gathered lane status
+  logic [EQ_DEPTH_W-1:0]    applied_depth  [NUM_PORTS];
+  logic [NUM_PORTS-1:0]     applied_parity;
+  logic [FINE_W-1:0]        applied_fine   [NUM_PORTS];
+  logic [NUM_PORTS-1:0]     pending;
+  logic [NUM_PORTS-1:0]     done;
+  logic [NUM_PORTS-1:0]     cancel;
+  logic [NUM_PORTS-1:0]     parity_error;
+
+  modport cal (
+    output push, push_port, frame, depth, parity, fine,
+    input  applied_depth, applied_parity, applied_fine, pending, done, cancel,
+    input  parity_error
+  );
+
+  modport gather (
+    input  push, push_port, frame, depth, parity, fine,
+    output applied_depth, applied_parity, applied_fine, pending, done, cancel,
+    output parity_error
+  );
+
+  modport user (
+    input  push, push_port, frame, depth, parity, fine,
+    input  applied_depth, applied_parity, applied_fine, pending, done, cancel,
+    input  parity_error
+  );
+
+endinterface

@@ -1,0 +1,43 @@
+// =============================================================================
+// nsk_lane_rx_if.sv : one receive lane's frames and state in the core domain
+// =============================================================================
+
+interface nsk_lane_rx_if ();
+  import nsk_pkg::*;
+
+  lane_state_e      state;
+  logic             up;           // state is LANE_UP
+
+  // Frame timing: sof while word 0 sits in the capture register, eof while
+  // word 1 does. Fields, frame and crc_ok are valid in the eof cycle.
+  logic             sof;
+  logic             eof;
+  logic             crc_ok;
+  dn_frame_t        dn;           // decode for a downstream-format lane
+  up_frame_t        up_fields;    // decode for an upstream-format lane
+
+  // Capture of word 0, relative to its launching rx_clk edge
+  logic [9:0]       cap_offset;   // T/256 units, 0 to 511
+  logic             cap_fall;     // falling-edge path selected
+  logic             cap_late;     // captured at the second core edge
+
+  // Events, one pulse each
+  logic             crc_err;
+  logic             hdr_err;
+  logic             relock;       // entered LANE_UP
+  logic             lost;         // left LANE_UP
+  logic             cap_switch;   // capture path changed on low margin
+
+  modport lane (
+    output state, up, sof, eof, crc_ok, dn, up_fields,
+    output cap_offset, cap_fall, cap_late,
+    output crc_err, hdr_err, relock, lost, cap_switch
+  );
+
+  modport core (
+    input  state, up, sof, eof, crc_ok, dn, up_fields,
+    input  cap_offset, cap_fall, cap_late,
+    input  crc_err, hdr_err, relock, lost, cap_switch
+  );
+
+endinterface

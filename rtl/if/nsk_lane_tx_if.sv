@@ -1,0 +1,60 @@
+// =============================================================================
+// nsk_lane_tx_if.sv : one transmit lane's frame contents and status
+// =============================================================================
+
+interface nsk_lane_tx_if ();
+  import nsk_pkg::*;
+
+  // Downstream-format contents, one frame per valid pulse
+  logic                     valid;
+  logic [FRAME_COUNT_W-1:0] frame_count;
+  cmd_t                     fc;
+  dn_shared_t               shared;
+  logic [CREDIT_W-1:0]      credit;       // sampled as the frame leaves
+  dmask_t                   dmask;        // port's domains, for update cancels
+
+  // Upstream-format contents. Word-0 fields are taken with valid, the
+  // word-1 fields in the cycle before word 1 leaves.
+  dmask_t                   throttled;
+  logic [7:0]               fill;
+  logic [DOM_IDX_W-1:0]     fill_dom;
+  up_shared_t               up_shared;
+  dmask_t                   almost_full;
+  dmask_t                   error;
+
+  // Scheduled equalization update
+  logic                     eq_push;
+  logic [FRAME_COUNT_W-1:0] eq_frame;
+  logic [EQ_DEPTH_W-1:0]    eq_depth;
+  logic                     eq_parity;
+  logic [FINE_W-1:0]        eq_fine;
+
+  // Lane status
+  logic                     drop_window;
+  logic                     launch;       // pulse: word 0 of an echo request left
+  logic [FINE_W-1:0]        launch_fine;
+  logic [EQ_DEPTH_W-1:0]    applied_depth;
+  logic                     applied_parity;
+  logic [FINE_W-1:0]        applied_fine;
+  logic                     eq_pending;
+  logic                     eq_done;      // pulse
+  logic                     eq_cancel;    // pulse
+  logic                     parity_error; // pulse
+
+  modport core (
+    output valid, frame_count, fc, shared, credit, dmask,
+    output throttled, fill, fill_dom, up_shared, almost_full, error,
+    output eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
+    input  drop_window, launch, launch_fine, applied_depth, applied_parity,
+    input  applied_fine, eq_pending, eq_done, eq_cancel, parity_error
+  );
+
+  modport lane (
+    input  valid, frame_count, fc, shared, credit, dmask,
+    input  throttled, fill, fill_dom, up_shared, almost_full, error,
+    input  eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
+    output drop_window, launch, launch_fine, applied_depth, applied_parity,
+    output applied_fine, eq_pending, eq_done, eq_cancel, parity_error
+  );
+
+endinterface

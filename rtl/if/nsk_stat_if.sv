@@ -1,0 +1,120 @@
+// =============================================================================
+// nsk_stat_if.sv : status and event pulses from the units to the registers
+// =============================================================================
+
+interface nsk_stat_if #(
+  parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+  parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+) ();
+  import nsk_pkg::*;
+
+  localparam int NUM_LANES = NUM_PORTS + 1;
+
+  // ===========================================================================
+  // Receive lanes, gathered (index NUM_PORTS is the upstream lane)
+  // ===========================================================================
+
+  lane_state_e                lane_state    [NUM_LANES];
+  logic [NUM_LANES-1:0]       lane_cap_fall;
+  logic [NUM_LANES-1:0]       lane_cap_late;
+  logic [NUM_LANES-1:0]       lane_crc_err;
+  logic [NUM_LANES-1:0]       lane_hdr_err;
+  logic [NUM_LANES-1:0]       lane_relock;
+  logic [NUM_LANES-1:0]       lane_lost;
+  logic [NUM_LANES-1:0]       lane_cap_switch;
+
+  // ===========================================================================
+  // Time
+  // ===========================================================================
+
+  time_state_e                time_state;
+  logic [FRAME_COUNT_W-1:0]   time_count;
+  logic                       time_mismatch;   // pulse
+  logic [6:0]                 tq_fill;
+  logic                       tq_reject;       // pulse
+  logic                       tq_late;         // pulse
+  logic                       tq_fired;        // pulse
+  logic                       phase_moved;     // pulse
+
+  // ===========================================================================
+  // Domains and aggregation
+  // ===========================================================================
+
+  logic [NUM_DOMAINS-1:0]     dom_throttling;
+  logic [NUM_DOMAINS-1:0]     dom_clear;       // pulse: FIFO clear issued
+  logic [NUM_DOMAINS-1:0]     dom_wait;        // pulse: local command waited
+  logic [NUM_DOMAINS-1:0]     dom_qfull;       // pulse: local command dropped
+  logic [NUM_PORTS-1:0]       port_autofence;  // pulse: fenced on errors
+  logic [NUM_PORTS-1:0]       port_fenced;
+  logic [NUM_DOMAINS-1:0]     agg_almost_full;
+  logic [NUM_DOMAINS-1:0]     agg_error;
+  logic [7:0]                 agg_max_fill  [NUM_DOMAINS];
+  logic [5:0]                 agg_throttled [NUM_DOMAINS];
+  logic                       up_crc_cmd_drop; // pulse: command lost to a bad frame
+
+  // ===========================================================================
+  // Calibration and equalization
+  // ===========================================================================
+
+  logic                       cal_busy;
+  logic                       cal_done;        // pulse
+  logic [RTT_W-1:0]           cal_rtt       [NUM_PORTS];
+  logic [RTT_W-1:0]           cal_oneway    [NUM_PORTS];
+  logic [NUM_PORTS-1:0]       cal_error;       // pulse: echo lost or out of range
+  logic [NUM_PORTS-1:0]       eq_done;
+  logic [NUM_PORTS-1:0]       eq_cancel;
+  logic [NUM_PORTS-1:0]       eq_pending;
+  logic [NUM_PORTS-1:0]       eq_parity_error;
+
+  // ===========================================================================
+  // Slow control
+  // ===========================================================================
+
+  logic                       sc_timeout;      // pulse
+  logic                       sc_link_down;    // pulse
+  logic                       sc_reject;       // pulse: completed at once with an error
+  logic                       sc_stale_reply;  // pulse: reply with an old tag or generation
+  logic [11:0]                sc_pool_free;
+  logic [11:0]                sc_dom_cells  [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0]     sc_dom_replies;  // pulse: reply sent upstream
+
+  modport lanes  (
+    output lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    output lane_relock, lane_lost, lane_cap_switch
+  );
+  modport time_src (
+    output time_state, time_count, time_mismatch, tq_fill, tq_reject, tq_late,
+    output tq_fired, phase_moved
+  );
+  modport dom (
+    output dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced
+  );
+  modport agg (
+    output agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop
+  );
+  modport cal (
+    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error
+  );
+  modport eq (
+    output eq_done, eq_cancel, eq_pending, eq_parity_error
+  );
+  modport sc_fwd (
+    output sc_timeout, sc_link_down, sc_reject
+  );
+  modport sc_merge (
+    output sc_stale_reply, sc_pool_free, sc_dom_cells, sc_dom_replies
+  );
+  modport regs (
+    input  lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    input  lane_relock, lane_lost, lane_cap_switch,
+    input  time_state, time_count, time_mismatch, tq_fill, tq_reject, tq_late,
+    input  tq_fired, phase_moved,
+    input  dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced,
+    input  agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop,
+    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    input  eq_done, eq_cancel, eq_pending, eq_parity_error,
+    input  sc_timeout, sc_link_down, sc_reject, sc_stale_reply, sc_pool_free,
+    input  sc_dom_cells, sc_dom_replies
+  );
+
+endinterface

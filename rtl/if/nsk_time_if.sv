@@ -1,0 +1,47 @@
+// =============================================================================
+// nsk_time_if.sv : frame phase, frame count, time message and timed command
+// =============================================================================
+
+interface nsk_time_if ();
+  import nsk_pkg::*;
+
+  // Transmit frame phase: 0 in cycles where word 0 of a frame at equalization
+  // depth zero and parity zero sits in the transmit output register
+  logic                       phase;
+
+  // Selector stage: sel is high once per frame, in the cycle the command
+  // selector registers its decision for the frame numbered frame_count
+  logic                       sel;
+  logic [FRAME_COUNT_W-1:0]   frame_count;
+  logic                       count_valid;
+
+  // Time message due in the frame at the selector stage
+  logic                       msg_valid;
+  logic [DN_PAYLOAD_W-1:0]    msg;
+
+  // Timed command at the queue head, due in this or an earlier frame
+  logic                       timed_valid;
+  cmd_t                       timed_cmd;
+  logic                       timed_taken;    // from the arbiter, in a sel cycle
+  logic                       timed_late;     // from the arbiter, with timed_taken
+
+  logic                       phase_moved;    // pulse: frame phase moved one word
+
+  modport time_src (
+    output phase, sel, frame_count, count_valid, msg_valid, msg,
+    output timed_valid, timed_cmd, phase_moved,
+    input  timed_taken, timed_late
+  );
+
+  modport arb (
+    input  phase, sel, frame_count, count_valid, msg_valid, msg,
+    input  timed_valid, timed_cmd, phase_moved,
+    output timed_taken, timed_late
+  );
+
+  modport user (
+    input  phase, sel, frame_count, count_valid, msg_valid, msg,
+    input  timed_valid, timed_cmd, phase_moved, timed_taken, timed_late
+  );
+
+endinterface

@@ -1,0 +1,36 @@
+rtl/nsk_pkg.sv
+rtl/lib/nsk_sync_bit.sv
+rtl/lib/nsk_sync_reset.sv
+rtl/lib/nsk_sync_handshake.sv
+rtl/lib/nsk_ram_sp.sv
+rtl/lib/nsk_ram_dp.sv
+rtl/if/nsk_cfg_if.sv
+rtl/if/nsk_stat_if.sv
+rtl/if/nsk_phase_if.sv
+rtl/if/nsk_lane_rx_if.sv
+rtl/if/nsk_lane_tx_if.sv
+rtl/if/nsk_dn_rx_if.sv
+rtl/if/nsk_time_if.sv
+rtl/if/nsk_member_if.sv
+rtl/if/nsk_domcmd_if.sv
+rtl/if/nsk_agg_if.sv
+rtl/if/nsk_slot_if.sv
+rtl/if/nsk_eq_if.sv
+rtl/if/nsk_echo_if.sv
+rtl/if/nsk_scdn_if.sv
+rtl/if/nsk_credit_if.sv
+rtl/if/nsk_upreply_if.sv
+rtl/if/nsk_inband_if.sv
+rtl/if/nsk_sc_alloc_if.sv
+rtl/units/nsk_rx_lane.sv
+rtl/units/nsk_tx_lane.sv
+rtl/units/nsk_ddmtd.sv
+rtl/units/nsk_cal.sv
+rtl/units/nsk_time.sv
+rtl/units/nsk_fc_arb.sv
+rtl/units/nsk_dom.sv
+rtl/units/nsk_agg.sv
+rtl/units/nsk_sc_fwd.sv
+rtl/units/nsk_sc_merge.sv
+rtl/units/nsk_regs.sv
+rtl/nsk_top.sv

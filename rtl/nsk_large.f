@@ -1,0 +1,1 @@
+-f rtl/nsk_common.f

@@ -1,0 +1,2 @@
++define+NSK_SMALL_BUILD
+-f rtl/nsk_common.f

@@ -1,0 +1,391 @@
+// =============================================================================
+// nsk_top.sv : timing and fast-control hub, top level
+// =============================================================================
+
+module nsk_top
+  import nsk_pkg::*;
+#(
+`ifdef NSK_SMALL_BUILD
+  parameter int NUM_PORTS    = SMALL_NUM_PORTS,
+  parameter int NUM_DOMAINS  = SMALL_NUM_DOMAINS,
+  parameter int REPLY_WORDS  = SMALL_REPLY_WORDS,
+  parameter int REPLY_WINDOW = SMALL_REPLY_WINDOW
+`else
+  parameter int NUM_PORTS    = LARGE_NUM_PORTS,
+  parameter int NUM_DOMAINS  = LARGE_NUM_DOMAINS,
+  parameter int REPLY_WORDS  = LARGE_REPLY_WORDS,
+  parameter int REPLY_WINDOW = LARGE_REPLY_WINDOW
+`endif
+) (
+  // Clocks and resets
+  input  logic                            clk_core,
+  input  logic                            rst_core_n,
+  input  logic                            clk_helper,
+  input  logic                            rst_helper_n,
+
+  // Upstream SerDes
+  input  logic                            up_rx_clk,
+  input  logic                            up_rx_lock,
+  input  logic [WORD_W-1:0]               up_rx_word,
+  output logic                            up_rx_bitslip,
+  output logic [WORD_W-1:0]               up_tx_word,
+  output logic [FINE_W-1:0]               up_tx_fine,
+
+  // Downstream SerDes
+  input  logic [NUM_PORTS-1:0]            dn_rx_clk,
+  input  logic [NUM_PORTS-1:0]            dn_rx_lock,
+  input  logic [NUM_PORTS-1:0][WORD_W-1:0] dn_rx_word,
+  output logic [NUM_PORTS-1:0]            dn_rx_bitslip,
+  output logic [NUM_PORTS-1:0][WORD_W-1:0] dn_tx_word,
+  output logic [NUM_PORTS-1:0][FINE_W-1:0] dn_tx_fine,
+
+  // APB4 slave on clk_core
+  input  logic                            PSEL,
+  input  logic                            PENABLE,
+  input  logic                            PWRITE,
+  input  logic [REG_ADDR_W-1:0]           PADDR,
+  input  logic [31:0]                     PWDATA,
+  input  logic [3:0]                      PSTRB,
+  input  logic [2:0]                      PPROT,
+  output logic [31:0]                     PRDATA,
+  output logic                            PREADY,
+  output logic                            PSLVERR,
+
+  output logic                            irq
+);
+
+  localparam int NUM_LANES = NUM_PORTS + 1;
+  localparam int UP_LANE   = NUM_PORTS;
+  localparam int CELL_W    = $clog2(REPLY_WORDS / 2);
+
+  // ===========================================================================
+  // Interfaces between units
+  // ===========================================================================
+
+  nsk_cfg_if      #(.NUM_PORTS(NUM_PORTS), .NUM_DOMAINS(NUM_DOMAINS)) cfg ();
+  nsk_stat_if     #(.NUM_PORTS(NUM_PORTS), .NUM_DOMAINS(NUM_DOMAINS)) stat ();
+  nsk_phase_if    #(.NUM_LANES(NUM_LANES))                             phases ();
+  nsk_lane_rx_if                                                       up_rx ();
+  nsk_lane_tx_if                                                       up_tx ();
+  nsk_dn_rx_if    #(.NUM_PORTS(NUM_PORTS))                             dn_rx ();
+  nsk_time_if                                                          ftime ();
+  nsk_member_if   #(.NUM_PORTS(NUM_PORTS))                             member ();
+  nsk_domcmd_if   #(.NUM_DOMAINS(NUM_DOMAINS))                         domcmd ();
+  nsk_agg_if      #(.NUM_DOMAINS(NUM_DOMAINS))                         agg ();
+  nsk_slot_if     #(.NUM_PORTS(NUM_PORTS))                             slot ();
+  nsk_eq_if       #(.NUM_PORTS(NUM_PORTS))                             eq ();
+  nsk_echo_if     #(.NUM_PORTS(NUM_PORTS))                             echo ();
+  nsk_scdn_if     #(.NUM_PORTS(NUM_PORTS))                             scdn ();
+  nsk_credit_if   #(.NUM_PORTS(NUM_PORTS))                             credit ();
+  nsk_upreply_if                                                       upreply ();
+  nsk_inband_if                                                        inband ();
+  nsk_sc_alloc_if #(.CELL_W(CELL_W))                                   alloc ();
+
+  // ===========================================================================
+  // Upstream lane
+  // ===========================================================================
+
+  nsk_rx_lane #(
+    .LANE     (UP_LANE),
+    .NUM_PORTS(NUM_PORTS),
+    .UPLINK   (1'b1)
+  ) u_up_rx (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .rx_clk    (up_rx_clk),
+    .rx_lock   (up_rx_lock),
+    .rx_word   (up_rx_word),
+    .rx_bitslip(up_rx_bitslip),
+    .cfg       (cfg),
+    .phase     (phases),
+    .rx        (up_rx)
+  );
+
+  nsk_tx_lane #(
+    .LANE     (UP_LANE),
+    .NUM_PORTS(NUM_PORTS),
+    .UPLINK   (1'b1)
+  ) u_up_tx (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .tx_word   (up_tx_word),
+    .tx_fine   (up_tx_fine),
+    .ftime     (ftime),
+    .tx        (up_tx)
+  );
+
+  assign stat.lane_state[UP_LANE]      = up_rx.state;
+  assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
+  assign stat.lane_cap_late[UP_LANE]   = up_rx.cap_late;
+  assign stat.lane_crc_err[UP_LANE]    = up_rx.crc_err;
+  assign stat.lane_hdr_err[UP_LANE]    = up_rx.hdr_err;
+  assign stat.lane_relock[UP_LANE]     = up_rx.relock;
+  assign stat.lane_lost[UP_LANE]       = up_rx.lost;
+  assign stat.lane_cap_switch[UP_LANE] = up_rx.cap_switch;
+
+  // ===========================================================================
+  // Downstream lanes
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+
+    nsk_lane_rx_if rx ();
+    nsk_lane_tx_if tx ();
+
+    nsk_rx_lane #(
+      .LANE     (p),
+      .NUM_PORTS(NUM_PORTS),
+      .UPLINK   (1'b0)
+    ) u_rx (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .rx_clk    (dn_rx_clk[p]),
+      .rx_lock   (dn_rx_lock[p]),
+      .rx_word   (dn_rx_word[p]),
+      .rx_bitslip(dn_rx_bitslip[p]),
+      .cfg       (cfg),
+      .phase     (phases),
+      .rx        (rx)
+    );
+
+    nsk_tx_lane #(
+      .LANE     (p),
+      .NUM_PORTS(NUM_PORTS),
+      .UPLINK   (1'b0)
+    ) u_tx (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .tx_word   (dn_tx_word[p]),
+      .tx_fine   (dn_tx_fine[p]),
+      .ftime     (ftime),
+      .tx        (tx)
+    );
+
+    // Received frames
+    assign dn_rx.up[p]         = rx.up;
+    assign dn_rx.sof[p]        = rx.sof;
+    assign dn_rx.eof[p]        = rx.eof;
+    assign dn_rx.crc_ok[p]     = rx.crc_ok;
+    assign dn_rx.frame[p]      = rx.up_fields;
+    assign dn_rx.cap_offset[p] = rx.cap_offset;
+    assign dn_rx.crc_err[p]    = rx.crc_err;
+    assign dn_rx.hdr_err[p]    = rx.hdr_err;
+    assign dn_rx.relock[p]     = rx.relock;
+    assign dn_rx.lost[p]       = rx.lost;
+
+    assign stat.lane_state[p]      = rx.state;
+    assign stat.lane_cap_fall[p]   = rx.cap_fall;
+    assign stat.lane_cap_late[p]   = rx.cap_late;
+    assign stat.lane_crc_err[p]    = rx.crc_err;
+    assign stat.lane_hdr_err[p]    = rx.hdr_err;
+    assign stat.lane_relock[p]     = rx.relock;
+    assign stat.lane_lost[p]       = rx.lost;
+    assign stat.lane_cap_switch[p] = rx.cap_switch;
+
+    // Frame contents
+    assign tx.valid       = slot.valid;
+    assign tx.frame_count = slot.frame_count;
+    assign tx.fc          = slot.fc[p];
+    assign tx.shared      = slot.shared[p];
+    assign tx.credit      = credit.count[p];
+    assign tx.dmask       = member.dmask[p];
+    assign tx.throttled   = '0;
+    assign tx.fill        = '0;
+    assign tx.fill_dom    = '0;
+    assign tx.up_shared   = '0;
+    assign tx.almost_full = '0;
+    assign tx.error       = '0;
+
+    // Scheduled updates
+    assign tx.eq_push   = eq.push && (eq.push_port == PORT_IDX_W'(p));
+    assign tx.eq_frame  = eq.frame;
+    assign tx.eq_depth  = eq.depth;
+    assign tx.eq_parity = eq.parity;
+    assign tx.eq_fine   = eq.fine;
+
+    // Lane status
+    assign slot.drop_window[p]   = tx.drop_window;
+    assign echo.launch[p]        = tx.launch;
+    assign echo.launch_fine[p]   = tx.launch_fine;
+    assign eq.applied_depth[p]   = tx.applied_depth;
+    assign eq.applied_parity[p]  = tx.applied_parity;
+    assign eq.applied_fine[p]    = tx.applied_fine;
+    assign eq.pending[p]         = tx.eq_pending;
+    assign eq.done[p]            = tx.eq_done;
+    assign eq.cancel[p]          = tx.eq_cancel;
+    assign eq.parity_error[p]    = tx.parity_error;
+    assign stat.eq_done[p]         = tx.eq_done;
+    assign stat.eq_cancel[p]       = tx.eq_cancel;
+    assign stat.eq_pending[p]      = tx.eq_pending;
+    assign stat.eq_parity_error[p] = tx.parity_error;
+
+  end
+
+  // ===========================================================================
+  // Phase measurement and calibration
+  // ===========================================================================
+
+  nsk_ddmtd #(
+    .NUM_LANES(NUM_LANES)
+  ) u_ddmtd (
+    .clk_core    (clk_core),
+    .rst_core_n  (rst_core_n),
+    .clk_helper  (clk_helper),
+    .rst_helper_n(rst_helper_n),
+    .rx_clk      ({up_rx_clk, dn_rx_clk}),
+    .cfg         (cfg),
+    .phase       (phases)
+  );
+
+  nsk_cal #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_cal (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .phase     (phases),
+    .dn_rx     (dn_rx),
+    .ftime     (ftime),
+    .member    (member),
+    .echo      (echo),
+    .eq        (eq),
+    .stat      (stat)
+  );
+
+  // ===========================================================================
+  // Time, commands and status
+  // ===========================================================================
+
+  nsk_time #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_time (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .ftime     (ftime),
+    .stat      (stat)
+  );
+
+  nsk_fc_arb #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_fc_arb (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .ftime     (ftime),
+    .domcmd    (domcmd),
+    .member    (member),
+    .echo      (echo),
+    .scdn      (scdn),
+    .slot      (slot)
+  );
+
+  nsk_dom #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_dom (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .dn_rx     (dn_rx),
+    .ftime     (ftime),
+    .agg       (agg),
+    .member    (member),
+    .domcmd    (domcmd),
+    .stat      (stat)
+  );
+
+  nsk_agg #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_agg (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .dn_rx     (dn_rx),
+    .ftime     (ftime),
+    .member    (member),
+    .agg       (agg),
+    .upreply   (upreply),
+    .up_tx     (up_tx),
+    .stat      (stat)
+  );
+
+  // ===========================================================================
+  // Slow control
+  // ===========================================================================
+
+  nsk_sc_fwd #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS),
+    .CELL_W     (CELL_W)
+  ) u_sc_fwd (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .dn_rx     (dn_rx),
+    .ftime     (ftime),
+    .member    (member),
+    .scdn      (scdn),
+    .alloc     (alloc),
+    .inband    (inband),
+    .stat      (stat)
+  );
+
+  nsk_sc_merge #(
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_DOMAINS (NUM_DOMAINS),
+    .REPLY_WORDS (REPLY_WORDS),
+    .REPLY_WINDOW(REPLY_WINDOW),
+    .CELL_W      (CELL_W)
+  ) u_sc_merge (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .cfg       (cfg),
+    .up_rx     (up_rx),
+    .dn_rx     (dn_rx),
+    .ftime     (ftime),
+    .alloc     (alloc),
+    .upreply   (upreply),
+    .credit    (credit),
+    .stat      (stat)
+  );
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  nsk_regs #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_regs (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .PSEL      (PSEL),
+    .PENABLE   (PENABLE),
+    .PWRITE    (PWRITE),
+    .PADDR     (PADDR),
+    .PWDATA    (PWDATA),
+    .PSTRB     (PSTRB),
+    .PPROT     (PPROT),
+    .PRDATA    (PRDATA),
+    .PREADY    (PREADY),
+    .PSLVERR   (PSLVERR),
+    .irq       (irq),
+    .cfg       (cfg),
+    .stat      (stat),
+    .phase     (phases),
+    .eq        (eq),
+    .ftime     (ftime),
+    .inband    (inband)
+  );
+
+endmodule
