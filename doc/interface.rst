@@ -1,0 +1,749 @@
+===================================
+Nsukka-TFC Hub Interface Specification
+===================================
+
+1 Design
+========
+
+The hub is the intermediate node of a timing and fast-control tree. It
+receives 80-bit frames from its parent on one upstream link and sends them on
+every downstream link exactly 16 core cycles later, plus a per-port
+equalization delay that makes the frame marker arrive at every endpoint at the
+same instant. In the other direction it reduces the status of all downstream
+ports to one upstream status word per frame, forwards slow-control requests
+down and merges their replies up, shared fairly among the detector domains.
+
+The block ends at the SerDes parallel interface. Each link carries one 40-bit
+word per core cycle at 80 MHz, so a frame of two words lasts 25 ns. The design
+is built in two sizes, listed in the table below.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+   * - ``NUM_PORTS`` (downstream ports)
+     - 47
+     - 11
+   * - ``NUM_DOMAINS``
+     - 8
+     - 4
+   * - Reply buffer
+     - 2048 x 32
+     - 512 x 32
+   * - Reply window per downstream port
+     - 8
+     - 4
+   * - File list
+     - ``rtl/nsk_large.f``
+     - ``rtl/nsk_small.f``
+
+Fields sized for eight domains carry zeros in the positions above
+``NUM_DOMAINS``. Downstream ports are numbered 0 to ``NUM_PORTS``-1. Where a
+per-lane quantity also covers the upstream lane, the upstream lane has index
+``NUM_PORTS``.
+
+The register map is specified in ``doc/registers.rst`` and the slow-control
+protocol in ``doc/slow_control.rst``. Both are part of this specification.
+
+2 Ports
+=======
+
+All ports of ``nsk_top`` are listed below. Vectors over ports are packed with
+port 0 in the least significant position.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 22 6 14 14 44
+
+   * - Name
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk_core``
+     - in
+     - 1
+     - (80 MHz)
+     - Core and transmit clock, also PCLK
+   * - ``rst_core_n``
+     - in
+     - 1
+     - ``clk_core``
+     - Core reset, active low, synchronous
+   * - ``clk_helper``
+     - in
+     - 1
+     - (80 x 239/240 MHz)
+     - DDMTD helper clock
+   * - ``rst_helper_n``
+     - in
+     - 1
+     - ``clk_helper``
+     - Helper-domain reset, active low
+   * - ``up_rx_clk``
+     - in
+     - 1
+     - (80 MHz)
+     - Recovered clock of the upstream receiver
+   * - ``up_rx_lock``
+     - in
+     - 1
+     - async
+     - Upstream receiver lock. Low holds the receive domain in reset
+   * - ``up_rx_word``
+     - in
+     - 40
+     - ``up_rx_clk``
+     - Deserialized word, bit 39 first on the wire
+   * - ``up_rx_bitslip``
+     - out
+     - 1
+     - ``up_rx_clk``
+     - Bitslip request, one cycle per slip
+   * - ``up_tx_word``
+     - out
+     - 40
+     - ``clk_core``
+     - Word to the upstream serializer
+   * - ``up_tx_fine``
+     - out
+     - 8
+     - ``clk_core``
+     - Fine-phase code of the upstream interpolator (always 0)
+   * - ``dn_rx_clk``
+     - in
+     - ``NUM_PORTS``
+     - (80 MHz each)
+     - Recovered clocks of the downstream receivers
+   * - ``dn_rx_lock``
+     - in
+     - ``NUM_PORTS``
+     - async
+     - Downstream receiver locks
+   * - ``dn_rx_word``
+     - in
+     - ``NUM_PORTS`` x 40
+     - ``dn_rx_clk[p]``
+     - Deserialized words
+   * - ``dn_rx_bitslip``
+     - out
+     - ``NUM_PORTS``
+     - ``dn_rx_clk[p]``
+     - Bitslip requests
+   * - ``dn_tx_word``
+     - out
+     - ``NUM_PORTS`` x 40
+     - ``clk_core``
+     - Words to the downstream serializers
+   * - ``dn_tx_fine``
+     - out
+     - ``NUM_PORTS`` x 8
+     - ``clk_core``
+     - Fine-phase codes of the transmit interpolators
+   * - ``PSEL``, ``PENABLE``, ``PWRITE``
+     - in
+     - 1 each
+     - ``clk_core``
+     - APB4 control
+   * - ``PADDR``
+     - in
+     - 12
+     - ``clk_core``
+     - Byte address of a 32-bit register
+   * - ``PWDATA``, ``PSTRB``, ``PPROT``
+     - in
+     - 32, 4, 3
+     - ``clk_core``
+     - APB4 write data, byte strobes, protection (ignored)
+   * - ``PRDATA``, ``PREADY``, ``PSLVERR``
+     - out
+     - 32, 1, 1
+     - ``clk_core``
+     - APB4 read data, ready, error
+   * - ``irq``
+     - out
+     - 1
+     - ``clk_core``
+     - Interrupt, level, active high
+
+The SerDes model assumed at the ports is of the clock-slip kind. A bitslip
+request delays the recovered word clock by one unit interval (312.5 ps) and
+moves the word boundary by one bit. The transmit interpolator delays a lane's
+serial output by its fine-phase code times T/256, where T = 12.5 ns.
+
+3 Clocks and Resets
+===================
+
+3.1 Clocks
+----------
+
+``clk_core`` clocks all core logic, every transmit lane and the APB port.
+Each ``rx_clk`` is syntonous with ``clk_core`` at an arbitrary phase and clocks
+only its lane's input register, header search and bitslip logic. Data crosses
+from each ``rx_clk`` to ``clk_core`` through registers (Section 5), never
+through a FIFO. ``clk_helper`` clocks the DDMTD samplers. Its results cross
+into ``clk_core`` through a four-phase handshake.
+
+3.2 Resets
+----------
+
+There are three kinds of reset domain. What each does alone to traffic in
+flight is given in the table below. No port accepts a transfer while the
+logic behind it is in reset.
+
+.. list-table:: Reset domains
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset
+     - Effect when asserted alone
+   * - ``rst_core_n``
+     - Resets every core register: lane states, capture-path selections,
+       averaged phases, frame counter, timed queue, equalization settings
+       (depth 0, parity 0, fine 0), slow-control state and registers (reset
+       values). While it is low ``up_tx_word`` and every ``dn_tx_word`` are
+       zero, so far ends lose alignment, and APB transfers are not accepted
+       (``PREADY`` low). Requests and replies in flight are lost. After
+       release the hub sends idle frames on its own frame phase until the
+       upstream lane locks.
+   * - ``rst_helper_n``
+     - Resets the DDMTD samplers, deglitchers and helper counters only. The
+       averaged phases and capture-path selections in the core are kept and
+       no averaged phase changes until new samples arrive after release.
+       Traffic is not affected.
+   * - ``*_rx_lock`` low (one lane)
+     - Holds that lane's receive domain in reset. The core sees no frame from
+       the lane (state ``DOWN``). A downstream port drops out of status
+       aggregation, its outstanding slow-control requests complete with
+       ``LINK_DOWN`` status and its generation steps; its transmit side is
+       not affected. For the upstream lane, upstream commands, time messages
+       and requests stop, the frame counter runs on, and the hub keeps
+       sending frames with its own contents on the same frame phase. The
+       release of lock is a relock (Section 5.3).
+
+An APB transfer whose setup phase is in the first cycle after ``rst_core_n``
+is released completes normally. A lane that relocks accepts the first frame
+that follows its lock sequence.
+
+4 Frames
+========
+
+4.1 Common Format
+-----------------
+
+A frame is 80 bits sent as two 40-bit words, word 0 first, most significant
+bit first on the wire. Frame bits [79:40] are word 0 and bits [39:0] are word
+1. The fields common to both directions are given below.
+
+.. list-table:: Common frame fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - [79:76]
+     - Header
+     - ``4'b0101``
+   * - [75:16]
+     - Payload
+     - 60 bits, whitened
+   * - [15:0]
+     - CRC
+     - CRC-16 over bits [79:16]
+
+The payload is XORed with the whitening pattern ``60'hB4E_1D2C_96A5_3F0D``
+(pattern bit 59 applies to frame bit 75) before the CRC is computed. The CRC
+uses polynomial 0x1021, initial value zero, no reflection and no final XOR,
+and processes frame bit 79 first (CRC-16/XMODEM over the 8 bytes of bits
+[79:16]). Because the CRC is linear, it equals the XOR of a word-0 part (the
+CRC of bits [79:40] followed by 24 zero bits) and a word-1 part (the CRC of
+bits [39:16]). A receiver uses only frames whose CRC matches. A transmit lane
+that detects a parity error in its equalization buffer sends that frame with
+the CRC inverted so that the far end discards it.
+
+4.2 Downstream Frame
+--------------------
+
+The downstream frame goes from parent to hub and from hub to endpoint or
+child hub. Its fields, after whitening is removed, are listed below.
+
+.. list-table:: Downstream frame
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Width
+     - Contents
+   * - [75:68]
+     - Command code
+     - 8
+     - Fast-control slot, command position 0. Zero is none
+   * - [67:60]
+     - Domain mask
+     - 8
+     - Domains addressed by the command in position 0
+   * - [59:56]
+     - Credit count
+     - 4
+     - Running count modulo 16 of reply-staging entries freed by the sender
+   * - [55:53]
+     - Kind
+     - 3
+     - Shared-slot kind, Table 4.4
+   * - [52:16]
+     - Payload
+     - 37
+     - Shared-slot payload
+
+The shared-slot kinds and payloads of downstream frames are listed below.
+Payload bit numbers are relative to the 37-bit payload.
+
+.. list-table:: Downstream shared-slot kinds
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Kind
+     - Name
+     - Payload
+   * - 0
+     - ``IDLE``
+     - Zero
+   * - 1
+     - ``TIME``
+     - [36:0] frame count bits [47:11] of this frame
+   * - 2
+     - ``CMDS``
+     - [36:21] command position 1 (code, mask), [20:5] command position 2
+       (code, mask), [4:0] zero
+   * - 3
+     - ``ECHO_REQ``
+     - [36:33] echo identifier, rest zero
+   * - 4
+     - ``SC_HEAD``
+     - Slow-control request head (``doc/slow_control.rst``)
+   * - 5
+     - ``SC_BODY``
+     - Slow-control request body (``doc/slow_control.rst``)
+   * - 6
+     - ``CREDIT_RESET``
+     - Zero. Credit resynchronisation request
+   * - 7
+     - reserved
+     - Frames of this kind are ignored
+
+4.3 Upstream Frame
+------------------
+
+The upstream frame goes from endpoint or hub to the parent. Almost-full and
+error sit in word 1 so that they can be added one cycle before the word
+leaves. The upstream shared-slot payload is 22 bits, split over the two
+words.
+
+.. list-table:: Upstream frame
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Width
+     - Contents
+   * - 0
+     - [75:68]
+     - Throttled
+     - 8
+     - Per domain, throttle state of the sender
+   * - 0
+     - [67:60]
+     - Fill level
+     - 8
+     - Highest buffer fill of the named domain, 255 = full
+   * - 0
+     - [59:57]
+     - Fill domain
+     - 3
+     - Domain named by the fill level
+   * - 0
+     - [56:54]
+     - Kind
+     - 3
+     - Shared-slot kind, table below
+   * - 0
+     - [53:40]
+     - Payload [21:8]
+     - 14
+     -
+   * - 1
+     - [39:32]
+     - Almost-full
+     - 8
+     - Per domain
+   * - 1
+     - [31:24]
+     - Error
+     - 8
+     - Per domain
+   * - 1
+     - [23:16]
+     - Payload [7:0]
+     - 8
+     -
+
+An endpoint sets all eight bits of each per-domain field alike. The hub masks
+them with the port's domain mask. A child hub reports per domain and rotates
+the fill level over its domains, one domain per frame.
+
+.. list-table:: Upstream shared-slot kinds
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Kind
+     - Name
+     - Payload
+   * - 0
+     - ``IDLE``
+     - Zero
+   * - 1
+     - ``ECHO_REPLY``
+     - [21:18] echo identifier, [17:0] turnaround in T/256 units (Section 9.3)
+   * - 2
+     - ``REPLY_HEAD``
+     - Slow-control reply head (``doc/slow_control.rst``)
+   * - 3
+     - ``REPLY_BODY``
+     - Slow-control reply body (``doc/slow_control.rst``)
+   * - 4
+     - ``CREDIT_ACK``
+     - Zero. Acknowledge of ``CREDIT_RESET``
+   * - 5 to 7
+     - reserved
+     - Frames of these kinds are ignored
+
+4.4 Command Format and Codes
+----------------------------
+
+A command is 16 bits, an 8-bit code above an 8-bit domain mask. The codes are
+listed below. The hub forwards every code unchanged and acts itself only on
+the codes marked.
+
+.. list-table:: Command codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - none
+     - Empty position
+   * - 0x01
+     - throttle on
+     - Stop sending data. Only this code may use position 2
+   * - 0x02
+     - throttle off
+     - Resume sending data
+   * - 0x03
+     - FIFO clear
+     - Clear front-end FIFOs
+   * - 0x04
+     - time sync
+     - Load the frame counter from the next time message
+   * - 0x05 to 0x0F
+     - reserved
+     - Forwarded, no meaning defined
+   * - 0x10 to 0xFF
+     - generic
+     - Forwarded unchanged for the experiment's own use
+
+5 Alignment, Capture and Latency
+================================
+
+5.1 Word Alignment
+------------------
+
+A receive lane requests bitslips until the header sits in bits [39:36] of a
+word and then counts headers at that position in every second word. It locks
+after ``LOCK_GOOD`` consecutive good headers and loses lock after
+``LOSS_BAD`` consecutive frames with a bad header or a CRC error (register
+values, ``doc/registers.rst``). The core takes as word 0 the word that carries
+the header. Because the header position fixes both the word boundary and the
+phase of the recovered clock relative to the serial stream, every relock
+restores the same recovered-clock phase.
+
+5.2 Capture Rule
+----------------
+
+Let r be the ``rx_clk`` rising edge that launches a word into the lane's
+input register, and let the lane phase phi be the delay from r to the next
+``clk_core`` rising edge, 0 <= phi < T. The word is taken into the core by
+one of two paths.
+
+.. list-table:: Capture paths
+   :header-rows: 1
+
+   * - Path
+     - Used when selected at phi
+     - Core edge that takes the word
+   * - Direct
+     - T/4 <= phi < 3T/4
+     - r + phi
+   * - Falling edge
+     - phi < T/4 or phi >= 3T/4
+     - Falling edge at r + phi - T/2 (phi >= T/2) or r + phi + T/2
+       (phi < T/2), then the next rising edge: r + phi or r + phi + T
+
+So, at selection, a word is taken at the first core rising edge at least T/4
+after its launch, with at least T/4 of margin on either path. The path is
+chosen from the lane's averaged DDMTD phase when the lane first needs it
+after ``rst_core_n``, and is sticky. It is kept across relocks and changes
+only when the margin of the selected path falls below T/8 (the direct path's
+margin is min(phi, T - phi), the falling path's margin is the distance of its
+falling edge from r or r + T), by ``rst_core_n``, or by software. Near
+phi = T/4 the two paths differ by one cycle, so the selection decides the
+capture edge. The selection, the late flag (word taken at r + phi + T) and
+the averaged phase of every lane are readable in the registers.
+
+The capture offset of a lane is the delay from r to the capture edge in T/256
+units, phi x 256/T plus 256 when the word is taken at r + phi + T.
+
+5.3 Hub Latency
+---------------
+
+The hub latency is the number of core cycles from the capture edge of the
+upstream header word (word 0) to the ``clk_core`` edge at which a downstream
+transmit lane presents word 0 of the frame built from it in ``dn_tx_word``,
+with equalization depth, parity and fine code at zero. It is 16 on every
+port, after every relock. A port with equalization depth D, parity P and
+fine code F presents the word 2D + P cycles later and its serializer delays
+the serial output by F x T/256.
+
+The hub's transmit frame phase follows the upstream capture parity. Until the
+upstream lane first locks, the hub sends frames on its own frame phase so that
+endpoints can lock. At the first upstream lock the phase may move by one
+word. When a later upstream relock finds the other word parity (for example
+after the parent changed its equalization parity for this port), the frame
+phase moves by one word again, the frame-phase-moved interrupt is raised and
+the downstream receivers realign. Every downstream frame carries the frame
+count of the upstream frame it was built from.
+
+6 Fast Control
+==============
+
+6.1 Command Positions
+---------------------
+
+A frame has three command positions: position 0 is the fast-control slot,
+positions 1 and 2 are in a shared slot of kind ``CMDS``. Position 2 is
+reserved for throttle on throughout the tree, so that a throttle-on is never
+delayed by other commands.
+
+6.2 Selection
+-------------
+
+Commands from upstream are taken only from frames that pass CRC. They are
+never queued. They keep the positions they arrived in and leave after the
+fixed 16 cycles. An upstream command whose mask is ``8'hFF`` is an
+all-domain command and reaches domain d only if that domain's broadcast
+accept bit is set. Other masks are used as they are.
+
+Once per frame one selector for the whole hub fills the positions that
+upstream left free, in this order:
+
+1. Throttle-on from the hub's own domain controllers is merged into
+   position 2 in every frame, outside the position limit, together with any
+   upstream throttle-on there (union of masks).
+2. Local fast control from the domain queues, round robin over the domains,
+   then the hub's own timed command, fill positions 0 and then 1. At most
+   ``POS_LIMIT`` (register, default 1) positions are filled by the hub itself,
+   so a child hub always finds a free position for its own timed commands.
+3. Commands with the same code merge into one command with the union mask,
+   also with an upstream command in the same frame.
+
+A local command that finds no free position waits for a later frame and the
+wait is counted. A throttle-on withdraws any throttle-off of the same domain
+that is still waiting.
+
+6.3 Per-Port Contents
+---------------------
+
+Each port carries the selected commands whose mask meets its own domain mask,
+with the mask reduced to the port's domains. Disabled and fenced ports carry
+no command. So every port of a domain carries that domain's command in the
+same frame. A port whose positions 1 and 2 are empty after masking uses its
+shared slot for, in this order of priority, the time message, an echo
+request, then slow control (requests and ``CREDIT_RESET``). The time message
+is sent only in frames whose count bits [10:0] are zero and is skipped, not
+delayed, when the slot is taken by commands. All decisions above slow control
+are made for the whole hub, so a port's slow-control load never changes the
+frame in which a command leaves.
+
+7 Time
+======
+
+The hub keeps a 48-bit frame counter that numbers the frames it assembles.
+It loads from the first upstream time message that passes CRC after a sync
+(register command, or a time-sync command addressed to the hub's domains),
+or automatically when auto-sync is set. It then counts on its own and
+compares every later message. A mismatch is counted and raises an interrupt.
+The counter is reloaded only by a new sync or by the auto-resync setting. A
+lost upstream keeps the counter running.
+
+The timed-command queue holds 64 entries of a 48-bit fire frame and a
+command. Fire frames must be strictly increasing. An insert whose fire frame
+is not later than the last one queued, or not later than the current count,
+is rejected and counted. A command fires in the frame whose count equals its
+fire frame, at every enabled port of its domain mask. If no command position
+is free in that frame, it leaves in the next frame with a free position and is
+reported late (status, counter and interrupt). The head is checked in every
+frame, so if a reload moves the count past its fire frame, the head is
+removed and reported late instead of blocking the queue.
+
+8 Status Aggregation and Reaction
+=================================
+
+Every frame and for every domain the hub reduces, over the enabled and
+unfenced member ports whose frame passed CRC, the almost-full bits and the
+error bits (OR), the fill level (maximum over the ports naming that domain)
+and the number of ports reporting throttled. The upstream frame carries the
+reduced almost-full, error and throttled bits per domain and the maximum fill
+of one domain per frame, rotating over the hub's domains.
+
+The local domain controller turns throttle on when a member port reports
+almost-full or the domain's maximum fill reaches the throttle threshold, and
+off when no member reports almost-full and the fill is below the release
+threshold. It issues one FIFO clear when the fill reaches the clear threshold
+and then waits the hold-off before it can issue another.
+
+The two reaction figures are measured from the core cycle c in which the last
+word of the endpoint's frame is captured. The chain is as follows.
+
+.. list-table:: Reaction chain
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - c+1
+     - CRC check, domain mask and the OR over ports registered together
+   * - c+2
+     - Upstream: word 0 of the frame carrying the almost-full bit has left
+       (at c+1 or c+2). Local: domain controller and selector
+   * - c+3
+     - Per-port slot register
+   * - c+4
+     - Payload register (equalization buffer bypassed at depth zero)
+   * - c+5 or c+6
+     - Whitening, CRC and output register: word 0 of the throttle command
+       leaves, one cycle later when the selector decision falls on the other
+       frame phase
+
+So almost-full reaches the upstream port within one frame and throttle
+reaches every enabled port of the domain within four frames (c+8), plus each
+port's equalization delay.
+
+9 Equalization and Calibration
+==============================
+
+9.1 Delay of a Port
+-------------------
+
+Each downstream transmit lane delays its frames by 2D + P core cycles (depth D
+0 to 63 frames, parity P 0 or 1) and its serializer by F x T/256 (fine code F
+0 to 255). At depth 0 the buffer is bypassed with the same base latency. The
+credit count is inserted after the buffer, so credits are not delayed.
+
+9.2 Scheduled Update
+--------------------
+
+New settings take effect only at a scheduled frame A, given by frame count and
+at least 64 frames ahead of the frame being assembled when the update is
+requested. Frames assembled before A keep the old delay and frames from A on
+use the new one. On an increase the lane inserts idle fill frames into the
+gap. On a decrease by k frames, the frames assembled in the k frames before A
+are never sent. The hub keeps those frames free of slow-control bytes and echo
+requests. If any command for the port's domains falls in that window, the
+update is cancelled and reported, so an update never drops or delays a
+command. An update whose frame A is skipped by a reload of the frame counter
+is cancelled and reported. A change of parity moves the port's frame boundary
+by one word and makes the far end realign. Such an update is disruptive.
+
+9.3 Echo and Round Trip
+-----------------------
+
+Calibration sends an ``ECHO_REQ`` with an identifier on one port. The far end
+answers with an ``ECHO_REPLY`` carrying the same identifier and its
+turnaround: the delay in T/256 units from the ``rx_clk`` edge that launched
+the request's word 0 at the far end to the edge at which the far end presents
+the reply's word 0 to its serializer. The hub answers its parent's echo
+requests in the same way, no earlier than 16 core cycles after capturing the
+request.
+
+The round trip of port p in T/256 units is
+
+    RTT = (256 x C - X) - (256 x L + F) - Y
+
+where L is the cycle in which the request's word 0 was presented and F the
+fine code then applied, so 256 x L + F is the launch. C is the cycle in which
+the reply's word 0 was captured and X the port's capture offset (Section
+5.2), so 256 x C - X is the ``rx_clk`` edge that launched the reply into the
+hub. Y is the far end's reported turnaround. Fixed serializer and
+deserializer delays are common to all ports and are absorbed in the target.
+The one-way delay is (RTT + A) / 2, with A the port's signed asymmetry offset.
+The equalization delay is the programmable target less the one-way delay,
+split into depth, parity and fine code. Each port is measured 16 times with
+its fine code stepped through 16 successive values, the known codes are
+subtracted and the results are averaged by shifting.
+
+10 Slow Control
+===============
+
+Slow-control requests travel hop by hop with link tags, generations and reply
+credits. The protocol is specified in ``doc/slow_control.rst``. The points
+that concern every port are summarised here.
+
+- A request takes three downstream frames and a reply two upstream frames.
+- The credit count in downstream frames is an absolute running count. The
+  reply sender may send a reply only while its own count of replies sent,
+  minus the latest credit count, modulo 16, is below the window.
+- ``CREDIT_RESET`` and ``CREDIT_ACK`` resynchronise the counts after a relock
+  of the reply receiver and after a reply timeout.
+- Upstream replies are paced at least ``REPLY_PACE`` frames apart.
+
+11 Order of Events that Meet
+============================
+
+Where two requests can meet on one address or resource, the outcome is given
+in the table below.
+
+.. list-table:: Meeting requests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB and in-band access to one register in the same cycle
+     - The APB access takes effect first, then the in-band access
+   * - Upstream command and local command in one position
+     - Upstream keeps the position. The local command takes the next free
+       position or waits
+   * - Upstream and local command with the same code in one frame
+     - One command with the union mask, in the upstream command's position
+   * - Local throttle-on and upstream throttle-on
+     - Merged in position 2
+   * - Throttle-on while the same domain's throttle-off waits
+     - The throttle-off is withdrawn
+   * - Local commands of several domains in one frame
+     - Round robin over domains, at most ``POS_LIMIT`` positions
+   * - Timed command and local command in one frame
+     - Local fast control first, the timed command takes a remaining
+       position or leaves late
+   * - Time message and command in one port's shared slot
+     - The command. The time message is skipped
+   * - Echo request and slow control on one port
+     - The echo request first
+   * - Scheduled update and command in the drop window
+     - The update is cancelled
+   * - Two timed inserts with equal fire frames
+     - The second is rejected
+   * - Software and calibration updates for one port
+     - The later request replaces a pending one. The order of requests in
+       one cycle is free
