@@ -6,7 +6,7 @@ BUILD_DIR ?= $(CURDIR)/build
 BUILDS    := large small
 export BUILD_DIR
 
-.PHONY: all lint test elab model synth pnr mutants clean
+.PHONY: all lint test elab model synth pnr formal mutants clean
 
 all: lint test elab
 
@@ -48,6 +48,9 @@ synth:
 
 pnr:
 	syn/pnr.sh small
+
+formal:
+	formal/run_formal.sh
 
 mutants:
 	dv/mutants/run_mutants.sh

@@ -1,0 +1,3 @@
+rtl/nsk_pkg.sv
+rtl/units/nsk_arb_select.sv
+formal/arb/nsk_arb_select_fv.sv

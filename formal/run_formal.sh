@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_formal.sh : run every SymbiYosys proof and its simulation twin
+# =============================================================================
+set -uo pipefail
+cd "$(dirname "$0")/.."
+out=${BUILD_DIR:-build}/formal
+mkdir -p "$out"
+
+pass=0; fail=0
+for sby_file in formal/*/*.sby; do
+  dir=$(dirname "$sby_file")
+  name=$(basename "$sby_file" .sby)
+  tasks=$(awk '/^\[tasks\]/{f=1; next} /^\[/{f=0} f && NF {print $1}' "$sby_file")
+  for task in ${tasks:-default}; do
+    work=$(realpath -m "$out/${name}_$task")
+    if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$(basename "$sby_file")" $([ "$task" = default ] || echo "$task")) >"$out/${name}_$task.log" 2>&1 \
+       && grep -q 'DONE (PASS' "$out/${name}_$task.log"; then
+      echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log")"
+      pass=$((pass + 1))
+    else
+      echo "FAIL  $name $task (log $out/${name}_$task.log)"
+      fail=$((fail + 1))
+    fi
+  done
+done
+
+# Simulation twins: the same properties as concurrent SVA in Verilator
+for sim_file in formal/*/*_sim.sv; do
+  [ -e "$sim_file" ] || continue
+  dir=$(dirname "$sim_file")
+  top=$(basename "$sim_file" .sv)
+  files=$(cat "$dir/sim_files.f")
+  if verilator --binary --timing --assert -Wno-fatal -j 0 -Mdir "$out/$top" --top-module "$top" \
+       $files "$sim_file" >"$out/$top.build.log" 2>&1 \
+     && "$out/$top/V$top" >"$out/$top.log" 2>&1 && grep -q '^PASS' "$out/$top.log"; then
+    echo "PASS  $top: $(grep -m1 '^PASS' "$out/$top.log")"
+    pass=$((pass + 1))
+  else
+    echo "FAIL  $top (log $out/$top.log)"
+    fail=$((fail + 1))
+  fi
+done
+
+echo "formal: $pass passed, $fail failed"
+[ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]
