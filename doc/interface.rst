@@ -223,9 +223,10 @@ logic behind it is in reset.
        sending frames with its own contents on the same frame phase. The
        release of lock is a relock (Section 5.3).
 
-An APB transfer whose setup phase is in the first cycle after ``rst_core_n``
-is released completes normally. A lane that relocks accepts the first frame
-that follows its lock sequence.
+An APB transfer whose setup phase or access phase is in the first cycle
+after ``rst_core_n`` is released completes normally (``doc/registers.rst``,
+Section 2.1). A lane that relocks passes on the first frame that follows its
+lock sequence (Section 5.1).
 
 4 Frames
 ========
@@ -392,7 +393,15 @@ words.
 
 An endpoint sets all eight bits of each per-domain field alike. The hub masks
 them with the port's domain mask. A child hub reports per domain and rotates
-the fill level over its domains, one domain per frame.
+the fill level over its domains, one domain per frame. On a port with one
+domain the hub takes the fill level for that domain and ignores the fill
+domain field. On a port with several domains the fill level counts for the
+named domain when it is one of the port's domains, and is ignored otherwise.
+
+A slow-control reply takes a ``REPLY_HEAD`` frame and then a ``REPLY_BODY``
+frame. Frames of other kinds (``IDLE``, ``ECHO_REPLY``, ``CREDIT_ACK``) may
+stand between them, but not the head of another reply. The same holds for
+the three frames of a request in the downstream direction.
 
 .. list-table:: Upstream shared-slot kinds
    :header-rows: 1
@@ -462,19 +471,43 @@ the codes marked.
 ------------------
 
 A receive lane requests bitslips until the header sits in bits [39:36] of a
-word and then counts headers at that position in every second word. It locks
-after ``LOCK_GOOD`` consecutive good headers and loses lock after
-``LOSS_BAD`` consecutive frames with a bad header or a CRC error (register
-values, ``doc/registers.rst``). The core takes as word 0 the word that carries
-the header. Because the header position fixes both the word boundary and the
-phase of the recovered clock relative to the serial stream, every relock
-restores the same recovered-clock phase.
+word. Each request is a one-cycle pulse of ``rx_bitslip`` and requests are at
+least eight ``rx_clk`` cycles apart. The lock sequence after the release of
+``rx_lock`` (or after a loss of lock) has three steps, and the lane state that
+the registers show follows them.
+
+.. list-table:: Lock sequence
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Step
+   * - ``ALIGN``
+     - Bitslips until four headers in a row sit in bits [39:36] of every
+       second word
+   * - ``PHASE``
+     - Two new averaged DDMTD phases of the lane (one per 16 beat periods of
+       about 3 us each), so the capture path is checked against a phase
+       measured at the new boundary
+   * - ``CHECK``
+     - ``LOCK_GOOD`` consecutive frames with a good header and CRC at the
+       chosen word parity
+   * - ``UP``
+     - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
+       bad header or CRC error return the lane to ``ALIGN``
+
+``LOCK_GOOD`` and ``LOSS_BAD`` are register values (``doc/registers.rst``).
+The core takes as word 0 the word that carries the header. Because the header
+position fixes both the word boundary and the phase of the recovered clock
+relative to the serial stream, every relock restores the same recovered-clock
+phase.
 
 5.2 Capture Rule
 ----------------
 
-Let r be the ``rx_clk`` rising edge that launches a word into the lane's
-input register, and let the lane phase phi be the delay from r to the next
+Let r be the ``rx_clk`` rising edge at which the lane's input register loads
+a word from ``rx_word`` (the SerDes drives the word after the previous edge),
+and let the lane phase phi be the delay from r to the next
 ``clk_core`` rising edge, 0 <= phi < T. The word is taken into the core by
 one of two paths.
 
@@ -581,6 +614,10 @@ frame in which a command leaves.
 ======
 
 The hub keeps a 48-bit frame counter that numbers the frames it assembles.
+After ``rst_core_n`` it counts from zero but sends no time message until it
+has been loaded from an upstream message. The frame built from the upstream
+frame whose message loads the counter carries a time message with the loaded
+value.
 It loads from the first upstream time message that passes CRC after a sync
 (register command, or a time-sync command addressed to the hub's domains),
 or automatically when auto-sync is set. It then counts on its own and
