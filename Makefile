@@ -6,7 +6,7 @@ BUILD_DIR ?= $(CURDIR)/build
 BUILDS    := large small
 export BUILD_DIR
 
-.PHONY: all lint test elab model synth pnr formal mutants clean
+.PHONY: all lint test elab latency model synth pnr formal mutants clean
 
 all: lint test elab
 
@@ -42,6 +42,9 @@ elab-%:
 
 model:
 	model/run_models.sh
+
+latency:
+	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000
 
 synth:
 	syn/synth.sh large
