@@ -25,13 +25,23 @@ rtl/if/nsk_inband_if.sv
 rtl/if/nsk_sc_alloc_if.sv
 rtl/units/nsk_rx_lane.sv
 rtl/units/nsk_tx_lane.sv
+rtl/units/nsk_ddmtd_det.sv
+rtl/units/nsk_ddmtd_avg.sv
 rtl/units/nsk_ddmtd.sv
 rtl/units/nsk_cal.sv
+rtl/units/nsk_time_queue.sv
 rtl/units/nsk_time.sv
+rtl/units/nsk_arb_select.sv
 rtl/units/nsk_fc_arb.sv
+rtl/units/nsk_dom_ctrl.sv
 rtl/units/nsk_dom.sv
+rtl/units/nsk_agg_max.sv
 rtl/units/nsk_agg.sv
 rtl/units/nsk_sc_fwd.sv
 rtl/units/nsk_sc_merge.sv
+rtl/units/nsk_regs_count.sv
+rtl/units/nsk_regs_port.sv
+rtl/units/nsk_regs_dom.sv
+rtl/units/nsk_regs_glb.sv
 rtl/units/nsk_regs.sv
 rtl/nsk_top.sv

@@ -2,9 +2,7 @@
 // nsk_cal.sv : round-trip calibration and equalization settings
 // =============================================================================
 
-// Placeholder: ports only, outputs tied off
-
-/* verilator lint_off UNUSEDSIGNAL */
+// NUM_DOMAINS is part of the common unit parameter set and has no use here
 /* verilator lint_off UNUSEDPARAM */
 module nsk_cal
   import nsk_pkg::*;
@@ -12,35 +10,585 @@ module nsk_cal
   parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
   parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-  input  logic      clk_core,
-  input  logic      rst_core_n,
-  nsk_cfg_if.unit   cfg,
-  nsk_phase_if.user phase,
-  nsk_dn_rx_if.user dn_rx,
-  nsk_time_if.user  ftime,
-  nsk_member_if.user member,
-  nsk_echo_if.cal   echo,
-  nsk_eq_if.cal     eq,
-  nsk_stat_if.cal   stat
+  input logic              clk_core,
+  input logic              rst_core_n,
+        nsk_cfg_if.unit    cfg,
+        nsk_phase_if.user  phase,
+        nsk_dn_rx_if.user  dn_rx,
+        nsk_time_if.user   ftime,
+        nsk_member_if.user member,
+        nsk_echo_if.cal    echo,
+        nsk_eq_if.cal      eq,
+        nsk_stat_if.cal    stat
 );
+  /* verilator lint_on UNUSEDPARAM */
 
-  assign echo.req_valid = 1'b0;
-  assign echo.req_port  = '0;
-  assign echo.req_id    = '0;
-  assign eq.push        = 1'b0;
-  assign eq.push_port   = '0;
-  assign eq.frame       = '0;
-  assign eq.depth       = '0;
-  assign eq.parity      = 1'b0;
-  assign eq.fine        = '0;
-  assign stat.cal_busy  = 1'b0;
-  assign stat.cal_done  = 1'b0;
-  assign stat.cal_error = '0;
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign stat.cal_rtt[p]    = '0;
-    assign stat.cal_oneway[p] = '0;
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int STEP_LOG2      = 4;
+  localparam int STEPS          = 1 << STEP_LOG2;
+  localparam int FRAC_W         = 4;
+  localparam int ACC_W          = RTT_W + STEP_LOG2 + FRAC_W + 2;
+  localparam int CYCLE_W        = 16;
+  localparam int TIMER_W        = 16;
+  localparam int DELAY_W        = EQ_DEPTH_W + 1 + FINE_W;
+  localparam int FINE_TOP       = FINE_STEPS - STEPS;
+  localparam int LEAD_FRAMES    = EQ_LEAD_FRAMES + 8;
+  localparam int SETTLE_UPDATES = 3;
+  localparam int PORT_W         = $clog2(NUM_PORTS);
+  localparam int PHASE_FX_W     = SUBCYCLE_W + 1 + FRAC_W;
+
+  localparam logic [TIMER_W-1:0] ECHO_TIMEOUT   = 16'd4096;
+  localparam logic [TIMER_W-1:0] APPLY_TIMEOUT  = 16'd2048;
+  localparam logic [TIMER_W-1:0] SETTLE_TIMEOUT = 16'd65535;
+  // verilog_format: on
+
+  // Phase (T/239 counts, PHASE_FRAC_W fraction bits) to T/256 units with
+  // FRAC_W fraction bits: multiply by round(2^24 / 239), then shift by 20
+  // verilog_format: off
+  localparam int                 SCALE_SHIFT = 20;
+  localparam logic [16:0]        SCALE       = 17'd70198;
+  localparam int                 PRODUCT_W   = PHASE_W + 17;
+  localparam longint             ROUND_HALF  = 1 << (SCALE_SHIFT - 1);
+  localparam int                 LATE_FX     = FINE_STEPS << FRAC_W;
+  // verilog_format: on
+
+  typedef enum logic [3:0] {
+    CAL_IDLE        = 4'd0,
+    CAL_PUSH        = 4'd1,
+    CAL_APPLY       = 4'd2,
+    CAL_SETTLE      = 4'd3,
+    CAL_REQUEST     = 4'd4,
+    CAL_LAUNCH      = 4'd5,
+    CAL_REPLY       = 4'd6,
+    CAL_CONVERT     = 4'd7,
+    CAL_ACCUM       = 4'd8,
+    CAL_FINISH_CALC = 4'd9,
+    CAL_FINISH_PUSH = 4'd10,
+    CAL_FINAL_APPLY = 4'd11,
+    CAL_DONE        = 4'd12
+  } cal_state_e;
+
+  // ===========================================================================
+  // Cycle counter and step timer
+  // ===========================================================================
+
+  cal_state_e               state;
+  logic       [CYCLE_W-1:0] cycle;
+  logic       [TIMER_W-1:0] timer;
+  logic                     state_change;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      cycle <= '0;
+      timer <= '0;
+    end else begin
+      cycle <= cycle + CYCLE_W'(1);
+      if (state_change) begin
+        timer <= '0;
+      end else if (timer != '1) begin
+        timer <= timer + TIMER_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-port state
+  // ===========================================================================
+
+  logic        [NUM_PORTS-1:0] selected;
+  logic        [NUM_PORTS-1:0] wait_done;
+  logic        [          1:0] settle_count[NUM_PORTS];
+  logic        [   FINE_W-1:0] base_fine   [NUM_PORTS];
+  logic signed [    ACC_W-1:0] accum       [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] fail;
+  logic        [NUM_PORTS-1:0] settled;
+
+  logic        [   PORT_W-1:0] port;
+  logic        [STEP_LOG2-1:0] step;
+  logic                        last_port;
+
+  assign last_port = port == PORT_W'(NUM_PORTS - 1);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_settled
+    assign settled[p] = !selected[p] || settle_count[p] == 2'(SETTLE_UPDATES);
+  end
+
+  // ===========================================================================
+  // Selected port views
+  // ===========================================================================
+
+  logic                        reply_hit;
+  logic     [ ECHO_TURN_W-1:0] reply_turn;
+  logic     [             8:0] reply_offset;
+  logic     [     CYCLE_W-1:0] reply_cycle;
+  logic     [     PHASE_W-1:0] port_phase;
+  up_kind_e                    port_kind;
+  logic     [UP_PAYLOAD_W-1:0] port_payload;
+  logic     [   ECHO_ID_W-1:0] port_id;
+  logic                        port_good;
+  logic                        port_reply;
+
+  assign port_kind    = dn_rx.frame[port].kind;
+  assign port_payload = dn_rx.frame[port].payload;
+  assign port_id      = port_payload[UP_PAYLOAD_W-1-:ECHO_ID_W];
+  assign port_good    = dn_rx.eof[port] && dn_rx.crc_ok[port];
+  assign port_reply   = port_kind == UP_KIND_ECHO_REPLY && port_id == echo.req_id;
+
+  // The frame fields are combinational from the lane in its eof cycle, so
+  // they are registered before any use
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      reply_hit    <= 1'b0;
+      reply_turn   <= '0;
+      reply_offset <= '0;
+      reply_cycle  <= '0;
+      port_phase   <= '0;
+    end else begin
+      reply_hit    <= port_good && port_reply;
+      reply_turn   <= port_payload[ECHO_TURN_W-1:0];
+      reply_offset <= dn_rx.cap_offset[port][8:0];
+      reply_cycle  <= cycle;
+      port_phase   <= phase.phase[port];
+    end
+  end
+
+  // ===========================================================================
+  // Round trip of one echo
+  // ===========================================================================
+
+  logic        [    CYCLE_W-1:0] launch_cycle;
+  logic        [     FINE_W-1:0] launch_fine;
+  logic        [    CYCLE_W-1:0] capture_cycle;
+  logic        [    CYCLE_W-1:0] gap;
+  logic        [ECHO_TURN_W-1:0] far_turn;
+  logic        [            8:0] hub_offset;
+  // Low product bits are the rounding remainder of the constant multiply
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  PRODUCT_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ PHASE_FX_W-1:0] phase_fx;
+  logic        [            8:0] phase_whole;
+  logic                          late;
+  logic signed [      ACC_W-1:0] hub_fx;
+  logic signed [      ACC_W-1:0] coarse;
+  logic signed [      ACC_W-1:0] round_trip;
+
+  // Taken modulo the counter width before it is widened
+  assign gap = capture_cycle - launch_cycle;
+
+  // The lane's whole-step offset tells a late capture by 256 extra steps. It
+  // is compared with the fine phase instead of read from bit 8, so a phase
+  // just either side of the 0/239 wrap gives the same capture time.
+  always_comb begin
+    product     = PRODUCT_W'(port_phase) * PRODUCT_W'(SCALE) + PRODUCT_W'(ROUND_HALF);
+    coarse      = $signed(ACC_W'(gap) << FINE_W) - $signed(ACC_W'(launch_fine));
+    coarse      = coarse - $signed(ACC_W'(far_turn));
+    phase_whole = phase_fx[FRAC_W+:9];
+    late        = hub_offset - phase_whole + 9'd128 >= 9'd256;
+    hub_fx      = $signed(ACC_W'(phase_fx)) + (late ? $signed(ACC_W'(LATE_FX)) : '0);
+    round_trip  = (coarse <<< FRAC_W) - hub_fx;
+  end
+
+  // ===========================================================================
+  // Settings from the averaged round trip
+  // ===========================================================================
+
+  logic signed [  ACC_W-1:0] mean_fx;
+  logic signed [  ACC_W-1:0] oneway_fx;
+  logic signed [  ACC_W-1:0] delay_fx;
+  logic signed [  ACC_W-1:0] delay_round;
+  logic signed [  ACC_W-1:0] rtt_round;
+  logic signed [  ACC_W-1:0] oneway_round;
+  logic signed [  ACC_W-1:0] half_lsb;
+  logic        [DELAY_W-1:0] delay;
+  logic                      delay_ok;
+
+  assign half_lsb = ACC_W'(1) <<< (FRAC_W - 1);
+
+  function automatic logic [RTT_W-1:0] clamp_rtt(input logic signed [ACC_W-1:0] value);
+    if (value < 0) begin
+      return '0;
+    end else if (value >= $signed(ACC_W'(1) <<< RTT_W)) begin
+      return '1;
+    end
+    return value[RTT_W-1:0];
+  endfunction
+
+  always_comb begin
+    mean_fx      = accum[port] >>> STEP_LOG2;
+    oneway_fx    = (mean_fx + ($signed(ACC_W'(cfg.port[port].asym)) <<< FRAC_W)) >>> 1;
+    delay_fx     = ($signed(ACC_W'(cfg.glb.cal_target)) <<< FRAC_W) - oneway_fx;
+    delay_round  = (delay_fx + half_lsb) >>> FRAC_W;
+    rtt_round    = (mean_fx + half_lsb) >>> FRAC_W;
+    oneway_round = (oneway_fx + half_lsb) >>> FRAC_W;
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  cal_state_e                 state_next;
+  logic                       push_want;
+  logic                       push_go;
+  logic       [  DELAY_W-1:0] push_delay;
+  logic       [NUM_PORTS-1:0] fail_start;
+
+  assign push_go      = push_want && !cfg.eq_push;
+  assign state_change = state != state_next || (state == CAL_REQUEST && !selected[port]);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_start
+    assign fail_start[p] = cfg.cal_ports[p] && !(dn_rx.up[p] && member.active[p]);
+  end
+
+  // A step moves only the fine code, by one, through a scheduled update.
+  // Depth and parity stay as applied, so the far end never realigns and no
+  // frame is dropped before the final settings.
+  always_comb begin
+    state_next = state;
+    push_want = 1'b0;
+    push_delay = {eq.applied_depth[port], eq.applied_parity[port], base_fine[port] + FINE_W'(step)};
+
+    unique case (state)
+      CAL_IDLE: begin
+        if (cfg.cal_start) begin
+          state_next = CAL_PUSH;
+        end
+      end
+      CAL_PUSH: begin
+        push_want = selected[port];
+        if ((push_go || !selected[port]) && last_port) begin
+          state_next = CAL_APPLY;
+        end
+      end
+      CAL_APPLY: begin
+        if (wait_done == '0 || timer == APPLY_TIMEOUT) begin
+          state_next = CAL_SETTLE;
+        end
+      end
+      CAL_SETTLE: begin
+        if (settled == '1 || timer == SETTLE_TIMEOUT) begin
+          state_next = CAL_REQUEST;
+        end
+      end
+      CAL_REQUEST: begin
+        if (!selected[port]) begin
+          if (last_port) begin
+            state_next = step == STEP_LOG2'(STEPS - 1) ? CAL_FINISH_CALC : CAL_PUSH;
+          end
+        end else if (timer == ECHO_TIMEOUT) begin
+          state_next = CAL_ACCUM;
+        end else if (echo.req_taken && echo.req_valid) begin
+          state_next = CAL_LAUNCH;
+        end
+      end
+      CAL_LAUNCH: begin
+        if (timer == ECHO_TIMEOUT) begin
+          state_next = CAL_ACCUM;
+        end else if (echo.launch[port]) begin
+          state_next = CAL_REPLY;
+        end
+      end
+      CAL_REPLY: begin
+        if (timer == ECHO_TIMEOUT) begin
+          state_next = CAL_ACCUM;
+        end else if (reply_hit) begin
+          state_next = CAL_CONVERT;
+        end
+      end
+      CAL_CONVERT: begin
+        state_next = CAL_ACCUM;
+      end
+      CAL_ACCUM: begin
+        if (last_port) begin
+          state_next = step == STEP_LOG2'(STEPS - 1) ? CAL_FINISH_CALC : CAL_PUSH;
+        end else begin
+          state_next = CAL_REQUEST;
+        end
+      end
+      CAL_FINISH_CALC: begin
+        if (!selected[port] && last_port) begin
+          state_next = CAL_FINAL_APPLY;
+        end else if (selected[port]) begin
+          state_next = CAL_FINISH_PUSH;
+        end
+      end
+      CAL_FINISH_PUSH: begin
+        push_want  = delay_ok;
+        push_delay = delay;
+        if (push_go || !delay_ok) begin
+          state_next = last_port ? CAL_FINAL_APPLY : CAL_FINISH_CALC;
+        end
+      end
+      CAL_FINAL_APPLY: begin
+        if (wait_done == '0 || timer == APPLY_TIMEOUT) begin
+          state_next = CAL_DONE;
+        end
+      end
+      CAL_DONE: begin
+        state_next = CAL_IDLE;
+      end
+      default: begin
+        state_next = CAL_IDLE;
+      end
+    endcase
+  end
+
+  // Port pointer and step
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      state <= CAL_IDLE;
+      port  <= '0;
+      step  <= '0;
+    end else begin
+      state <= state_next;
+
+      unique case (state)
+        CAL_IDLE: begin
+          port <= '0;
+          step <= '0;
+        end
+        CAL_PUSH: begin
+          if (push_go || !selected[port]) begin
+            port <= last_port ? '0 : port + PORT_W'(1);
+          end
+        end
+        CAL_REQUEST: begin
+          if (!selected[port]) begin
+            port <= last_port ? '0 : port + PORT_W'(1);
+            if (last_port) begin
+              step <= step + STEP_LOG2'(1);
+            end
+          end
+        end
+        CAL_ACCUM: begin
+          port <= last_port ? '0 : port + PORT_W'(1);
+          if (last_port) begin
+            step <= step + STEP_LOG2'(1);
+          end
+        end
+        CAL_FINISH_CALC: begin
+          if (!selected[port]) begin
+            port <= last_port ? '0 : port + PORT_W'(1);
+          end
+        end
+        CAL_FINISH_PUSH: begin
+          if (push_go || !delay_ok) begin
+            port <= last_port ? '0 : port + PORT_W'(1);
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Echo request and measurement registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      echo.req_valid <= 1'b0;
+      echo.req_id    <= '0;
+      launch_cycle   <= '0;
+      launch_fine    <= '0;
+      capture_cycle  <= '0;
+      far_turn       <= '0;
+      hub_offset     <= '0;
+      phase_fx       <= '0;
+    end else begin
+      if (state == CAL_REQUEST && state_next == CAL_REQUEST && selected[port]) begin
+        echo.req_valid <= 1'b1;
+      end else begin
+        echo.req_valid <= 1'b0;
+      end
+      if (state == CAL_ACCUM) begin
+        echo.req_id <= echo.req_id + ECHO_ID_W'(1);
+      end
+      if (state == CAL_LAUNCH && echo.launch[port]) begin
+        launch_cycle <= cycle;
+        launch_fine  <= echo.launch_fine[port];
+      end
+      // Word 0 was captured in the sof cycle, one before the eof cycle seen
+      if (state == CAL_REPLY && reply_hit) begin
+        capture_cycle <= reply_cycle - CYCLE_W'(1);
+        far_turn      <= reply_turn;
+        hub_offset    <= reply_offset;
+      end
+      if (state == CAL_CONVERT) begin
+        phase_fx <= product[SCALE_SHIFT+:PHASE_FX_W];
+      end
+    end
+  end
+
+  // The id steps only after an echo is finished, so a late reply to a lost
+  // echo carries an old id and is ignored
+  assign echo.req_port = PORT_IDX_W'(port);
+
+  // ===========================================================================
+  // Per-port bookkeeping
+  // ===========================================================================
+
+  logic echo_timeout;
+  logic echo_lost;
+  logic echo_bad;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      echo_timeout <= 1'b0;
+    end else begin
+      echo_timeout <= (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY) &&
+                      state_next == CAL_ACCUM;
+    end
+  end
+
+  assign echo_lost = echo_timeout;
+  assign echo_bad  = !echo_timeout && round_trip < 0;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      selected  <= '0;
+      wait_done <= '0;
+      fail      <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        settle_count[p] <= '0;
+        base_fine[p]    <= '0;
+        accum[p]        <= '0;
+      end
+    end else begin
+      fail <= '0;
+
+      // Start
+      if (state == CAL_IDLE && cfg.cal_start) begin
+        selected <= cfg.cal_ports & ~fail_start;
+        fail     <= fail_start;
+        // Steps start at the applied code, or at 240 so that all sixteen
+        // stay below 256
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          accum[p] <= '0;
+          if (eq.applied_fine[p] > FINE_W'(FINE_TOP)) begin
+            base_fine[p] <= FINE_W'(FINE_TOP);
+          end else begin
+            base_fine[p] <= eq.applied_fine[p];
+          end
+        end
+      end
+
+      // Updates in flight
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (push_go && port == PORT_W'(p)) begin
+          wait_done[p] <= 1'b1;
+        end else if (eq.done[p] || eq.cancel[p]) begin
+          wait_done[p] <= 1'b0;
+        end
+        if (eq.done[p]) begin
+          settle_count[p] <= '0;
+        end else if (phase.update[p] && settle_count[p] != 2'(SETTLE_UPDATES)) begin
+          settle_count[p] <= settle_count[p] + 2'(1);
+        end
+        if (selected[p] && wait_done[p] && eq.cancel[p]) begin
+          selected[p] <= 1'b0;
+          fail[p]     <= 1'b1;
+        end
+      end
+
+      // Timeouts of a whole step
+      if ((state == CAL_APPLY || state == CAL_FINAL_APPLY) && timer == APPLY_TIMEOUT) begin
+        selected  <= selected & ~wait_done;
+        fail      <= selected & wait_done;
+        wait_done <= '0;
+      end
+      if (state == CAL_SETTLE && timer == SETTLE_TIMEOUT) begin
+        selected <= selected & settled;
+        fail     <= selected & ~settled;
+      end
+
+      // One echo
+      if (state == CAL_ACCUM) begin
+        if (echo_lost || echo_bad) begin
+          selected[port] <= 1'b0;
+          fail[port]     <= 1'b1;
+        end else begin
+          accum[port] <= accum[port] + round_trip;
+        end
+      end
+
+      // Result out of range
+      if (state == CAL_FINISH_PUSH && !delay_ok) begin
+        selected[port] <= 1'b0;
+        fail[port]     <= 1'b1;
+      end
+
+      if (state == CAL_DONE) begin
+        selected <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      delay    <= '0;
+      delay_ok <= 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        stat.cal_rtt[p]    <= '0;
+        stat.cal_oneway[p] <= '0;
+      end
+    end else begin
+      if (state == CAL_FINISH_CALC && selected[port]) begin
+        delay                 <= delay_round[DELAY_W-1:0];
+        delay_ok              <= delay_round >= 0 && delay_round < $signed(ACC_W'(1 << DELAY_W));
+        stat.cal_rtt[port]    <= clamp_rtt(rtt_round);
+        stat.cal_oneway[port] <= clamp_rtt(oneway_round);
+      end
+    end
+  end
+
+  assign stat.cal_error = fail;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      stat.cal_busy <= 1'b0;
+      stat.cal_done <= 1'b0;
+    end else begin
+      stat.cal_busy <= state_next != CAL_IDLE;
+      stat.cal_done <= state == CAL_DONE;
+    end
+  end
+
+  // ===========================================================================
+  // Scheduled updates, software first
+  // ===========================================================================
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      eq.push      <= 1'b0;
+      eq.push_port <= '0;
+      eq.frame     <= '0;
+      eq.depth     <= '0;
+      eq.parity    <= 1'b0;
+      eq.fine      <= '0;
+    end else begin
+      eq.push <= cfg.eq_push || push_go;
+      if (cfg.eq_push) begin
+        eq.push_port <= cfg.eq_port;
+        eq.frame     <= cfg.eq_frame;
+        eq.depth     <= cfg.eq_depth;
+        eq.parity    <= cfg.eq_parity;
+        eq.fine      <= cfg.eq_fine;
+      end else if (push_go) begin
+        eq.push_port                   <= PORT_IDX_W'(port);
+        eq.frame                       <= ftime.frame_count + FRAME_COUNT_W'(LEAD_FRAMES);
+        {eq.depth, eq.parity, eq.fine} <= push_delay;
+      end
+    end
   end
 
 endmodule
-/* verilator lint_on UNUSEDPARAM */
-/* verilator lint_on UNUSEDSIGNAL */

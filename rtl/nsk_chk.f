@@ -1,0 +1,9 @@
+rtl/chk/nsk_rx_lane_chk.sv
+rtl/chk/nsk_tx_lane_chk.sv
+rtl/chk/nsk_ddmtd_chk.sv
+rtl/chk/nsk_cal_chk.sv
+rtl/chk/nsk_time_chk.sv
+rtl/chk/nsk_fc_arb_chk.sv
+rtl/chk/nsk_dom_chk.sv
+rtl/chk/nsk_agg_chk.sv
+rtl/chk/nsk_regs_chk.sv
