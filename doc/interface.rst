@@ -724,7 +724,8 @@ the reply's word 0 was captured and X the port's capture offset (Section
 5.2), so 256 x C - X is the ``rx_clk`` edge that launched the reply into the
 hub. Y is the far end's reported turnaround. Fixed serializer and
 deserializer delays are common to all ports and are absorbed in the target.
-The one-way delay is (RTT + A) / 2, with A the port's signed asymmetry offset.
+The one-way delay is (RTT + A) / 2, with A the port's signed asymmetry offset
+in units of T/4096, so that its rounding stays well inside the agreement budget.
 The equalization delay is the programmable target less the one-way delay,
 split into depth, parity and fine code. Each port is measured 16 times with
 its fine code stepped through 16 successive values, the known codes are

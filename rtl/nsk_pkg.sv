@@ -297,7 +297,7 @@ package nsk_pkg;
     logic                         fence;          // software fence
     dmask_t                       dmask;          // domains served by the port
     logic [4:0]                   quota;          // outstanding requests, 1 to 16
-    logic signed [15:0]           asym;           // one-way asymmetry, T/256 units
+    logic signed [15:0]           asym;           // one-way asymmetry, T/4096 units
     logic                         cap_force;      // capture path forced by software
     logic                         cap_force_fall; // forced path: 1 = falling edge
   } port_cfg_t;

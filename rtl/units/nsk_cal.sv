@@ -220,7 +220,7 @@ module nsk_cal
 
   always_comb begin
     mean_fx      = accum[port] >>> STEP_LOG2;
-    oneway_fx    = (mean_fx + ($signed(ACC_W'(cfg.port[port].asym)) <<< FRAC_W)) >>> 1;
+    oneway_fx    = (mean_fx + $signed(ACC_W'(cfg.port[port].asym))) >>> 1;
     delay_fx     = ($signed(ACC_W'(cfg.glb.cal_target)) <<< FRAC_W) - oneway_fx;
     delay_round  = (delay_fx + half_lsb) >>> FRAC_W;
     rtt_round    = (mean_fx + half_lsb) >>> FRAC_W;

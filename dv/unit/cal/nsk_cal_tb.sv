@@ -431,7 +431,7 @@ module nsk_cal_tb;
       asym             = real'(int'($urandom % 401) - 200);
       down_ps[p]       = meters * PS_PER_M + asym / 2.0 + 3000.0;
       up_ps[p]         = meters * PS_PER_M - asym / 2.0 + 3000.0;
-      cfg.port[p].asym = 16'(int'($floor(asym / STEP_PS + 0.5)));
+      cfg.port[p].asym = 16'(int'($floor(asym * 16.0 / STEP_PS + 0.5)));
       turn_ps[p]       = real'(16 + $urandom % 3) * PERIOD + PERIOD / 4.0 + real'($urandom % 12500);
       turn_report[p]   = int'($floor(turn_ps[p] / STEP_PS + 0.5));
       silent[p]        = 1'b0;
