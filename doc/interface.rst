@@ -433,8 +433,8 @@ the three frames of a request in the downstream direction.
 ----------------------------
 
 A command is 16 bits, an 8-bit code above an 8-bit domain mask. The codes are
-listed below. The hub forwards every code unchanged and acts itself only on
-the codes marked.
+listed below. The hub forwards every code unchanged and issues throttle on,
+throttle off and FIFO clear itself from its domain controllers.
 
 .. list-table:: Command codes
    :header-rows: 1
@@ -456,7 +456,8 @@ the codes marked.
      - Clear front-end FIFOs
    * - 0x04
      - time sync
-     - Load the frame counter from the next time message
+     - Endpoints load their frame counter from the next time message. The
+       hub forwards it and does not act on it
    * - 0x05 to 0x0F
      - reserved
      - Forwarded, no meaning defined
@@ -556,8 +557,9 @@ endpoints can lock. At the first upstream lock the phase may move by one
 word. When a later upstream relock finds the other word parity (for example
 after the parent changed its equalization parity for this port), the frame
 phase moves by one word again, the frame-phase-moved interrupt is raised and
-the downstream receivers realign. Every downstream frame carries the frame
-count of the upstream frame it was built from.
+the downstream receivers realign. The downstream frame that straddles the
+move is not sent whole and is lost to the receivers. Every downstream frame
+carries the frame count of the upstream frame it was built from.
 
 6 Fast Control
 ==============
@@ -577,20 +579,27 @@ Commands from upstream are taken only from frames that pass CRC. They are
 never queued. They keep the positions they arrived in and leave after the
 fixed 16 cycles. An upstream command whose mask is ``8'hFF`` is an
 all-domain command and reaches domain d only if that domain's broadcast
-accept bit is set. Other masks are used as they are.
+accept bit is set. Other masks are used as they are. A position whose
+upstream command has an empty mask after this filter is free for the hub's
+own commands.
 
 Once per frame one selector for the whole hub fills the positions that
 upstream left free, in this order:
 
 1. Throttle-on from the hub's own domain controllers is merged into
    position 2 in every frame, outside the position limit, together with any
-   upstream throttle-on there (union of masks).
-2. Local fast control from the domain queues, round robin over the domains,
-   then the hub's own timed command, fill positions 0 and then 1. At most
-   ``POS_LIMIT`` (register, default 1) positions are filled by the hub itself,
-   so a child hub always finds a free position for its own timed commands.
-3. Commands with the same code merge into one command with the union mask,
-   also with an upstream command in the same frame.
+   upstream throttle-on there (union of masks). A local throttle-on always
+   goes to position 2, even when upstream carries a throttle-on in position
+   0 or 1, which keeps its own position.
+2. Local fast control from the domain queues, then the hub's own timed
+   command, fill positions 0 and then 1. The selector looks at one queue head
+   per domain per frame, starting at a round-robin pointer that moves past the
+   last domain whose command took a position. At most ``POS_LIMIT``
+   (register, default 1) positions are filled by the hub itself, so a child
+   hub always finds a free position for its own timed commands.
+3. A local or timed command whose code equals that of a command already in
+   position 0 or 1 (upstream or local) merges into it with the union mask.
+   It takes no position and does not count against ``POS_LIMIT``.
 
 A local command that finds no free position waits for a later frame and the
 wait is counted. A throttle-on withdraws any throttle-off of the same domain
@@ -619,8 +628,7 @@ has been loaded from an upstream message. The frame built from the upstream
 frame whose message loads the counter carries a time message with the loaded
 value.
 It loads from the first upstream time message that passes CRC after a sync
-(register command, or a time-sync command addressed to the hub's domains),
-or automatically when auto-sync is set. It then counts on its own and
+command written to its registers, or automatically when auto-sync is set. It then counts on its own and
 compares every later message. A mismatch is counted and raises an interrupt.
 The counter is reloaded only by a new sync or by the auto-resync setting. A
 lost upstream keeps the counter running.
@@ -639,7 +647,7 @@ removed and reported late instead of blocking the queue.
 =================================
 
 Every frame and for every domain the hub reduces, over the enabled and
-unfenced member ports whose frame passed CRC, the almost-full bits and the
+unfenced member ports whose lane is ``UP`` and whose frame passed CRC, the almost-full bits and the
 error bits (OR), the fill level (maximum over the ports naming that domain)
 and the number of ports reporting throttled. The upstream frame carries the
 reduced almost-full, error and throttled bits per domain and the maximum fill

@@ -79,7 +79,7 @@ module nsk_top
   nsk_credit_if   #(.NUM_PORTS(NUM_PORTS))                             credit ();
   nsk_upreply_if                                                       upreply ();
   nsk_inband_if                                                        inband ();
-  nsk_sc_alloc_if #(.CELL_W(CELL_W))                                   alloc ();
+  nsk_sc_alloc_if #(.NUM_PORTS(NUM_PORTS))                             alloc ();
 
   // ===========================================================================
   // Upstream lane
