@@ -485,7 +485,9 @@ the registers show follows them.
      - Step
    * - ``ALIGN``
      - Bitslips until four headers in a row sit in bits [39:36] of every
-       second word
+       second word and the next two frames on that boundary pass CRC. A
+       failure restarts the search one bit later. Idle frames repeat, so a
+       header pattern inside word 1 can pass the header count alone
    * - ``PHASE``
      - Two new averaged DDMTD phases of the lane (one per 16 beat periods of
        about 3 us each), so the capture path is checked against a phase

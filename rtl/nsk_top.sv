@@ -210,10 +210,8 @@ module nsk_top
     assign eq.applied_depth[p]   = tx.applied_depth;
     assign eq.applied_parity[p]  = tx.applied_parity;
     assign eq.applied_fine[p]    = tx.applied_fine;
-    assign eq.pending[p]         = tx.eq_pending;
     assign eq.done[p]            = tx.eq_done;
     assign eq.cancel[p]          = tx.eq_cancel;
-    assign eq.parity_error[p]    = tx.parity_error;
     assign stat.eq_done[p]         = tx.eq_done;
     assign stat.eq_cancel[p]       = tx.eq_cancel;
     assign stat.eq_pending[p]      = tx.eq_pending;

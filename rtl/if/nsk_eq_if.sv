@@ -19,27 +19,22 @@ interface nsk_eq_if #(
   logic [EQ_DEPTH_W-1:0]    applied_depth  [NUM_PORTS];
   logic [NUM_PORTS-1:0]     applied_parity;
   logic [FINE_W-1:0]        applied_fine   [NUM_PORTS];
-  logic [NUM_PORTS-1:0]     pending;
   logic [NUM_PORTS-1:0]     done;
   logic [NUM_PORTS-1:0]     cancel;
-  logic [NUM_PORTS-1:0]     parity_error;
 
   modport cal (
     output push, push_port, frame, depth, parity, fine,
-    input  applied_depth, applied_parity, applied_fine, pending, done, cancel,
-    input  parity_error
+    input  applied_depth, applied_parity, applied_fine, done, cancel
   );
 
   modport gather (
     input  push, push_port, frame, depth, parity, fine,
-    output applied_depth, applied_parity, applied_fine, pending, done, cancel,
-    output parity_error
+    output applied_depth, applied_parity, applied_fine, done, cancel
   );
 
   modport user (
     input  push, push_port, frame, depth, parity, fine,
-    input  applied_depth, applied_parity, applied_fine, pending, done, cancel,
-    input  parity_error
+    input  applied_depth, applied_parity, applied_fine, done, cancel
   );
 
 endinterface

@@ -25,23 +25,21 @@ interface nsk_time_if ();
   logic                       timed_taken;    // from the arbiter, in a sel cycle
   logic                       timed_late;     // from the arbiter, with timed_taken
 
-  logic                       phase_moved;    // pulse: frame phase moved one word
-
   modport time_src (
     output phase, sel, frame_count, count_valid, msg_valid, msg,
-    output timed_valid, timed_cmd, phase_moved,
+    output timed_valid, timed_cmd,
     input  timed_taken, timed_late
   );
 
   modport arb (
     input  phase, sel, frame_count, count_valid, msg_valid, msg,
-    input  timed_valid, timed_cmd, phase_moved,
+    input  timed_valid, timed_cmd,
     output timed_taken, timed_late
   );
 
   modport user (
     input  phase, sel, frame_count, count_valid, msg_valid, msg,
-    input  timed_valid, timed_cmd, phase_moved, timed_taken, timed_late
+    input  timed_valid, timed_cmd, timed_taken, timed_late
   );
 
 endinterface
