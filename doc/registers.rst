@@ -1,0 +1,967 @@
+=================
+Register Map
+=================
+
+1 Design
+========
+
+The register block is an APB4 slave on ``clk_core`` with a 12-bit byte
+address and 32-bit registers. The same registers are reached in-band by
+slow-control requests routed to the hub itself (route 63). Configuration that
+steers traffic is held in three copies with a majority vote, and every other
+register is a single copy. Error and event counters saturate, and interrupt
+status bits drive the single ``irq`` output through an enable mask.
+
+The address space is divided into four regions, listed in the table below.
+
+.. list-table:: Address regions
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Addresses
+     - Region
+     - Contents
+   * - 0x000 to 0x0BF
+     - Global
+     - Identification, interrupts, time, timed queue, calibration,
+       equalization updates, slow control (Section 4)
+   * - 0x0C0 to 0x0FF
+     - Upstream lane
+     - Status, phase and counters of lane ``NUM_PORTS`` (Section 7)
+   * - 0x100 to 0x1FF
+     - Domains
+     - Domain d at 0x100 + 0x20 x d (Section 6)
+   * - 0x200 to 0xDBF
+     - Ports
+     - Port p at 0x200 + 0x40 x p (Section 7)
+
+Every address that is not listed in Sections 4 to 7 is unmapped. This
+includes the blocks of domains from ``NUM_DOMAINS`` to 7 and of ports from
+``NUM_PORTS`` to 46, so the small build maps only domains 0 to 3 and ports
+0 to 10. An address whose two low bits are not zero is unmapped as well.
+
+The access types used in the tables are defined below.
+
+.. list-table:: Access types
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RW
+     - Read and write. Byte lanes without a ``PSTRB`` bit keep their value.
+   * - RO
+     - Read only. A write is ignored without an error.
+   * - W1C
+     - Read, and a written one clears the bit. A new event in the same cycle
+       as the clear leaves the bit set.
+   * - W1P
+     - A written one causes a one-cycle command pulse. Reads return zero.
+   * - WC
+     - Read, and any write to the register clears the counter, whatever the
+       data and strobes. An event in the clearing cycle is counted after the
+       clear, so the counter then reads 1.
+
+Unused bits read as zero and ignore writes. The reset values given below are
+loaded by ``rst_core_n``. Read-only status fields show the state of the unit
+that drives them, and the reset values given for them are that unit's reset
+state.
+
+2 Bus Interfaces
+================
+
+2.1 APB4
+--------
+
+Every APB transfer has exactly two wait states. ``PREADY`` is low in the first
+two cycles of the access phase and high in the third. The register block takes
+the transfer in the first access cycle and executes it in the second. A write
+takes effect at the clock edge that ends the second access cycle, and a read
+returns the contents just before that edge. ``PRDATA`` and ``PSLVERR`` are
+registered and are valid while ``PREADY`` is high. ``PRDATA`` is zero for
+writes and for unmapped reads.
+
+``PSLVERR`` is high for an access to an unmapped address. Such a write changes
+nothing. A write to a read-only register does not raise ``PSLVERR``. ``PPROT``
+is ignored.
+
+From the first clock edge at which ``rst_core_n`` is low until its release,
+``PREADY`` is low and no transfer is taken. A transfer whose access phase is
+present in the first cycle after ``rst_core_n`` is released is taken in that
+cycle and completes normally, with every register at its reset value.
+
+2.2 In-Band Access
+------------------
+
+In-band accesses arrive from the slow-control forwarder on ``nsk_inband_if``.
+A request is accepted in a cycle with ``req_valid`` and ``req_ready`` both
+high. It is taken in the next cycle in which no APB transfer is taken and
+executed in the cycle after, like an APB transfer. Its response
+(``resp_valid`` for one cycle, with ``resp.rdata`` and ``resp.error``) follows
+the execution cycle. With no APB traffic the response comes three cycles after
+the acceptance cycle. One request is held at a time, so ``req_ready`` is low
+from acceptance until the cycle after the request is taken. In-band writes use
+all four byte lanes. ``resp.error`` is set under the same rule as ``PSLVERR``.
+
+``req_ready`` is low while ``rst_core_n`` is low and in the first cycle after
+its release.
+
+2.3 Order of Accesses
+---------------------
+
+An APB transfer and an in-band request reach one register in the same cycle
+when the first access cycle of the APB transfer is the cycle after the
+in-band request was accepted. The APB access is then executed first and the
+in-band access one cycle later. So an in-band read returns the value written
+by that APB transfer, and an in-band write overwrites it. APB transfers are
+never delayed by in-band requests.
+
+3 Voted Registers
+=================
+
+The fields below are held in three copies, each rewritten from the majority
+vote in every cycle in which the field is not written. A single upset copy is
+therefore repaired at the next clock edge, and the value seen by the hub never
+changes. Every cycle in which any two copies differ increments
+``VOTE_REPAIRS`` and sets the ``VOTE_REPAIR`` interrupt.
+
+The voted fields are listed in the table below.
+
+.. list-table:: Voted fields
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Register
+     - Fields
+   * - ``FC_CTRL``
+     - ``POS_LIMIT``
+   * - ``FENCE_THRESH``
+     - ``VALUE``
+   * - ``DOM_CTRL``
+     - ``BCAST_ACCEPT``
+   * - ``DOM_THRESH``
+     - ``THROTTLE_ON``, ``THROTTLE_OFF``, ``CLEAR_LEVEL``
+   * - ``PORT_CTRL``
+     - ``ENABLE``, ``FENCE``, ``DMASK``
+
+4 Global Registers
+==================
+
+4.1 Summary
+-----------
+
+The global registers are listed in the table below. Offsets are byte
+addresses.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 22 10 16 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E534B01
+     - Identification
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - see 4.2
+     - Build parameters
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - Interrupt status (Section 5)
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - Interrupt enable mask (Section 5)
+   * - 0x010
+     - ``LINK_CTRL``
+     - RW
+     - 0x00000408
+     - Lane lock thresholds
+   * - 0x014
+     - ``FC_CTRL``
+     - RW
+     - 0x00000001
+     - Command positions filled by the hub
+   * - 0x018
+     - ``FENCE_THRESH``
+     - RW
+     - 0x00000000
+     - Automatic fence threshold
+   * - 0x01C
+     - ``VOTE_REPAIRS``
+     - WC
+     - 0x00000000
+     - Cycles with a voted copy repaired
+   * - 0x020
+     - ``TIME_CTRL``
+     - RW, W1P
+     - 0x00000002
+     - Time control
+   * - 0x024
+     - ``TIME_STATUS``
+     - RO
+     - 0x00000000
+     - Time lock state
+   * - 0x028
+     - ``TIME_COUNT_LO``
+     - RO
+     - 0x00000000
+     - Frame count, bits 31 to 0
+   * - 0x02C
+     - ``TIME_COUNT_HI``
+     - RO
+     - 0x00000000
+     - Frame count, bits 47 to 32, held at the last ``TIME_COUNT_LO`` read
+   * - 0x030
+     - ``TIME_MISMATCHES``
+     - WC
+     - 0x00000000
+     - Time message mismatches
+   * - 0x040
+     - ``TQ_FIRE_LO``
+     - RW
+     - 0x00000000
+     - Fire frame of the next insert, bits 31 to 0
+   * - 0x044
+     - ``TQ_FIRE_HI``
+     - RW
+     - 0x00000000
+     - Fire frame of the next insert, bits 47 to 32
+   * - 0x048
+     - ``TQ_CMD``
+     - RW
+     - 0x00000000
+     - Command of the next insert. A write inserts
+   * - 0x04C
+     - ``TQ_STATUS``
+     - RO
+     - 0x00000000
+     - Timed-queue fill
+   * - 0x050
+     - ``TQ_REJECTS``
+     - WC
+     - 0x00000000
+     - Rejected inserts
+   * - 0x054
+     - ``TQ_LATES``
+     - WC
+     - 0x00000000
+     - Timed commands that left late
+   * - 0x058
+     - ``TQ_FIRED``
+     - WC
+     - 0x00000000
+     - Timed commands that fired
+   * - 0x060
+     - ``DDMTD_OFFSET``
+     - RW
+     - 0x00000000
+     - Global DDMTD phase offset
+   * - 0x064
+     - ``CAL_CTRL``
+     - W1P
+     - 0x00000000
+     - Calibration start
+   * - 0x068
+     - ``CAL_STATUS``
+     - RO
+     - 0x00000000
+     - Calibration busy
+   * - 0x06C
+     - ``CAL_TARGET``
+     - RW
+     - 0x00004000
+     - Equalization target
+   * - 0x070
+     - ``CAL_PORTS_LO``
+     - RW
+     - see 4.2
+     - Ports 31 to 0 to calibrate
+   * - 0x074
+     - ``CAL_PORTS_HI``
+     - RW
+     - see 4.2
+     - Ports 46 to 32 to calibrate
+   * - 0x080
+     - ``EQ_PORT``
+     - RW
+     - 0x00000000
+     - Port of a software equalization update
+   * - 0x084
+     - ``EQ_FRAME_LO``
+     - RW
+     - 0x00000000
+     - Scheduled frame of the update, bits 31 to 0
+   * - 0x088
+     - ``EQ_FRAME_HI``
+     - RW
+     - 0x00000000
+     - Scheduled frame of the update, bits 47 to 32
+   * - 0x08C
+     - ``EQ_SETTING``
+     - RW, W1P
+     - 0x00000000
+     - Settings of the update and push
+   * - 0x090
+     - ``REPLY_PACE``
+     - RW
+     - 0x00000002
+     - Upstream reply pacing
+   * - 0x094
+     - ``POOL_CELLS``
+     - RW
+     - see 4.2
+     - Shared reply pool
+   * - 0x098
+     - ``SC_TIMEOUT``
+     - RW
+     - 0x00001F40
+     - Slow-control timeout
+   * - 0x09C
+     - ``SC_STATUS``
+     - RO
+     - see 4.2
+     - Free cells of the shared reply pool
+   * - 0x0A0
+     - ``SC_TIMEOUTS``
+     - WC
+     - 0x00000000
+     - Requests completed by timeout
+   * - 0x0A4
+     - ``SC_LINK_DOWNS``
+     - WC
+     - 0x00000000
+     - Requests completed by link loss
+   * - 0x0A8
+     - ``SC_REJECTS``
+     - WC
+     - 0x00000000
+     - Requests completed at once with an error
+   * - 0x0AC
+     - ``SC_STALE``
+     - WC
+     - 0x00000000
+     - Replies discarded for an old tag or generation
+   * - 0x0B0
+     - ``UP_CMD_DROPS``
+     - WC
+     - 0x00000000
+     - Upstream commands lost to a CRC error
+
+4.2 Fields
+----------
+
+The fields of the global registers are given in the table below. Counters of
+the WC type hold a 16-bit value in bits [15:0] that stops at 0xFFFF, and they
+are not repeated here.
+
+.. list-table:: Global register fields
+   :header-rows: 1
+   :widths: 18 8 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``ID``
+     - [31:0]
+     - ``VALUE``
+     - 0x4E534B01
+     - ASCII "NSK" and revision 1
+   * - ``BUILD``
+     - [7:0]
+     - ``NUM_PORTS``
+     - 47 or 11
+     - Downstream ports of the build
+   * - ``BUILD``
+     - [15:8]
+     - ``NUM_DOMAINS``
+     - 8 or 4
+     - Domains of the build
+   * - ``LINK_CTRL``
+     - [7:0]
+     - ``LOCK_GOOD``
+     - 8
+     - Consecutive good headers for a lane to lock
+   * - ``LINK_CTRL``
+     - [15:8]
+     - ``LOSS_BAD``
+     - 4
+     - Consecutive bad frames for a lane to lose lock
+   * - ``FC_CTRL``
+     - [1:0]
+     - ``POS_LIMIT``
+     - 1
+     - Command positions per frame that the hub fills itself
+   * - ``FENCE_THRESH``
+     - [15:0]
+     - ``VALUE``
+     - 0
+     - Error count at which a port is fenced automatically. Zero turns
+       automatic fencing off
+   * - ``TIME_CTRL``
+     - [0]
+     - ``SYNC``
+     - 0
+     - W1P. Arms a load of the frame counter from the next valid time message
+   * - ``TIME_CTRL``
+     - [1]
+     - ``AUTO_SYNC``
+     - 1
+     - Loads the counter from the first valid message without a sync
+   * - ``TIME_CTRL``
+     - [2]
+     - ``AUTO_RESYNC``
+     - 0
+     - Reloads the counter on a mismatch
+   * - ``TIME_STATUS``
+     - [1:0]
+     - ``STATE``
+     - 0
+     - 0 idle, 1 armed, 2 locked, 3 mismatch seen
+   * - ``TQ_CMD``
+     - [7:0]
+     - ``MASK``
+     - 0
+     - Domain mask of the command
+   * - ``TQ_CMD``
+     - [15:8]
+     - ``CODE``
+     - 0
+     - Command code
+   * - ``TQ_STATUS``
+     - [6:0]
+     - ``FILL``
+     - 0
+     - Entries in the timed-command queue, 0 to 64
+   * - ``DDMTD_OFFSET``
+     - [15:0]
+     - ``VALUE``
+     - 0
+     - Added to every averaged phase, modulo 239, in the units of
+       ``PORT_PHASE``
+   * - ``CAL_CTRL``
+     - [0]
+     - ``START``
+     - 0
+     - W1P. Calibrates the ports selected in ``CAL_PORTS_LO`` and
+       ``CAL_PORTS_HI``
+   * - ``CAL_STATUS``
+     - [0]
+     - ``BUSY``
+     - 0
+     - Calibration in progress
+   * - ``CAL_TARGET``
+     - [23:0]
+     - ``VALUE``
+     - 16384
+     - Arrival target in units of T/256 (T = 12.5 ns). The equalization delay
+       of a port is this value less its one-way delay
+   * - ``CAL_PORTS_LO``
+     - [31:0]
+     - ``MASK``
+     - all ports
+     - One bit per port 0 to 31. Bits of absent ports read zero
+   * - ``CAL_PORTS_HI``
+     - [14:0]
+     - ``MASK``
+     - all ports
+     - One bit per port 32 to 46. Bits of absent ports read zero
+   * - ``EQ_PORT``
+     - [5:0]
+     - ``PORT``
+     - 0
+     - Port of the update
+   * - ``EQ_SETTING``
+     - [5:0]
+     - ``DEPTH``
+     - 0
+     - Equalization depth in frames
+   * - ``EQ_SETTING``
+     - [8]
+     - ``PARITY``
+     - 0
+     - One further core cycle of delay
+   * - ``EQ_SETTING``
+     - [23:16]
+     - ``FINE``
+     - 0
+     - Fine-phase code in steps of T/256
+   * - ``EQ_SETTING``
+     - [31]
+     - ``PUSH``
+     - 0
+     - W1P. Requests the update for ``EQ_PORT`` at frame ``EQ_FRAME``
+   * - ``REPLY_PACE``
+     - [5:0]
+     - ``FRAMES``
+     - 2
+     - Minimum frames between the starts of two upstream replies
+   * - ``POOL_CELLS``
+     - [11:0]
+     - ``CELLS``
+     - 888 or 188
+     - Reply cells in the shared pool
+   * - ``SC_TIMEOUT``
+     - [19:0]
+     - ``CYCLES``
+     - 8000
+     - Core cycles before an outstanding request completes with a timeout
+       (100 us)
+   * - ``SC_STATUS``
+     - [11:0]
+     - ``POOL_FREE``
+     - 
+     - Free cells of the shared pool
+
+The values given as "47 or 11", "8 or 4" and "888 or 188" belong to the large
+and the small build. The pool reset value is the reply buffer's cells (1024 or
+256) less one tail cell and 16 reserved cells per domain.
+
+4.3 Timed Commands and Updates
+------------------------------
+
+A timed command is inserted by writing ``TQ_FIRE_LO``, ``TQ_FIRE_HI`` and
+then ``TQ_CMD``. Every write to ``TQ_CMD`` inserts the 48-bit fire frame and
+the command as they stand after that write, so the fire-frame registers must
+be written first. The insert reaches the timed queue in the cycle after the
+write takes effect. A rejected insert is counted in ``TQ_REJECTS``.
+
+A software equalization update is requested by writing ``EQ_PORT``,
+``EQ_FRAME_LO`` and ``EQ_FRAME_HI``, and then ``EQ_SETTING`` with ``PUSH``
+set. A write of ``EQ_SETTING`` with ``PUSH`` clear stores the settings and
+requests nothing.
+
+A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
+``TIME_COUNT_HI``, so the low word must be read first.
+
+5 Interrupts
+============
+
+Each interrupt source sets its bit in ``IRQ_STATUS`` in the cycle after its
+event. ``irq`` is high in the cycle after any bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``, and it stays high until those bits are
+cleared or disabled. The sources are listed in the table below.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``TIME_MISMATCH``
+     - An upstream time message disagreed with the frame counter
+   * - 1
+     - ``TQ_LATE``
+     - A timed command left after its fire frame
+   * - 2
+     - ``TQ_REJECT``
+     - A timed insert was rejected
+   * - 3
+     - ``PHASE_MOVED``
+     - The hub's frame phase moved by one word
+   * - 4
+     - ``LANE_LOST``
+     - Any lane, upstream or downstream, lost lock
+   * - 5
+     - ``AUTOFENCE``
+     - A port was fenced automatically
+   * - 6
+     - ``EQ_CANCEL``
+     - An equalization update was cancelled
+   * - 7
+     - ``EQ_PARITY``
+     - A parity error in an equalization buffer
+   * - 8
+     - ``CAL_DONE``
+     - Calibration finished
+   * - 9
+     - ``CAL_ERROR``
+     - An echo was lost or out of range during calibration
+   * - 10
+     - ``SC_TIMEOUT``
+     - A slow-control request completed with a timeout
+   * - 11
+     - ``CAP_SWITCH``
+     - A lane changed its capture path on low margin
+   * - 12
+     - ``EQ_DONE``
+     - An equalization update was applied
+   * - 13
+     - ``VOTE_REPAIR``
+     - Copies of a voted register differed and were repaired
+
+6 Domain Registers
+==================
+
+Domain d has the eight registers listed below at 0x100 + 0x20 x d plus the
+offset.
+
+.. list-table:: Domain registers
+   :header-rows: 1
+   :widths: 10 18 10 16 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``DOM_CTRL``
+     - RW
+     - 0x00100011
+     - Broadcast accept, weight, reserved reply cells
+   * - 0x04
+     - ``DOM_THRESH``
+     - RW
+     - 0x00F080C0
+     - Fill thresholds
+   * - 0x08
+     - ``DOM_HOLDOFF``
+     - RW
+     - 0x00000040
+     - Hold-off after a FIFO clear
+   * - 0x0C
+     - ``DOM_STATUS``
+     - RO
+     - 0x00000000
+     - Aggregated status
+   * - 0x10
+     - ``DOM_WAITS``
+     - WC
+     - 0x00000000
+     - Local commands that waited for a free position
+   * - 0x14
+     - ``DOM_CLEARS``
+     - WC
+     - 0x00000000
+     - FIFO clears issued by the domain controller
+   * - 0x18
+     - ``DOM_DROPS``
+     - WC
+     - 0x00000000
+     - Local commands dropped on a full queue
+   * - 0x1C
+     - ``DOM_REPLIES``
+     - RO, WC
+     - 0x00000000
+     - Reply cells in use and replies sent
+
+The fields of the domain registers are given in the table below.
+
+.. list-table:: Domain register fields
+   :header-rows: 1
+   :widths: 18 8 18 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``DOM_CTRL``
+     - [0]
+     - ``BCAST_ACCEPT``
+     - 1
+     - The domain accepts upstream commands sent to all domains (mask 0xFF)
+   * - ``DOM_CTRL``
+     - [7:4]
+     - ``WEIGHT``
+     - 1
+     - Reply share weight, 1 to 15
+   * - ``DOM_CTRL``
+     - [25:16]
+     - ``MIN_CELLS``
+     - 16
+     - Reply cells reserved for the domain
+   * - ``DOM_THRESH``
+     - [7:0]
+     - ``THROTTLE_ON``
+     - 192
+     - Maximum fill at which throttle turns on
+   * - ``DOM_THRESH``
+     - [15:8]
+     - ``THROTTLE_OFF``
+     - 128
+     - Throttle turns off when the fill is below this value and no member
+       reports almost-full
+   * - ``DOM_THRESH``
+     - [23:16]
+     - ``CLEAR_LEVEL``
+     - 240
+     - Maximum fill at which one FIFO clear is issued
+   * - ``DOM_HOLDOFF``
+     - [15:0]
+     - ``FRAMES``
+     - 64
+     - Frames after a FIFO clear before another can be issued
+   * - ``DOM_STATUS``
+     - [7:0]
+     - ``MAX_FILL``
+     - 0
+     - Highest fill reported by a member port
+   * - ``DOM_STATUS``
+     - [13:8]
+     - ``THROTTLED``
+     - 0
+     - Member ports reporting throttled
+   * - ``DOM_STATUS``
+     - [16]
+     - ``ALMOST_FULL``
+     - 0
+     - A member port reports almost-full
+   * - ``DOM_STATUS``
+     - [17]
+     - ``ERROR``
+     - 0
+     - A member port reports an error
+   * - ``DOM_STATUS``
+     - [18]
+     - ``THROTTLING``
+     - 0
+     - The domain controller holds throttle on
+   * - ``DOM_REPLIES``
+     - [11:0]
+     - ``CELLS``
+     - 0
+     - RO. Reply cells held by the domain
+   * - ``DOM_REPLIES``
+     - [31:16]
+     - ``COUNT``
+     - 0
+     - WC. Replies sent upstream, saturating at 0xFFFF
+
+7 Port Registers
+================
+
+Port p has the registers listed below at 0x200 + 0x40 x p plus the offset.
+The upstream lane has a block of the same layout at 0x0C0, in which only the
+registers marked in the last column are mapped.
+
+.. list-table:: Port registers
+   :header-rows: 1
+   :widths: 9 20 10 16 35 10
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+     - Upstream
+   * - 0x00
+     - ``PORT_CTRL``
+     - RW
+     - see below
+     - Enable, fence, domain mask, quota, capture force
+     - yes
+   * - 0x04
+     - ``PORT_ASYM``
+     - RW
+     - 0x00000000
+     - One-way asymmetry offset
+     - no
+   * - 0x08
+     - ``PORT_CMD``
+     - W1P
+     - 0x00000000
+     - Capture re-select
+     - yes
+   * - 0x0C
+     - ``PORT_STATUS``
+     - RO
+     - 0x00000000
+     - Lane status
+     - yes
+   * - 0x10
+     - ``PORT_PHASE``
+     - RO
+     - 0x00000000
+     - Averaged DDMTD phase
+     - yes
+   * - 0x14
+     - ``PORT_EQ``
+     - RO
+     - 0x00000000
+     - Applied equalization
+     - no
+   * - 0x18
+     - ``PORT_RTT``
+     - RO
+     - 0x00000000
+     - Measured round trip
+     - no
+   * - 0x1C
+     - ``PORT_ONEWAY``
+     - RO
+     - 0x00000000
+     - Computed one-way delay
+     - no
+   * - 0x20
+     - ``PORT_CRC_ERRS``
+     - WC
+     - 0x00000000
+     - Frames with a CRC error
+     - yes
+   * - 0x24
+     - ``PORT_HDR_ERRS``
+     - WC
+     - 0x00000000
+     - Frames with a bad header
+     - yes
+   * - 0x28
+     - ``PORT_RELOCKS``
+     - WC
+     - 0x00000000
+     - Entries into the locked state
+     - yes
+   * - 0x2C
+     - ``PORT_LOSTS``
+     - WC
+     - 0x00000000
+     - Losses of lock
+     - yes
+
+The reset value of ``PORT_CTRL`` for port p is 0x00040001 with bit
+8 + (p mod ``NUM_DOMAINS``) also set, so every port is enabled, unfenced,
+with a quota of 4, and in domain p mod ``NUM_DOMAINS``. For example port 9 of
+the large build resets to 0x00040201. In the upstream block ``PORT_CTRL``
+holds only ``CAP_FORCE`` and ``CAP_FALL`` and resets to zero.
+
+The fields of the port registers are given in the table below.
+
+.. list-table:: Port register fields
+   :header-rows: 1
+   :widths: 18 8 16 10 48
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``PORT_CTRL``
+     - [0]
+     - ``ENABLE``
+     - 1
+     - The port carries commands and takes part in aggregation
+   * - ``PORT_CTRL``
+     - [1]
+     - ``FENCE``
+     - 0
+     - Software fence
+   * - ``PORT_CTRL``
+     - [15:8]
+     - ``DMASK``
+     - one-hot
+     - Domains served by the port. Bits from ``NUM_DOMAINS`` up read zero
+   * - ``PORT_CTRL``
+     - [20:16]
+     - ``QUOTA``
+     - 4
+     - Outstanding slow-control requests, 1 to 16. Other values are reserved
+   * - ``PORT_CTRL``
+     - [24]
+     - ``CAP_FORCE``
+     - 0
+     - The capture path is set by ``CAP_FALL`` instead of the phase
+   * - ``PORT_CTRL``
+     - [25]
+     - ``CAP_FALL``
+     - 0
+     - Forced path: 1 falling-edge capture, 0 direct capture
+   * - ``PORT_ASYM``
+     - [15:0]
+     - ``VALUE``
+     - 0
+     - Signed one-way asymmetry in units of T/4096
+   * - ``PORT_CMD``
+     - [0]
+     - ``CAP_RESELECT``
+     - 0
+     - W1P. The lane chooses its capture path again from its phase
+   * - ``PORT_STATUS``
+     - [2:0]
+     - ``LANE_STATE``
+     - 0
+     - 0 down, 1 align, 2 phase, 3 check, 4 up
+   * - ``PORT_STATUS``
+     - [4]
+     - ``CAP_FALL``
+     - 0
+     - The falling-edge capture path is in use
+   * - ``PORT_STATUS``
+     - [5]
+     - ``CAP_LATE``
+     - 0
+     - Words are taken at the second core edge after launch
+   * - ``PORT_STATUS``
+     - [8]
+     - ``FENCED``
+     - 0
+     - Fenced by software or automatically
+   * - ``PORT_STATUS``
+     - [9]
+     - ``EQ_PENDING``
+     - 0
+     - An equalization update waits for its frame
+   * - ``PORT_PHASE``
+     - [15:0]
+     - ``VALUE``
+     - 0
+     - Delay from the ``rx_clk`` rising edge to the next ``clk_core``
+       rising edge in units of T/239, with 8 fraction bits
+   * - ``PORT_PHASE``
+     - [16]
+     - ``VALID``
+     - 0
+     - The averaged phase is valid
+   * - ``PORT_EQ``
+     - [5:0]
+     - ``DEPTH``
+     - 0
+     - Applied depth in frames
+   * - ``PORT_EQ``
+     - [8]
+     - ``PARITY``
+     - 0
+     - Applied parity
+   * - ``PORT_EQ``
+     - [23:16]
+     - ``FINE``
+     - 0
+     - Applied fine-phase code
+   * - ``PORT_RTT``
+     - [23:0]
+     - ``VALUE``
+     - 0
+     - Round trip of the last calibration in units of T/256
+   * - ``PORT_ONEWAY``
+     - [23:0]
+     - ``VALUE``
+     - 0
+     - One-way delay of the last calibration in units of T/256
+
+In the upstream block the fields of ``PORT_STATUS`` above bit 5 read zero.
+The four lane counters hold 8 bits in [7:0] and stop at 0xFF, and a write
+clears them as for every WC register. Domain counters, and the global counters
+of Section 4, hold 16 bits and stop at 0xFFFF.
+
+8 Software Header
+=================
+
+``sw/nsk_regs.h`` gives every offset, field mask and shift of this chapter,
+with ``NSK_DOM_BASE(d)``, ``NSK_PORT_BASE(p)`` and ``NSK_UP_BASE`` for the
+blocks. It is generated by ``scripts/gen_regs_header.py``, and
+``sw/test_regs_header.c`` checks a few addresses at compile time
+(``gcc -Wall -Werror -std=c99 -c``).
