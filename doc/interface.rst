@@ -398,10 +398,11 @@ domain the hub takes the fill level for that domain and ignores the fill
 domain field. On a port with several domains the fill level counts for the
 named domain when it is one of the port's domains, and is ignored otherwise.
 
-A slow-control reply takes a ``REPLY_HEAD`` frame and then a ``REPLY_BODY``
-frame. Frames of other kinds (``IDLE``, ``ECHO_REPLY``, ``CREDIT_ACK``) may
-stand between them, but not the head of another reply. The same holds for
-the three frames of a request in the downstream direction.
+A slow-control reply takes a ``REPLY_HEAD`` frame and its ``REPLY_BODY`` in
+the next frame, since the body carries no tag. The hub holds back a reply
+head when its echo reply is due in the following frame. The three frames of a
+request in the downstream direction may have frames of other kinds between
+them (``doc/slow_control.rst``).
 
 .. list-table:: Upstream shared-slot kinds
    :header-rows: 1
@@ -447,7 +448,8 @@ throttle off and FIFO clear itself from its domain controllers.
      - Empty position
    * - 0x01
      - throttle on
-     - Stop sending data. Only this code may use position 2
+     - Stop sending data. Only this code may use position 2. A command of
+       another code in position 2 of an upstream frame is dropped
    * - 0x02
      - throttle off
      - Resume sending data
@@ -559,8 +561,10 @@ endpoints can lock. At the first upstream lock the phase may move by one
 word. When a later upstream relock finds the other word parity (for example
 after the parent changed its equalization parity for this port), the frame
 phase moves by one word again, the frame-phase-moved interrupt is raised and
-the downstream receivers realign. The downstream frame that straddles the
-move is not sent whole and is lost to the receivers. Every downstream frame
+the downstream receivers realign. At the move the hub holds frame phase 0
+for one extra cycle, so the downstream frame that straddles the move is not
+sent whole and is lost to the receivers. The interrupt is also raised at the
+first upstream lock when the parity differs from the hub's own phase. Every downstream frame
 carries the frame count of the upstream frame it was built from.
 
 6 Fast Control
@@ -605,7 +609,9 @@ upstream left free, in this order:
 
 A local command that finds no free position waits for a later frame and the
 wait is counted. A throttle-on withdraws any throttle-off of the same domain
-that is still waiting.
+that is still waiting, so the ports of that domain may see two throttle-ons
+in a row. A controller issues throttle-off only after its previous
+throttle-on has been taken.
 
 6.3 Per-Port Contents
 ---------------------
@@ -638,7 +644,7 @@ lost upstream keeps the counter running.
 The timed-command queue holds 64 entries of a 48-bit fire frame and a
 command. Fire frames must be strictly increasing. An insert whose fire frame
 is not later than the last one queued, or not later than the current count,
-is rejected and counted. A command fires in the frame whose count equals its
+or whose code is zero, is rejected and counted. A command fires in the frame whose count equals its
 fire frame, at every enabled port of its domain mask. If no command position
 is free in that frame, it leaves in the next frame with a free position and is
 reported late (status, counter and interrupt). The head is checked in every
@@ -677,7 +683,9 @@ word of the endpoint's frame is captured. The chain is as follows.
    * - c+3
      - Per-port slot register
    * - c+4
-     - Payload register (equalization buffer bypassed at depth zero)
+     - Payload register (equalization buffer bypassed at depth zero). The
+       port's fill level reaches the domain controller, so a fill-driven
+       command is one frame later than an almost-full-driven one
    * - c+5 or c+6
      - Whitening, CRC and output register: word 0 of the throttle command
        leaves, one cycle later when the selector decision falls on the other
@@ -721,8 +729,8 @@ answers with an ``ECHO_REPLY`` carrying the same identifier and its
 turnaround: the delay in T/256 units from the ``rx_clk`` edge that launched
 the request's word 0 at the far end to the edge at which the far end presents
 the reply's word 0 to its serializer. The hub answers its parent's echo
-requests in the same way, no earlier than 16 core cycles after capturing the
-request.
+requests in the same way, exactly 16 core cycles after capturing the
+request's word 0, and reports 16 x 256 plus its capture offset.
 
 The round trip of port p in T/256 units is
 

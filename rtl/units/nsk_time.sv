@@ -2,42 +2,253 @@
 // nsk_time.sv : frame counter, time messages and timed commands
 // =============================================================================
 
-// Placeholder: ports only, outputs tied off
-
-/* verilator lint_off UNUSEDSIGNAL */
+// Build parameters are kept for the common unit port list
 /* verilator lint_off UNUSEDPARAM */
 module nsk_time
   import nsk_pkg::*;
 #(
-  parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
-  parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-  input  logic          clk_core,
-  input  logic          rst_core_n,
-  nsk_cfg_if.unit       cfg,
-  nsk_lane_rx_if.core   up_rx,
-  nsk_time_if.time_src  ftime,
-  nsk_stat_if.time_src  stat
+    input logic                clk_core,
+    input logic                rst_core_n,
+          nsk_cfg_if.unit      cfg,
+          nsk_lane_rx_if.core  up_rx,
+          nsk_time_if.time_src ftime,
+          nsk_stat_if.time_src stat
 );
 
-  assign ftime.phase       = 1'b0;
-  assign ftime.sel         = 1'b0;
-  assign ftime.frame_count = '0;
-  assign ftime.count_valid = 1'b0;
-  assign ftime.msg_valid   = 1'b0;
-  assign ftime.msg         = '0;
-  assign ftime.timed_valid = 1'b0;
-  assign ftime.timed_cmd   = '0;
-  assign ftime.phase_moved = 1'b0;
-  assign stat.time_state    = TIME_IDLE;
-  assign stat.time_count    = '0;
-  assign stat.time_mismatch = 1'b0;
-  assign stat.tq_fill       = '0;
-  assign stat.tq_reject     = 1'b0;
-  assign stat.tq_late       = 1'b0;
-  assign stat.tq_fired      = 1'b0;
-  assign stat.phase_moved   = 1'b0;
+  // Sel edges between the upstream eof register and the load, one frame
+  // ahead of the selector stage
+  localparam int PAD_FRAMES = 4;
+
+  // ===========================================================================
+  // Frame phase
+  // ===========================================================================
+
+  logic up_sof;
+  logic phase_q;
+  logic hold_q;
+  logic moved_q;
+  logic sel;
+
+  // No unit takes a transfer in a sel cycle while the core is in reset
+  assign up_sof = up_rx.up && up_rx.sof;
+  assign sel    = phase_q && rst_core_n;
+
+  // An upstream word 0 seen in a phase-1 cycle holds phase 0 for one extra
+  // cycle, so the hub frame is one word longer once and then follows the
+  // upstream parity.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      phase_q <= 1'b0;
+      hold_q  <= 1'b0;
+      moved_q <= 1'b0;
+    end else begin
+      phase_q <= hold_q ? 1'b0 : !phase_q;
+      hold_q  <= up_sof && phase_q;
+      moved_q <= up_sof && phase_q;
+    end
+  end
+
+  // ===========================================================================
+  // Upstream time messages
+  // ===========================================================================
+
+  logic                    up_msg;
+  logic                    msg_in_q;
+  logic [  PAD_FRAMES-1:0] msg_pad_q;
+  logic [DN_PAYLOAD_W-1:0] msg_payload_q;
+  logic                    msg_due;
+
+  assign up_msg = up_rx.up && up_rx.eof && up_rx.crc_ok && (up_rx.dn.kind == DN_KIND_TIME);
+
+  // Only the valid bit is padded and the payload waits in one register. A
+  // second message within six frames would overwrite it, which a parent
+  // sending one message every 2048 frames never does.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      msg_in_q      <= 1'b0;
+      msg_pad_q     <= '0;
+      msg_payload_q <= '0;
+    end else begin
+      if (up_rx.eof) begin
+        msg_in_q <= up_msg;
+      end else if (sel) begin
+        msg_in_q <= 1'b0;
+      end
+      if (up_msg) begin
+        msg_payload_q <= up_rx.dn.payload;
+      end
+      if (sel) begin
+        msg_pad_q <= {msg_pad_q[PAD_FRAMES-2:0], msg_in_q};
+      end
+    end
+  end
+
+  // The message is applied one frame ahead, so the frame that carried it
+  // reaches the selector with its own number
+  assign msg_due = sel && msg_pad_q[PAD_FRAMES-1];
+
+  // ===========================================================================
+  // Time lock state, triplicated
+  // ===========================================================================
+
+  time_state_e                     state_q;
+  time_state_e                     state_d;
+  logic        [              1:0] state_vote;
+  logic        [FRAME_COUNT_W-1:0] count_q;
+  logic        [FRAME_COUNT_W-1:0] msg_count;
+  logic                            msg_match;
+  logic                            load;
+  logic                            mismatch;
+
+  assign msg_count = {msg_payload_q, {TIME_MSG_LSB{1'b0}}};
+  assign msg_match = (count_q + 1'b1 == msg_count);
+
+  always_comb begin
+    state_d  = state_q;
+    load     = 1'b0;
+    mismatch = 1'b0;
+
+    case (state_q)
+      TIME_IDLE: begin
+        if (cfg.glb.time_auto_sync) state_d = TIME_ARMED;
+      end
+
+      TIME_ARMED: begin
+        if (msg_due) begin
+          load    = 1'b1;
+          state_d = TIME_LOCKED;
+        end
+      end
+
+      TIME_LOCKED: begin
+        if (msg_due && !msg_match) begin
+          mismatch = 1'b1;
+          if (cfg.glb.time_auto_resync) load = 1'b1;
+          else state_d = TIME_ERROR;
+        end
+      end
+
+      default: begin
+        if (msg_due) begin
+          if (msg_match) begin
+            state_d = TIME_LOCKED;
+          end else begin
+            mismatch = 1'b1;
+            if (cfg.glb.time_auto_resync) begin
+              load    = 1'b1;
+              state_d = TIME_LOCKED;
+            end
+          end
+        end
+      end
+    endcase
+
+    // A sync command arms a load from the next message, never this one
+    if (cfg.time_sync) begin
+      state_d = TIME_ARMED;
+      load    = 1'b0;
+    end
+  end
+
+  // The vote repairs a single upset on the next edge, and the flag is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic state_upset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nsk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(TIME_IDLE)
+  ) u_state (
+      .clk     (clk_core),
+      .rst_n   (rst_core_n),
+      .load    (1'b1),
+      .d       (state_d),
+      .q       (state_vote),
+      .mismatch(state_upset)
+  );
+
+  assign state_q = time_state_e'(state_vote);
+
+  // ===========================================================================
+  // Frame counter
+  // ===========================================================================
+
+  logic count_jump;
+
+  logic loaded_q;
+
+  // No time message leaves before the first load
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      count_q  <= '0;
+      loaded_q <= 1'b0;
+    end else if (sel) begin
+      count_q <= load ? msg_count : count_q + 1'b1;
+      if (load) loaded_q <= 1'b1;
+    end
+  end
+
+  assign count_jump = load && !msg_match;
+
+  // ===========================================================================
+  // Timed-command queue
+  // ===========================================================================
+
+  logic [6:0] tq_fill;
+  logic       tq_reject;
+  logic       tq_late;
+  logic       tq_fired;
+
+  nsk_time_queue u_queue (
+      .clk_core   (clk_core),
+      .rst_core_n (rst_core_n),
+      .push       (cfg.tq_push),
+      .push_entry (cfg.tq_entry),
+      .sel        (sel),
+      .frame_count(count_q),
+      .count_jump (count_jump),
+      .timed_valid(ftime.timed_valid),
+      .timed_cmd  (ftime.timed_cmd),
+      .timed_taken(ftime.timed_taken),
+      .timed_late (ftime.timed_late),
+      .fill       (tq_fill),
+      .reject     (tq_reject),
+      .late       (tq_late),
+      .fired      (tq_fired)
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  logic mismatch_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      mismatch_q <= 1'b0;
+    end else begin
+      mismatch_q <= mismatch;
+    end
+  end
+
+  assign ftime.phase        = phase_q;
+  assign ftime.sel          = sel;
+  assign ftime.frame_count  = count_q;
+  assign ftime.count_valid  = (state_q == TIME_LOCKED);
+  assign ftime.msg_valid    = loaded_q && (count_q[TIME_MSG_LSB-1:0] == '0);
+  assign ftime.msg          = count_q[FRAME_COUNT_W-1:TIME_MSG_LSB];
+
+  assign stat.time_state    = state_q;
+  assign stat.time_count    = count_q;
+  assign stat.time_mismatch = mismatch_q;
+  assign stat.tq_fill       = tq_fill;
+  assign stat.tq_reject     = tq_reject;
+  assign stat.tq_late       = tq_late;
+  assign stat.tq_fired      = tq_fired;
+  assign stat.phase_moved   = moved_q;
 
 endmodule
 /* verilator lint_on UNUSEDPARAM */
-/* verilator lint_on UNUSEDSIGNAL */

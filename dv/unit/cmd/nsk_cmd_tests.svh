@@ -1,0 +1,715 @@
+// =============================================================================
+// nsk_cmd_tests.svh : directed tests of the command and time path
+// =============================================================================
+
+// ===========================================================================
+// Common steps
+// ===========================================================================
+
+// Sof cycle of upstream frame n, waiting until it has been sent
+task automatic wait_sent(input longint n, output int c0);
+  c0 = -1;
+  while (c0 < 0) begin
+    tick();
+    foreach (up_log[c]) if (up_log[c].count == n) c0 = c;
+  end
+endtask
+
+// Nearest eof cycle of port p at or after cycle c
+function automatic int next_eof(input int p, input int c);
+  return ((c % 2) == int'(ep_par[p])) ? c : c + 1;
+endfunction
+
+task automatic af_once(input int p, input int d, input int c);
+  ep_af_at[p]   = c;
+  ep_af_once[p] = dmask_t'(1) << d;
+endtask
+
+task automatic push_timed(input longint fire, input cmd_t c);
+  @(negedge clk_core);
+  cfg.tq_entry = '{fire_frame: FRAME_COUNT_W'(fire), cmd: c};
+  cfg.tq_push  = 1'b1;
+  @(negedge clk_core);
+  cfg.tq_push = 1'b0;
+endtask
+
+task automatic time_sync_pulse();
+  @(negedge clk_core);
+  cfg.time_sync = 1'b1;
+  @(negedge clk_core);
+  cfg.time_sync = 1'b0;
+endtask
+
+// Downstream frames carry the number of the upstream frame they came from
+function automatic void check_counts_from(input longint first);
+  int checked;
+  checked = 0;
+  foreach (up_log[c]) begin
+    if (up_log[c].count >= first && slot_log.exists(c + SLOT_DELAY)) begin
+      checked++;
+      if (slot_log[c+SLOT_DELAY].count != up_log[c].count)
+        fail($sformatf(
+             "frame count %0d, upstream %0d", slot_log[c+SLOT_DELAY].count, up_log[c].count));
+    end
+  end
+  if (checked == 0) fail("no frame count compared");
+endfunction
+
+// ===========================================================================
+// DR-1: upstream command and local throttle in one frame
+// ===========================================================================
+
+task automatic t_upstream_latency();
+  int     c0;
+  int     c;
+  longint n;
+  cmd_t   x;
+
+  strict_hub = 1'b0;
+  hub_codes  = {CODE_THROTTLE_OFF};
+  start_upstream();
+  tick(40);
+
+  // Port 1 is an endpoint of domain 1
+  x = mk(8'h20, 8'b0010);
+  n = parent_count + 4;
+  up_plan[n] = cmd_frame(x, '0, '0);
+  wait_sent(n, c0);
+  c = next_eof(1, c0 + 10);
+  af_once(1, 1, c);
+  tick(30);
+
+  expect_cmd(c0 + SLOT_DELAY, x, "upstream command");
+  expect_cmd(c0 + SLOT_DELAY, mk(CODE_THROTTLE_ON, 8'b0010), "local throttle");
+endtask
+
+// ===========================================================================
+// DR-1: upstream commands in every frame with local commands pending
+// ===========================================================================
+
+task automatic t_upstream_stream();
+  longint n0;
+  int     c0;
+  int     offs;
+  int     ep_active;
+
+  strict_hub  = 1'b0;
+  check_order = 1'b1;
+  hub_codes   = {CODE_THROTTLE_OFF, CODE_FIFO_CLEAR};
+  bcast       = 8'b1011;
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    cfg.dom[d].clear_level   = 8'd100;
+    cfg.dom[d].clear_holdoff = 16'd6;
+  end
+  apply_cfg();
+  start_upstream();
+  tick(20);
+
+  n0 = parent_count + 4;
+  for (int i = 0; i < 200; i++) begin
+    dmask_t m;
+    cmd_t   c1;
+    m = (i % 5 == 4) ? MASK_ALL_DOMAINS : dmask_t'(1 + (i % 15)) & dom_mask_all();
+    c1 = (i % 3 == 0) ? mk(code_t'(8'h80 + i % 64), dmask_t'(1) << (i % NUM_DOMAINS)) : '0;
+    up_plan[n0+i] = cmd_frame(mk(code_t'(8'h10 + i % 100), m), c1, '0);
+  end
+  wait_sent(n0, c0);
+
+  // Endpoints raise and drop almost-full and fill on their own periods
+  for (int t = 0; t < 420; t++) begin
+    @(negedge clk_core);
+    for (int p = 0; p < NUM_PORTS - NUM_TRUNKS; p++) begin
+      offs = (t + 7 * p) % (17 + 2 * p);
+      ep_active = (offs < 5) ? 1 : 0;
+      ep_af[p] = ep_active ? (dmask_t'(1) << first_domain(p)) : '0;
+      ep_fill[p] = ((t + 3 * p) % 40 < 6) ? 8'd150 : 8'd20;
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ep_af[p]   = '0;
+    ep_fill[p] = '0;
+  end
+  tick(200);
+
+  for (int i = 0; i < 200; i++) begin
+    if (slot_cycle_of(n0 + i) < 0 || !slot_log.exists(slot_cycle_of(n0 + i)))
+      fail($sformatf("frame %0d never reached the slot register", n0 + i));
+  end
+  if (count_code(CODE_THROTTLE_ON) == 0) fail("no local throttle on was sent");
+  if (count_code(CODE_THROTTLE_OFF) == 0) fail("no local throttle off was sent");
+  if (count_code(CODE_FIFO_CLEAR) == 0) fail("no local FIFO clear was sent");
+  if (n_wait == 0) fail("no local command waited");
+  if (stat.dom_throttling != '0) fail("a domain still throttles at the end");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (last_thr[p][d] != CODE_THROTTLE_OFF)
+        fail($sformatf("port %0d domain %0d left throttled", p, d));
+    end
+  end
+  if (domcmd.head_valid != '0) fail("local commands left in the queues");
+endtask
+
+// ===========================================================================
+// DR-2: three domains in one frame on trunk ports
+// ===========================================================================
+
+task automatic t_trunk_domains();
+  int     c0;
+  longint n;
+  int     k;
+  cmd_t   a;
+  cmd_t   b;
+  cmd_t   t;
+  cmd_t   got;
+  int     trunk;
+  int     members;
+
+  strict_hub = 1'b0;
+  hub_codes  = {CODE_FIFO_CLEAR, CODE_THROTTLE_OFF};
+  start_upstream();
+  tick(20);
+
+  // Upstream fills all three positions for three domains
+  a = mk(8'h21, 8'b0001);
+  b = mk(8'h22, 8'b0010);
+  t = mk(CODE_THROTTLE_ON, 8'b0100);
+  n = parent_count + 4;
+  up_plan[n] = cmd_frame(a, b, t);
+  wait_sent(n, c0);
+  tick(20);
+  expect_cmd(c0 + SLOT_DELAY, a, "domain 0 command");
+  expect_cmd(c0 + SLOT_DELAY, b, "domain 1 command");
+  expect_cmd(c0 + SLOT_DELAY, t, "domain 2 throttle");
+
+  // Local FIFO clears of domains 0 and 1 merge, throttle of domain 2 joins
+  // the same frame
+  pos_limit = 2;
+  apply_cfg();
+  for (int p = 0; p < NUM_PORTS; p++) ep_fill[p] = 8'd200;
+  tick(30);
+  @(negedge clk_core iff ftime.sel);
+  k = cyc;
+  cfg.dom[0].clear_level = 8'd100;
+  cfg.dom[1].clear_level = 8'd100;
+  cfg.dom[0].clear_holdoff = 16'd1000;
+  cfg.dom[1].clear_holdoff = 16'd1000;
+  cfg.dom[2].throttle_on = 8'd150;
+  cfg.dom[2].throttle_off = 8'd10;
+  tick(20);
+
+  // The sel cycle was k, the clears are selected at k+2, slot valid at k+3
+  expect_cmd(k + 3, mk(CODE_FIFO_CLEAR, 8'b0011), "merged FIFO clear");
+  expect_cmd(k + 3, mk(CODE_THROTTLE_ON, 8'b0100), "local throttle");
+  trunk = NUM_PORTS - 3;
+  got   = slot_log.exists(k + 3) ? slot_log[k+3].fc[trunk] : '0;
+  if (got != mk(CODE_FIFO_CLEAR, 8'b0011))
+    fail($sformatf("trunk port carries %h, not one merged clear", got));
+  members = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if ((port_dmask[p] & 8'b0011) != '0) members++;
+  if (count_code(CODE_FIFO_CLEAR) != members)
+    fail($sformatf("FIFO clear sent %0d times to %0d ports", count_code(CODE_FIFO_CLEAR), members));
+endtask
+
+// ===========================================================================
+// R-4: reserved throttle position
+// ===========================================================================
+
+task automatic t_reserved_throttle();
+  int     c0;
+  int     c;
+  int     s;
+  int     waits;
+  longint n;
+  cmd_t   got;
+  cmd_t   other;
+
+  strict_hub = 1'b0;
+  hub_codes  = {CODE_THROTTLE_OFF, CODE_FIFO_CLEAR};
+  start_upstream();
+  tick(20);
+
+  // Upstream takes positions 0 and 1 and throttles domain 0, the hub adds
+  // domain 1 to position 2 although its own limit is used up
+  n = parent_count + 4;
+  up_plan[n] = cmd_frame(mk(8'h23, 8'b0001), mk(8'h24, 8'b0100), mk(CODE_THROTTLE_ON, 8'b0001));
+  wait_sent(n, c0);
+  c = next_eof(1, c0 + 10);
+  af_once(1, 1, c);
+  tick(30);
+
+  expect_cmd(c0 + SLOT_DELAY, mk(CODE_THROTTLE_ON, 8'b0011), "merged throttle");
+  got = pos_of(slot_log[c0+SLOT_DELAY], NUM_PORTS - 3, POS_THROTTLE);
+  if (got != mk(CODE_THROTTLE_ON, 8'b0011)) fail($sformatf("trunk position 2 holds %h", got));
+  got = pos_of(slot_log[c0+SLOT_DELAY], NUM_PORTS - 3, 0);
+  if (got != mk(8'h23, 8'b0001)) fail($sformatf("trunk position 0 holds %h", got));
+
+  // Throttle off, FIFO clear and throttle on of three domains meet in one
+  // frame with a limit of one: throttle on still leaves in that frame
+  for (int p = 0; p < NUM_PORTS; p++) if (port_dmask[p][1]) ep_fill[p] = 8'd200;
+  cfg.dom[1].clear_holdoff = 16'd1000;
+  tick(20);
+  @(negedge clk_core iff ftime.sel);
+  s = cyc + 10;
+  af_once(0, 0, next_eof(0, s - 3));
+  af_once(2, 2, next_eof(2, s - 1));
+  while (cyc < s) @(negedge clk_core);
+  cfg.dom[1].clear_level = 8'd100;
+  waits = n_wait;
+  tick(20);
+  expect_cmd(s + 3, mk(CODE_THROTTLE_ON, 8'b0100), "throttle on beside two waiting commands");
+  got   = slot_log[s+3].fc[0];
+  other = slot_log[s+3].fc[1];
+  if (!((got.code == CODE_THROTTLE_OFF) ^ (other.code == CODE_FIFO_CLEAR)))
+    fail($sformatf(
+         "frame at s+3 should carry exactly one of throttle off and FIFO clear: %h %h", got, other
+         ));
+  expect_cmd(got.code == CODE_THROTTLE_OFF ? s + 5 : s + 3, mk(CODE_FIFO_CLEAR, 8'b0010),
+             "FIFO clear");
+  expect_cmd(got.code == CODE_THROTTLE_OFF ? s + 3 : s + 5, mk(CODE_THROTTLE_OFF, 8'b0001),
+             "throttle off");
+  if (n_wait == waits) fail("no local command waited");
+endtask
+
+// ===========================================================================
+// Timed commands on their exact frame, late and rejected
+// ===========================================================================
+
+task automatic t_timed_exact();
+  longint base;
+  longint now;
+  longint f1;
+  longint f2;
+  int     k;
+  int     members;
+
+  reset_all(3 * 2048 - 40);
+  strict_hub = 1'b0;
+  hub_codes  = {8'h30, 8'h31, 8'h33, 8'h37, 8'h38};
+  time_sync_pulse();
+  time_loaded_at = 3 * 2048;
+  start_upstream();
+  base = 3 * 2048;
+  while (ftime.frame_count < base + 10) tick();
+  if (stat.time_state != TIME_LOCKED) fail("time not locked after the message");
+  tick(30);
+  check_counts_from(base);
+
+  // On its exact frame
+  @(negedge clk_core);
+  now = longint'(ftime.frame_count);
+  f1  = now + 30;
+  push_timed(f1, mk(8'h30, 8'b0100));
+  while (ftime.frame_count < f1 + 4) tick();
+  k = find_slot_count(f1);
+  expect_cmd(k, mk(8'h30, 8'b0100), "timed command");
+  members = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (port_dmask[p][2]) members++;
+  if (count_code(8'h30) != members)
+    fail($sformatf("timed command sent %0d times", count_code(8'h30)));
+  if (n_tq_fired != 1 || n_tq_late != 0)
+    fail($sformatf("fired %0d late %0d", n_tq_fired, n_tq_late));
+
+  // No free position in its frame: leaves one frame later, reported late
+  @(negedge clk_core);
+  now = longint'(ftime.frame_count);
+  f2 = now + 30;
+  up_plan[f2] = cmd_frame(mk(8'h25, 8'b0010), mk(8'h26, 8'b0010), '0);
+  push_timed(f2, mk(8'h31, 8'b0001));
+  while (ftime.frame_count < f2 + 4) tick();
+  expect_cmd(find_slot_count(f2 + 1), mk(8'h31, 8'b0001), "late timed command");
+  if (n_tq_late != 1) fail($sformatf("late count %0d", n_tq_late));
+
+  // Two commands due in consecutive frames behind a full frame both leave
+  // late, one frame apart, because the hub fills one position per frame
+  @(negedge clk_core);
+  now = longint'(ftime.frame_count);
+  f2 = now + 30;
+  up_plan[f2] = cmd_frame(mk(8'h27, 8'b0010), mk(8'h28, 8'b0010), '0);
+  push_timed(f2, mk(8'h37, 8'b0001));
+  push_timed(f2 + 1, mk(8'h38, 8'b0001));
+  while (ftime.frame_count < f2 + 5) tick();
+  expect_cmd(find_slot_count(f2 + 1), mk(8'h37, 8'b0001), "first command of the backlog");
+  expect_cmd(find_slot_count(f2 + 2), mk(8'h38, 8'b0001), "second command of the backlog");
+  if (n_tq_late != 3) fail($sformatf("late count %0d after the backlog", n_tq_late));
+  if (n_tq_fired != 4) fail($sformatf("fired count %0d after the backlog", n_tq_fired));
+
+  // Late and out-of-order inserts are rejected
+  @(negedge clk_core);
+  now = longint'(ftime.frame_count);
+  push_timed(now - 1, mk(8'h32, 8'b0001));
+  push_timed(now + 50, mk(8'h33, 8'b0001));
+  push_timed(now + 40, mk(8'h34, 8'b0001));
+  while (ftime.frame_count < now + 55) tick();
+  if (n_tq_reject != 2) fail($sformatf("reject count %0d", n_tq_reject));
+  if (count_code(8'h33) == 0) fail("accepted command after a reject never fired");
+  if (count_code(8'h32) != 0 || count_code(8'h34) != 0) fail("rejected command was sent");
+  if (stat.tq_fill != 0) fail("queue not empty");
+endtask
+
+// ===========================================================================
+// R-3: stale head after a reload
+// ===========================================================================
+
+task automatic t_timed_stale();
+  longint base;
+  longint now;
+
+  reset_all(3 * 2048 - 40);
+  strict_hub = 1'b0;
+  hub_codes = {8'h36};
+  cfg.glb.time_auto_resync = 1'b1;
+  time_sync_pulse();
+  time_loaded_at = 3 * 2048;
+  start_upstream();
+  base = 3 * 2048;
+  while (ftime.frame_count < base + 10) tick();
+
+  // Head due in 100 frames, then the parent jumps to 5 x 2048
+  @(negedge clk_core);
+  now = longint'(ftime.frame_count);
+  push_timed(now + 100, mk(8'h35, 8'b0001));
+  push_timed(5 * 2048 + 20, mk(8'h36, 8'b0001));
+  jump_to = 5 * 2048;
+  while (ftime.frame_count < 5 * 2048 + 30) tick();
+  tick(20);
+
+  if (n_mismatch != 1) fail($sformatf("mismatch count %0d", n_mismatch));
+  if (count_code(8'h35) != 0) fail("stale command was sent");
+  if (n_tq_late != 1) fail($sformatf("late count %0d", n_tq_late));
+  if (count_code(8'h36) == 0) fail("command after the stale one never fired");
+  check_counts_from(5 * 2048 + 1);
+endtask
+
+// ===========================================================================
+// R-1: parity move on relock
+// ===========================================================================
+
+task automatic t_phase_move();
+  longint n;
+  int     c0;
+
+  strict_hub = 1'b1;
+
+  // First lock lands word 0 on a phase-1 cycle
+  @(negedge clk_core iff !ftime.phase);
+  up_run = 1'b1;
+  tick(30);
+  if (n_moved != 1) fail($sformatf("first lock: %0d moves", n_moved));
+  n = parent_count + 3;
+  up_plan[n] = cmd_frame(mk(8'h50, 8'b0001), '0, '0);
+  wait_sent(n, c0);
+  tick(20);
+  expect_cmd(c0 + SLOT_DELAY, mk(8'h50, 8'b0001), "command after the first lock");
+
+  // Relock on the other parity
+  up_run = 1'b0;
+  tick(9);
+  @(negedge clk_core iff !ftime.phase);
+  up_run = 1'b1;
+  n = parent_count;
+  up_plan[n] = cmd_frame(mk(8'h51, 8'b0010), '0, '0);
+  wait_sent(n, c0);
+  tick(30);
+  if (n_moved != 2) fail($sformatf("relock on the other parity: %0d moves", n_moved));
+  expect_cmd(c0 + SLOT_DELAY, mk(8'h51, 8'b0010), "first frame after the move");
+
+  // Relock on the same parity
+  up_run = 1'b0;
+  tick(10);
+  @(negedge clk_core iff ftime.phase);
+  up_run = 1'b1;
+  n = parent_count;
+  up_plan[n] = cmd_frame(mk(8'h52, 8'b0100), '0, '0);
+  wait_sent(n, c0);
+  tick(30);
+  if (n_moved != 2) fail($sformatf("relock on the same parity: %0d moves", n_moved));
+  expect_cmd(c0 + SLOT_DELAY, mk(8'h52, 8'b0100), "first frame after a relock");
+endtask
+
+// ===========================================================================
+// CRC error on an upstream frame with fast control
+// ===========================================================================
+
+task automatic t_crc_drop();
+  longint n;
+  int     c0;
+
+  strict_hub = 1'b1;
+  start_upstream();
+  tick(10);
+  n = parent_count + 3;
+  up_plan[n]   = cmd_frame(mk(8'h40, 8'b0001), '0, '0);
+  up_bad[n]    = 1'b1;
+  up_plan[n+1] = cmd_frame(mk(8'h41, 8'b0001), '0, '0);
+  up_plan[n+2] = cmd_frame('0, mk(8'h42, 8'b0010), mk(CODE_THROTTLE_ON, 8'b0010));
+  up_bad[n+2]  = 1'b1;
+  wait_sent(n + 1, c0);
+  tick(40);
+  if (count_code(8'h40) != 0 || count_code(8'h42) != 0) fail("command from a bad frame was sent");
+  if (count_code(CODE_THROTTLE_ON) != 0) fail("throttle from a bad frame was sent");
+  expect_cmd(c0 + SLOT_DELAY, mk(8'h41, 8'b0001), "command after the bad frame");
+  if (n_crc_drop != 2) fail($sformatf("drop count %0d", n_crc_drop));
+endtask
+
+// ===========================================================================
+// DR-5 and DR-7: one-frame and four-frame reaction on every port
+// ===========================================================================
+
+task automatic t_reaction();
+  int c;
+  int d;
+  int k;
+  int worst;
+
+  strict_hub  = 1'b0;
+  check_order = 1'b1;
+  hub_codes   = {CODE_THROTTLE_OFF};
+  start_upstream();
+  tick(20);
+  worst = 0;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int p = 0; p < NUM_PORTS; p++) ep_par[p] = p[0] ^ pass[0];
+    tick(10);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      d = first_domain(p);
+      while (stat.dom_throttling[d] || domcmd.head_valid[d] || domcmd.throttle_on[d]) tick();
+      tick(4);
+      c = next_eof(p, cyc + 3);
+      af_once(p, d, c);
+      while (cyc < c + 12) tick();
+
+      // Upstream word 1 sampled in the phase-0 cycle c+1 or c+2
+      if (up_af_log.exists(c + 1)) begin
+        if (!up_af_log[c+1][d]) fail($sformatf("port %0d: almost-full not upstream at c+1", p));
+      end else if (!up_af_log.exists(c + 2) || !up_af_log[c+2][d]) begin
+        fail($sformatf("port %0d: almost-full not upstream at c+2", p));
+      end
+
+      // Throttle on in the first slot register at or after c+3
+      k = slot_log.exists(c + 3) ? c + 3 : c + 4;
+      expect_cmd(k, mk(CODE_THROTTLE_ON, dmask_t'(1) << d), $sformatf("port %0d reaction", p));
+      if (k + 2 - c > worst) worst = k + 2 - c;
+      tick(30);
+    end
+  end
+  $display("reaction: throttle word 0 at most c+%0d after the almost-full capture", worst);
+  if (worst > 8) fail("four-frame reaction exceeded");
+endtask
+
+// ===========================================================================
+// Echo reply upstream and echo request downstream
+// ===========================================================================
+
+task automatic t_echo_reply();
+  longint     n;
+  int         c0;
+  up_shared_t want;
+  int         seen;
+
+  strict_hub = 1'b1;
+  start_upstream();
+  tick(10);
+  n                  = parent_count + 3;
+  up_plan[n]         = idle_frame();
+  up_plan[n].kind    = DN_KIND_ECHO_REQ;
+  up_plan[n].payload = {4'd5, 33'd0};
+  wait_sent(n, c0);
+  tick(30);
+  want.kind    = UP_KIND_ECHO_REPLY;
+  want.payload = {4'd5, 18'(ECHO_TURNAROUND * FINE_STEPS + 123)};
+  if (!up_tx_log.exists(c0 + SLOT_DELAY) || up_tx_log[c0+SLOT_DELAY] != want)
+    fail("echo reply not in the frame whose word 0 leaves 16 cycles after the request");
+
+  // Downstream request to port 2 with slow control offered on every port
+  sc_offer   = '1;
+  echo_port  = 2;
+  echo_offer = 1'b1;
+  tick(40);
+  seen = 0;
+  foreach (slot_log[c]) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (slot_log[c].shared[p].kind == DN_KIND_ECHO_REQ) begin
+        if (p != 2) fail($sformatf("echo request on port %0d", p));
+        if (slot_log[c].shared[p].payload[DN_PAYLOAD_W-1-:ECHO_ID_W] != 4'd9) fail("echo id");
+        seen++;
+      end
+    end
+  end
+  if (seen != 1) fail($sformatf("echo request sent %0d times", seen));
+endtask
+
+// ===========================================================================
+// Automatic fencing on errors
+// ===========================================================================
+
+task automatic t_autofence();
+  longint n;
+  int     c0;
+
+  strict_hub = 1'b1;
+  cfg.glb.fence_thresh = 16'd3;
+  start_upstream();
+  tick(10);
+
+  // Three errors on port 0 fence it, two on port 4 do not
+  for (int i = 0; i < 3; i++) begin
+    @(negedge clk_core);
+    dn_rx.crc_err[0] = 1'b1;
+    dn_rx.crc_err[4] = (i < 2);
+    @(negedge clk_core);
+    dn_rx.crc_err[0] = 1'b0;
+    dn_rx.crc_err[4] = 1'b0;
+  end
+  tick(4);
+  if (member.active[0] || !member.fenced[0] || !stat.port_fenced[0]) fail("port 0 not fenced");
+  if (!member.active[4] || member.fenced[4]) fail("port 4 fenced early");
+  port_on[0] = 1'b0;
+
+  n = parent_count + 3;
+  up_plan[n] = cmd_frame(mk(8'h60, 8'b0001), '0, '0);
+  wait_sent(n, c0);
+  tick(20);
+  expect_cmd(c0 + SLOT_DELAY, mk(8'h60, 8'b0001), "command after fencing");
+  if (slot_log[c0+SLOT_DELAY].fc[0] != '0) fail("fenced port still carries commands");
+
+  // Disabling the port clears the fence
+  @(negedge clk_core);
+  cfg.port[0].enable = 1'b0;
+  tick(4);
+  cfg.port[0].enable = 1'b1;
+  tick(4);
+  if (!member.active[0] || member.fenced[0]) fail("fence not cleared by disable");
+  port_on[0] = 1'b1;
+  tick(10);
+endtask
+
+// ===========================================================================
+// Maximum fill, throttled count and the upstream status words
+// ===========================================================================
+
+task automatic t_aggregate();
+  logic [7:0] want_fill[NUM_DOMAINS];
+  int         want_thr [NUM_DOMAINS];
+  int         seen;
+  int         c;
+
+  strict_hub = 1'b1;
+  start_upstream();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ep_fill[p] = 8'(10 + 7 * p);
+    ep_thr[p]  = (p % 3 == 0) ? port_dmask[p] : '0;
+  end
+
+  // Port 2 is disabled, so its values must not count
+  port_on[2] = 1'b0;
+  ep_fill[2] = 8'd250;
+  ep_thr[2]  = port_dmask[2];
+  apply_cfg();
+  tick(20);
+
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    want_fill[d] = '0;
+    want_thr[d]  = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_mask(p) [d] && first_domain(p) == d && ep_fill[p] > want_fill[d])
+        want_fill[d] = ep_fill[p];
+      if (port_mask(p) [d] && ep_thr[p][d]) want_thr[d]++;
+    end
+    if (agg.max_fill[d] != want_fill[d])
+      fail($sformatf("domain %0d max fill %0d, want %0d", d, agg.max_fill[d], want_fill[d]));
+    if (int'(agg.throttled[d]) != want_thr[d])
+      fail($sformatf("domain %0d throttled %0d, want %0d", d, agg.throttled[d], want_thr[d]));
+  end
+
+  // The upstream frame names each domain in turn with its fill
+  seen = 0;
+  for (int i = 0; i < 4 * NUM_DOMAINS; i++) begin
+    @(negedge clk_core iff up_tx.valid);
+    if (up_tx.fill != want_fill[up_tx.fill_dom])
+      fail($sformatf("upstream fill of domain %0d", up_tx.fill_dom));
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (up_tx.throttled[d] != (want_thr[d] != 0))
+        fail($sformatf("upstream throttled bit %0d", d));
+    end
+    seen = seen | (1 << up_tx.fill_dom);
+  end
+  if (seen != (1 << NUM_DOMAINS) - 1) fail("fill domain does not rotate over every domain");
+
+  // A new fill on port 0 is seen by the domain controllers at c+4
+  @(negedge clk_core);
+  ep_fill[0] = 8'd240;
+  c = next_eof(0, cyc + 1);
+  while (cyc < c + 3) @(negedge clk_core);
+  if (agg.max_fill[first_domain(0)] == 8'd240) fail("fill seen before c+4");
+  @(negedge clk_core);
+  if (agg.max_fill[first_domain(0)] != 8'd240) fail("fill not seen at c+4");
+endtask
+
+// ===========================================================================
+// Drop window keeps slow control and echo off a port
+// ===========================================================================
+
+task automatic t_drop_window();
+  int sc_before;
+  int sc_during;
+
+  strict_hub = 1'b1;
+  start_upstream();
+  sc_offer = '1;
+  tick(20);
+  sc_before = sc_seq[3];
+  drop[3] = 1'b1;
+  echo_port = 3;
+  echo_offer = 1'b1;
+  tick(40);
+  sc_during = sc_seq[3] - sc_before;
+  if (sc_during > 1)
+    fail($sformatf("port 3 took %0d slow-control frames in its drop window", sc_during));
+  if (!echo_offer) fail("echo request taken in the drop window");
+  drop[3] = 1'b0;
+  tick(20);
+  if (echo_offer) fail("echo request not taken after the drop window");
+  if (sc_seq[3] - sc_before < 5) fail("slow control did not resume after the drop window");
+endtask
+
+// ===========================================================================
+// Core reset in mid-traffic and an insert in its first cycle
+// ===========================================================================
+
+task automatic t_reset_traffic();
+  longint n0;
+  int     c0;
+  int     k;
+
+  strict_hub = 1'b0;
+  hub_codes  = {8'h70};
+  start_upstream();
+  n0 = parent_count + 3;
+  for (int i = 0; i < 60; i++) up_plan[n0+i] = cmd_frame(mk(code_t'(8'h10 + i), 8'b0001), '0, '0);
+  wait_sent(n0 + 20, c0);
+
+  @(negedge clk_core);
+  rst_core_n = 1'b0;
+  tick(3);
+  @(negedge clk_core);
+  rst_core_n = 1'b1;
+
+  // Frames in flight are lost with the reset
+  foreach (up_log[c]) if (c > cyc - 2 * HUB_LATENCY) up_log.delete(c);
+  slot_log.delete();
+
+  // The counter restarts from zero, so frame 40 is ahead
+  cfg.tq_entry = '{fire_frame: FRAME_COUNT_W'(40), cmd: mk(8'h70, 8'b0010)};
+  cfg.tq_push  = 1'b1;
+  @(negedge clk_core);
+  cfg.tq_push = 1'b0;
+  if (stat.tq_fill != 1) fail("insert in the first cycle after reset not accepted");
+  wait_sent(n0 + 50, c0);
+  while (ftime.frame_count < 45) tick();
+  tick(20);
+  expect_cmd(c0 + SLOT_DELAY, mk(code_t'(8'h10 + 50), 8'b0001), "upstream command after reset");
+  k = find_slot_count(40);
+  if (k < 0) fail("no frame 40 after reset");
+  else expect_cmd(k, mk(8'h70, 8'b0010), "timed command inserted after reset");
+endtask

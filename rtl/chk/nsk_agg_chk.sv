@@ -1,0 +1,128 @@
+// =============================================================================
+// nsk_agg_chk.sv : bound assertions of aggregation and the upstream frame
+// =============================================================================
+
+module nsk_agg_chk
+  import nsk_pkg::*;
+#(
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+) (
+    input logic                        clk_core,
+    input logic                        rst_core_n,
+    input logic                        phase,
+    input logic                        sel,
+    input logic      [  NUM_PORTS-1:0] port_up,
+    input logic      [  NUM_PORTS-1:0] port_eof,
+    input logic      [  NUM_PORTS-1:0] port_crc_ok,
+    input up_frame_t                   port_frame    [  NUM_PORTS],
+    input dmask_t                      dmask         [  NUM_PORTS],
+    input logic      [NUM_DOMAINS-1:0] up_almost_full,
+    input logic                        up_echo_req,
+    input logic                        phase_move,
+    input logic                        up_valid,
+    input up_kind_e                    up_kind,
+    input logic                        reply_valid,
+    input logic                        reply_taken,
+    input logic      [            5:0] throttled     [NUM_DOMAINS]
+);
+
+  default clocking cb @(posedge clk_core);
+  endclocking
+
+  default disable iff (!rst_core_n);
+
+  // ===========================================================================
+  // Reaction chain, upstream part
+  // ===========================================================================
+
+  // Almost-full reported by a member port whose word 1 is captured at c
+  logic [NUM_DOMAINS-1:0] reported;
+  logic [NUM_DOMAINS-1:0] reported_1;
+  logic [NUM_DOMAINS-1:0] reported_2;
+
+  always_comb begin
+    reported = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_up[p] && port_eof[p] && port_crc_ok[p]) begin
+        reported = reported | NUM_DOMAINS'(port_frame[p].almost_full & dmask[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      reported_1 <= '0;
+      reported_2 <= '0;
+    end else begin
+      reported_1 <= reported;
+      reported_2 <= reported_1;
+    end
+  end
+
+  // The upstream lane samples word 1 in the phase-0 cycle, which is c+1 or
+  // c+2, so the bit is in the frame whose word 0 leaves by c+2
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
+    a_af_first :
+    assert property (reported_1[d] && !phase |-> up_almost_full[d]);
+    a_af_second :
+    assert property (reported_2[d] && !phase |-> up_almost_full[d]);
+    a_thr_range :
+    assert property (throttled[d] <= 6'(NUM_PORTS));
+  end
+
+  // ===========================================================================
+  // Upstream frame
+  // ===========================================================================
+
+  a_valid_after_sel :
+  assert property (up_valid == $past(sel));
+  a_reply_taken :
+  assert property (reply_taken |-> reply_valid && sel);
+
+  // The echo reply leaves ECHO_TURNAROUND cycles after the request's word 0,
+  // so its contents are valid 13 cycles after the request's eof cycle. A
+  // phase move in between shifts it by one word and is skipped.
+  localparam int ECHO_CYCLES = ECHO_TURNAROUND - 3;
+
+  logic [ECHO_CYCLES-1:0] echo_hist;
+  logic [ECHO_CYCLES-2:0] echo_moved_hist;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      echo_hist       <= '0;
+      echo_moved_hist <= '0;
+    end else begin
+      echo_hist       <= {echo_hist[ECHO_CYCLES-2:0], up_echo_req};
+      echo_moved_hist <= {echo_moved_hist[ECHO_CYCLES-3:0], phase_move};
+    end
+  end
+
+  a_echo_turn :
+  assert property (echo_hist[ECHO_CYCLES-1] && echo_moved_hist == '0
+                   |-> up_valid && up_kind == UP_KIND_ECHO_REPLY);
+
+endmodule
+
+bind nsk_agg nsk_agg_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_agg_chk (
+    .clk_core      (clk_core),
+    .rst_core_n    (rst_core_n),
+    .phase         (ftime.phase),
+    .sel           (ftime.sel),
+    .port_up       (dn_rx.up),
+    .port_eof      (dn_rx.eof),
+    .port_crc_ok   (dn_rx.crc_ok),
+    .port_frame    (dn_rx.frame),
+    .dmask         (member.dmask),
+    .up_almost_full(up_tx.almost_full[NUM_DOMAINS-1:0]),
+    .up_echo_req   (echo_in.valid),
+    .phase_move    (up_rx.up && up_rx.sof && ftime.phase),
+    .up_valid      (up_tx.valid),
+    .up_kind       (up_tx.up_shared.kind),
+    .reply_valid   (upreply.valid),
+    .reply_taken   (upreply.taken),
+    .throttled     (thr_sum_q)
+);

@@ -1,0 +1,72 @@
+// =============================================================================
+// nsk_dom_chk.sv : bound assertions of membership and domain controllers
+// =============================================================================
+
+module nsk_dom_chk
+  import nsk_pkg::*;
+#(
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+) (
+    input logic                     clk_core,
+    input logic                     rst_core_n,
+    input logic   [  NUM_PORTS-1:0] active,
+    input logic   [  NUM_PORTS-1:0] fenced,
+    input dmask_t                   dmask      [  NUM_PORTS],
+    input logic   [NUM_DOMAINS-1:0] almost_full,
+    input logic   [NUM_DOMAINS-1:0] throttling,
+    input logic   [NUM_DOMAINS-1:0] throttle_on,
+    input logic   [NUM_DOMAINS-1:0] head_valid,
+    input code_t                    head_code  [NUM_DOMAINS],
+    input logic   [NUM_DOMAINS-1:0] head_taken
+);
+
+  default clocking cb @(posedge clk_core);
+  endclocking
+
+  default disable iff (!rst_core_n);
+
+  // ===========================================================================
+  // Membership
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_inactive_empty :
+    assert property (!active[p] |-> dmask[p] == '0);
+    a_fenced_inactive :
+    assert property (fenced[p] |-> !active[p]);
+  end
+
+  // ===========================================================================
+  // Reaction chain, controller part
+  // ===========================================================================
+
+  // Almost-full seen at c+1 puts throttle on into the selector's input at
+  // c+2, unless the domain already throttles
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
+    a_throttle_now :
+    assert property (almost_full[d] && !throttling[d] |=> throttle_on[d]);
+    a_off_withdrawn :
+    assert property (head_valid[d] && head_code[d] == CODE_THROTTLE_OFF |-> !throttling[d]);
+    a_taken_valid :
+    assert property (head_taken[d] |-> head_valid[d]);
+  end
+
+endmodule
+
+bind nsk_dom nsk_dom_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
+) u_dom_chk (
+    .clk_core   (clk_core),
+    .rst_core_n (rst_core_n),
+    .active     (active_q),
+    .fenced     (fenced_q),
+    .dmask      (dmask_q),
+    .almost_full(agg.almost_full),
+    .throttling (throttling),
+    .throttle_on(domcmd.throttle_on[NUM_DOMAINS-1:0]),
+    .head_valid (domcmd.head_valid),
+    .head_code  (domcmd.head_code),
+    .head_taken (domcmd.head_taken)
+);

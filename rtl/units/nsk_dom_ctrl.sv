@@ -1,0 +1,151 @@
+// =============================================================================
+// nsk_dom_ctrl.sv : local controller and command queue of one domain
+// =============================================================================
+
+module nsk_dom_ctrl
+  import nsk_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 8
+) (
+    input  logic         clk_core,
+    input  logic         rst_core_n,
+    input  logic  [ 7:0] on_level,
+    input  logic  [ 7:0] off_level,
+    input  logic  [ 7:0] clear_level,
+    input  logic  [15:0] clear_holdoff,
+    input  logic         sel,
+    input  logic         almost_full,
+    input  logic         fill_valid,
+    input  logic  [ 7:0] max_fill,
+    input  logic         throttle_taken,
+    input  logic         head_taken,
+    output logic         throttling,
+    output logic         throttle_on,
+    output logic         head_valid,
+    output code_t        head_code,
+    output logic         clear,
+    output logic         qfull
+);
+
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int CNT_W = PTR_W + 1;
+
+  // ===========================================================================
+  // Thresholds
+  // ===========================================================================
+
+  // A zero throttle_on threshold or clear_level turns that fill check off
+  logic fill_high;
+  logic fill_low;
+  logic clear_due;
+
+  assign fill_high = fill_valid && (on_level != '0) && (max_fill >= on_level);
+  assign fill_low  = (on_level == '0) || !fill_valid || (max_fill < off_level);
+
+  logic [15:0] holdoff_q;
+
+  assign clear_due = sel && (holdoff_q == '0) && fill_valid && (clear_level != '0)
+                  && (max_fill >= clear_level);
+
+  // ===========================================================================
+  // Throttle state
+  // ===========================================================================
+
+  logic throttling_q;
+  logic pending_q;
+  logic turn_on;
+  logic turn_off;
+
+  // Throttle off waits until the last throttle on has been taken, so the two
+  // never leave in one frame in the wrong order.
+  assign turn_on  = !throttling_q && (almost_full || fill_high);
+  assign turn_off = throttling_q && !almost_full && fill_low && !pending_q && !clear_due;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      throttling_q <= 1'b0;
+      pending_q    <= 1'b0;
+      holdoff_q    <= '0;
+    end else begin
+      if (turn_on) throttling_q <= 1'b1;
+      else if (turn_off) throttling_q <= 1'b0;
+
+      if (turn_on) pending_q <= 1'b1;
+      else if (throttle_taken) pending_q <= 1'b0;
+
+      if (clear_due) holdoff_q <= clear_holdoff;
+      else if (sel && holdoff_q != '0) holdoff_q <= holdoff_q - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Local queue
+  // ===========================================================================
+
+  code_t                   entry_code_q [QUEUE_DEPTH];
+  logic  [QUEUE_DEPTH-1:0] entry_live_q;
+  logic  [      PTR_W-1:0] rd_ptr_q;
+  logic  [      PTR_W-1:0] wr_ptr_q;
+  logic  [      CNT_W-1:0] count_q;
+  logic                    push;
+  code_t                   push_code;
+  logic                    full;
+  logic                    head_dead;
+  logic                    pop;
+
+  assign push      = clear_due || turn_off;
+  assign push_code = clear_due ? CODE_FIFO_CLEAR : CODE_THROTTLE_OFF;
+  assign full      = (count_q == CNT_W'(QUEUE_DEPTH));
+  assign head_dead = (count_q != '0) && !entry_live_q[rd_ptr_q];
+  assign pop       = head_taken || head_dead;
+
+  // Throttle on withdraws every throttle off still queued. Withdrawn entries
+  // stay in place and are dropped when they reach the head.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      count_q      <= '0;
+      entry_live_q <= '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) entry_code_q[i] <= CODE_NONE;
+    end else begin
+      if (turn_on) begin
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (entry_code_q[i] == CODE_THROTTLE_OFF) entry_live_q[i] <= 1'b0;
+        end
+      end
+      if (push && !full) begin
+        entry_code_q[wr_ptr_q] <= push_code;
+        entry_live_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q               <= wr_ptr_q + 1'b1;
+      end
+      if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
+      count_q <= count_q + CNT_W'(push && !full) - CNT_W'(pop);
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  logic clear_q;
+  logic qfull_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      clear_q <= 1'b0;
+      qfull_q <= 1'b0;
+    end else begin
+      clear_q <= clear_due && !full;
+      qfull_q <= push && full;
+    end
+  end
+
+  assign throttling  = throttling_q;
+  assign throttle_on = pending_q;
+  assign head_valid  = (count_q != '0) && entry_live_q[rd_ptr_q];
+  assign head_code   = entry_code_q[rd_ptr_q];
+  assign clear       = clear_q;
+  assign qfull       = qfull_q;
+
+endmodule
