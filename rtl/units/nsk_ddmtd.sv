@@ -155,6 +155,7 @@ module nsk_ddmtd
     .sample      (sample),
     .offset      (cfg.glb.ddmtd_offset),
     .phase       (phase.phase),
+    .phase_sub   (phase.sub),
     .phase_valid (phase.valid),
     .phase_update(phase.update)
   );

@@ -15,6 +15,7 @@ module nsk_ddmtd_avg
   input  logic [ SAMPLE_W-1:0] sample      [NUM_LANES],
   input  logic [  PHASE_W-1:0] offset,
   output logic [  PHASE_W-1:0] phase       [NUM_LANES],
+  output logic [SUBCYCLE_W-1:0] phase_sub   [NUM_LANES],
   output logic [NUM_LANES-1:0] phase_valid,
   output logic [NUM_LANES-1:0] phase_update
 );
@@ -29,6 +30,8 @@ module nsk_ddmtd_avg
   localparam int REF_SHIFT    = PHASE_FRAC_W - 1;
   localparam int SUM_SHIFT    = PHASE_FRAC_W - 1 - BLOCK_LOG2;
   localparam int PHASE_PERIOD = DDMTD_N << PHASE_FRAC_W;
+  localparam int SUB_SHIFT    = 24;
+  localparam logic [16:0] SUB_MULT = 17'd70198;
   // verilog_format: on
 
   // ===========================================================================
@@ -183,6 +186,11 @@ module nsk_ddmtd_avg
   // ===========================================================================
 
   logic [PHASE_W+1:0] shifted;
+  logic [SUBCYCLE_W-1:0] sub_next;
+
+  // floor(phase / 239) gives T/256 units, by a multiply with ceil(2^24 / 239),
+  // exact for every phase below 2^16
+  assign sub_next = SUBCYCLE_W'((32'(shifted[PHASE_W-1:0]) * 32'(SUB_MULT)) >> SUB_SHIFT);
 
   always_comb begin
     shifted = (PHASE_W + 2)'(c_mean) + (PHASE_W + 2)'(offset);
@@ -196,7 +204,8 @@ module nsk_ddmtd_avg
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        phase[l] <= '0;
+        phase[l]     <= '0;
+        phase_sub[l] <= '0;
       end
       phase_valid  <= '0;
       phase_update <= '0;
@@ -204,6 +213,7 @@ module nsk_ddmtd_avg
       phase_update <= '0;
       if (c_valid) begin
         phase[c_lane]        <= shifted[PHASE_W-1:0];
+        phase_sub[c_lane]    <= sub_next;
         phase_valid[c_lane]  <= 1'b1;
         phase_update[c_lane] <= 1'b1;
       end
