@@ -6,7 +6,7 @@ BUILD_DIR ?= $(CURDIR)/build
 BUILDS    := large small
 export BUILD_DIR
 
-.PHONY: all lint test elab latency model synth pnr formal mutants clean
+.PHONY: all lint test elab cal_spread latency model synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -43,6 +43,9 @@ elab-%:
 model:
 	model/run_models.sh
 
+cal_spread:
+	dv/tb/run.sh top_cal_spread 1 | grep -E '^(cal_spread_ps|top_cal_spread:)'
+
 latency:
 	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000
 
@@ -51,6 +54,9 @@ synth:
 
 pnr:
 	syn/pnr.sh small
+
+coverage:
+	dv/coverage.sh
 
 formal:
 	formal/run_formal.sh

@@ -709,9 +709,10 @@ credit count is inserted after the buffer, so credits are not delayed.
 9.2 Scheduled Update
 --------------------
 
-New settings take effect only at a scheduled frame A, given by frame count and
-at least 64 frames ahead of the frame being assembled when the update is
-requested. Frames assembled before A keep the old delay and frames from A on
+New settings take effect only at a scheduled frame A, given by frame count,
+at least 64 and less than 32,768 frames ahead of the frame being assembled
+when the update is requested. A request outside that range is cancelled and
+reported. Frames assembled before A keep the old delay and frames from A on
 use the new one. On an increase the lane inserts idle fill frames into the
 gap. On a decrease by k frames, the frames assembled in the k frames before A
 are never sent. The hub keeps those frames free of slow-control bytes and echo

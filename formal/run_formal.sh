@@ -8,22 +8,24 @@ out=${BUILD_DIR:-build}/formal
 mkdir -p "$out"
 
 pass=0; fail=0
-for sby_file in formal/*/*.sby; do
+while read -r sby_file task; do
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
-  tasks=$(awk '/^\[tasks\]/{f=1; next} /^\[/{f=0} f && NF {print $1}' "$sby_file")
-  for task in ${tasks:-default}; do
-    work=$(realpath -m "$out/${name}_$task")
-    if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$(basename "$sby_file")" $([ "$task" = default ] || echo "$task")) >"$out/${name}_$task.log" 2>&1 \
-       && grep -q 'DONE (PASS' "$out/${name}_$task.log"; then
-      echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log")"
-      pass=$((pass + 1))
-    else
-      echo "FAIL  $name $task (log $out/${name}_$task.log)"
-      fail=$((fail + 1))
-    fi
-  done
-done
+  work=$(realpath -m "$out/${name}_$task")
+  if [ ! -f "$sby_file" ]; then
+    echo "FAIL  $name $task (file missing)"
+    fail=$((fail + 1))
+    continue
+  fi
+  if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$(basename "$sby_file")" "$task") >"$out/${name}_$task.log" 2>&1 \
+     && grep -q 'DONE (PASS' "$out/${name}_$task.log"; then
+    echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log")"
+    pass=$((pass + 1))
+  else
+    echo "FAIL  $name $task (log $out/${name}_$task.log)"
+    fail=$((fail + 1))
+  fi
+done < <(grep -v '^\s*#' formal/tasks.txt | grep -v '^\s*$')
 
 # Simulation twins: the same properties as concurrent SVA in Verilator
 for sim_file in formal/*/*_sim.sv; do

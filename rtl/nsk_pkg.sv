@@ -38,6 +38,7 @@ package nsk_pkg;
   localparam int EQ_FRAMES          = 64;
   localparam int EQ_LEAD_FRAMES     = 64;   // minimum lead of a scheduled update
   localparam int FRAME_COUNT_W      = 48;
+  localparam int LANE_COUNT_W       = 16;   // frame count bits a transmit lane keeps
 
   // DDMTD: helper clock is 239/240 of the core clock
   localparam int DDMTD_N            = 239;

@@ -184,7 +184,7 @@ module nsk_top
 
     // Frame contents
     assign tx.valid       = slot.valid;
-    assign tx.frame_count = slot.frame_count;
+    assign tx.frame_count = slot.frame_count[LANE_COUNT_W-1:0];
     assign tx.fc          = slot.fc[p];
     assign tx.shared      = slot.shared[p];
     assign tx.credit      = credit.count[p];
@@ -198,7 +198,7 @@ module nsk_top
 
     // Scheduled updates
     assign tx.eq_push   = eq.push && (eq.push_port == PORT_IDX_W'(p));
-    assign tx.eq_frame  = eq.frame;
+    assign tx.eq_frame  = eq.frame[LANE_COUNT_W-1:0];
     assign tx.eq_depth  = eq.depth;
     assign tx.eq_parity = eq.parity;
     assign tx.eq_fine   = eq.fine;

@@ -6,8 +6,10 @@ interface nsk_lane_tx_if ();
   import nsk_pkg::*;
 
   // Downstream-format contents, one frame per valid pulse
+  // Frame counts are the low LANE_COUNT_W bits; a scheduled frame lies less
+  // than 2^(LANE_COUNT_W-1) frames ahead
   logic                     valid;
-  logic [FRAME_COUNT_W-1:0] frame_count;
+  logic [LANE_COUNT_W-1:0]  frame_count;
   cmd_t                     fc;
   dn_shared_t               shared;
   logic [CREDIT_W-1:0]      credit;       // sampled as the frame leaves
@@ -24,7 +26,7 @@ interface nsk_lane_tx_if ();
 
   // Scheduled equalization update
   logic                     eq_push;
-  logic [FRAME_COUNT_W-1:0] eq_frame;
+  logic [LANE_COUNT_W-1:0]  eq_frame;
   logic [EQ_DEPTH_W-1:0]    eq_depth;
   logic                     eq_parity;
   logic [FINE_W-1:0]        eq_fine;

@@ -224,7 +224,7 @@ module nsk_agg
   // ===========================================================================
 
   logic                           tx_valid_q;
-  logic       [FRAME_COUNT_W-1:0] tx_count_q;
+  logic       [ LANE_COUNT_W-1:0] tx_count_q;
   dmask_t                         tx_throttled_q;
   logic       [              7:0] tx_fill_q;
   logic       [    DOM_PTR_W-1:0] fill_ptr_q;
@@ -265,7 +265,7 @@ module nsk_agg
     end else begin
       tx_valid_q <= sel;
       if (sel) begin
-        tx_count_q     <= ftime.frame_count;
+        tx_count_q     <= ftime.frame_count[LANE_COUNT_W-1:0];
         tx_throttled_q <= throttled_any;
         tx_fill_q      <= max_fill[fill_ptr_q];
         tx_fill_dom_q  <= fill_ptr_q;

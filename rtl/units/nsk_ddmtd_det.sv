@@ -28,24 +28,17 @@ module nsk_ddmtd_det
   // Sampler and synchronizer
   // ===========================================================================
 
-  logic sampled;
   logic level;
 
-  always_ff @(posedge clk_helper) begin
-    if (!rst_helper_n) begin
-      sampled <= 1'b0;
-    end else begin
-      sampled <= clk_sampled;
-    end
-  end
-
+  // The sampled clock enters the synchronizer's first stage directly, so the
+  // timing exception on that stage covers the sampler too
   nsk_sync_bit #(
-    .STAGES     (2),
+    .STAGES     (3),
     .RESET_VALUE(1'b0)
   ) u_sync (
     .clk  (clk_helper),
     .rst_n(rst_helper_n),
-    .d    (sampled),
+    .d    (clk_sampled),
     .q    (level)
   );
 

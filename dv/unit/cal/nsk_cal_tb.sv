@@ -262,7 +262,6 @@ module nsk_cal_tb;
       eq.applied_depth[p]  <= EQ_DEPTH_W'(depth[p]);
       eq.applied_parity[p] <= parity[p][0];
       eq.applied_fine[p]   <= FINE_W'(fine[p]);
-      eq.pending[p]        <= pending[p];
     end
 
     // An echo request seen in a selector cycle goes into that frame. Word 0
