@@ -7,3 +7,5 @@ rtl/chk/nsk_fc_arb_chk.sv
 rtl/chk/nsk_dom_chk.sv
 rtl/chk/nsk_agg_chk.sv
 rtl/chk/nsk_regs_chk.sv
+rtl/chk/nsk_sc_fwd_chk.sv
+rtl/chk/nsk_sc_merge_chk.sv

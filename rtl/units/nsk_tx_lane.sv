@@ -2,10 +2,6 @@
 // nsk_tx_lane.sv : transmit lane, equalization and framing
 // =============================================================================
 
-// Placeholder: ports only, outputs tied off
-
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
 module nsk_tx_lane
   import nsk_pkg::*;
 #(
@@ -13,27 +9,453 @@ module nsk_tx_lane
   parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS,
   parameter bit UPLINK    = 1'b0
 ) (
-  input  logic                       clk_core,
-  input  logic                       rst_core_n,
-  output logic [nsk_pkg::WORD_W-1:0] tx_word,
-  output logic [nsk_pkg::FINE_W-1:0] tx_fine,
-  nsk_time_if.user                   ftime,
-  nsk_lane_tx_if.lane                tx
+  input  logic                                     clk_core,
+  input  logic                                     rst_core_n,
+  output logic               [nsk_pkg::WORD_W-1:0] tx_word,
+  output logic               [nsk_pkg::FINE_W-1:0] tx_fine,
+         nsk_time_if.user                          ftime,
+         nsk_lane_tx_if.lane                       tx
 );
 
-  assign tx_word           = '0;
-  assign tx_fine           = '0;
-  assign tx.drop_window    = 1'b0;
-  assign tx.launch         = 1'b0;
-  assign tx.launch_fine    = '0;
-  assign tx.applied_depth  = '0;
-  assign tx.applied_parity = 1'b0;
-  assign tx.applied_fine   = '0;
-  assign tx.eq_pending     = 1'b0;
-  assign tx.eq_done        = 1'b0;
-  assign tx.eq_cancel      = 1'b0;
-  assign tx.parity_error   = 1'b0;
+  // Buffer entry: fast-control slot and shared slot, one parity bit per group
+  localparam int ENTRY_W = CMD_W + KIND_W + DN_PAYLOAD_W;
+  localparam int PARITY_W = 8;
+  localparam int GROUP_W = ENTRY_W / PARITY_W;
+  localparam int RAM_W = ENTRY_W + PARITY_W;
+  localparam int UP_ENTRY_W = MAX_DOMAINS + 8 + DOM_IDX_W + KIND_W + UP_PAYLOAD_W;
+  localparam int UP_LOW_W = 8;  // payload bits carried in word 1
+
+  localparam int W0_DATA_W = WORD_W - HEADER_W;
+  localparam int W1_DATA_W = WORD_W - CRC_W;
+  localparam int REL_W = 8;
+
+  localparam logic [W0_DATA_W-1:0] WHITEN_W0 = WHITEN_PATTERN[PAYLOAD_W-1:W1_DATA_W];
+  localparam logic [W1_DATA_W-1:0] WHITEN_W1 = WHITEN_PATTERN[W1_DATA_W-1:0];
+
+  typedef enum logic [1:0] {
+    SRC_IDLE   = 2'd0,
+    SRC_BYPASS = 2'd1,
+    SRC_RAM    = 2'd2
+  } source_e;
+
+  if (!UPLINK && LANE >= NUM_PORTS) begin : g_bad_lane
+    $error("nsk_tx_lane: downstream lane index out of range");
+  end
+
+  // ===========================================================================
+  // Frame grid
+  // ===========================================================================
+
+  // Phase-0 cycles take the slot and decide what leaves, phase-1 cycles
+  // write the buffer and present the chosen entry
+  logic assemble;
+  logic present;
+
+  assign assemble = !ftime.phase;
+  assign present  = ftime.phase;
+
+  // ===========================================================================
+  // Scheduled update
+  // ===========================================================================
+
+  logic [FRAME_COUNT_W-1:0] asm_count;
+  logic [FRAME_COUNT_W-1:0] next_count;
+  logic [FRAME_COUNT_W-1:0] rel_full;
+  logic [FRAME_COUNT_W-1:0] lead_full;
+  logic [FRAME_COUNT_W-1:0] sel_rel_full;
+  logic [        REL_W-1:0] rel;
+  logic [        REL_W-1:0] sel_rel;
+  logic                     rel_near;
+  logic                     sel_rel_near;
+
+  logic                     pend;
+  logic [FRAME_COUNT_W-1:0] pend_frame;
+  logic [   EQ_DEPTH_W-1:0] pend_depth;
+  logic                     pend_parity;
+  logic [       FINE_W-1:0] pend_fine;
+  logic                     pend_inc;
+  logic                     pend_dec;
+  logic [   EQ_DEPTH_W-1:0] pend_drop;
+  logic                     pend_seen;
+  logic                     in_flight;
+
+  logic [   EQ_DEPTH_W-1:0] sched_depth;
+  logic                     sched_parity;
+  logic [       FINE_W-1:0] sched_fine;
+
+  logic [   EQ_DEPTH_W-1:0] push_depth;
+  logic                     push_parity;
+  logic                     push_ok;
+  logic                     do_switch;
+  logic                     do_gap;
+  logic                     take_switch;
+  logic                     take_gap;
+  logic                     cancel_jump;
+  logic                     past_switch;
+  logic                     past_frame;
+  logic                     cancel_cmd;
+  logic                     in_window;
+  logic                     has_cmd;
+  logic                     cancel_q;
+  logic                     done_q;
+  logic [   EQ_DEPTH_W-1:0] use_depth;
+  logic [   EQ_DEPTH_W-1:0] base_depth;
+  logic                     use_parity;
+
+  // The upstream lane has no buffer and takes only the fine code
+  assign push_depth = UPLINK ? '0 : tx.eq_depth;
+  assign push_parity = UPLINK ? 1'b0 : tx.eq_parity;
+
+  assign next_count = tx.valid ? tx.frame_count : asm_count + 1'b1;
+
+  // Frame distance to A; only small distances matter, so compare 8 bits
+  // once the upper bits show the distance is in [-128, 128)
+  assign rel_full = next_count - pend_frame;
+  assign rel = rel_full[REL_W-1:0];
+  assign rel_near     = (rel_full[FRAME_COUNT_W-1:REL_W-1] == '0) ||
+                        (rel_full[FRAME_COUNT_W-1:REL_W-1] == '1);
+  assign sel_rel_full = ftime.frame_count - pend_frame;
+  assign sel_rel = sel_rel_full[REL_W-1:0];
+  assign sel_rel_near = (sel_rel_full[FRAME_COUNT_W-1:REL_W-1] == '0) ||
+                        (sel_rel_full[FRAME_COUNT_W-1:REL_W-1] == '1);
+  assign lead_full = tx.eq_frame - ftime.frame_count;
+  assign push_ok = !lead_full[FRAME_COUNT_W-1] && (lead_full >= FRAME_COUNT_W'(EQ_LEAD_FRAMES));
+
+  // Switch when frame A leaves at its new delay, insert fill frames while
+  // an increase opens the gap
+  assign do_switch = pend && rel_near && (rel == REL_W'(pend_depth));
+  assign do_gap    = pend && pend_inc && rel_near && !rel[REL_W-1] &&
+                     (rel >= REL_W'(sched_depth)) && (rel < REL_W'(pend_depth));
+
+  // A reload that skips A, or moves the count after A, loses the switch point
+  assign past_switch = !rel_near || rel[REL_W-1] || (rel > REL_W'(pend_depth));
+  assign past_frame = !rel_full[FRAME_COUNT_W-1] && (rel_full != '0);
+  assign cancel_jump = pend && (pend_seen ? past_switch : past_frame);
+
+  // Frames of the drop window must carry no command for the port
+  assign in_window = pend_dec && rel_near && rel[REL_W-1] && ((-rel) <= REL_W'(pend_drop));
+  assign has_cmd   = ((tx.fc.code != CODE_NONE) && |(tx.fc.mask & tx.dmask)) ||
+                     ((tx.shared.kind == DN_KIND_CMDS) &&
+                      (((tx.shared.payload[CMDS_POS1_MSB-:CODE_W] != CODE_NONE) &&
+                        |(tx.shared.payload[CMDS_POS1_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask)) ||
+                       ((tx.shared.payload[CMDS_POS2_MSB-:CODE_W] != CODE_NONE) &&
+                        |(tx.shared.payload[CMDS_POS2_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask))));
+  assign cancel_cmd = pend && tx.valid && in_window && has_cmd;
+
+  assign take_switch = do_switch && !cancel_jump && !cancel_cmd;
+  assign take_gap = do_gap && !cancel_jump && !cancel_cmd;
+  assign use_depth = take_switch ? pend_depth : sched_depth;
+  assign use_parity = take_switch ? pend_parity : sched_parity;
+  assign base_depth = (assemble && take_switch) ? pend_depth : sched_depth;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      asm_count    <= '0;
+      pend         <= 1'b0;
+      pend_frame   <= '0;
+      pend_depth   <= '0;
+      pend_parity  <= 1'b0;
+      pend_fine    <= '0;
+      pend_inc     <= 1'b0;
+      pend_dec     <= 1'b0;
+      pend_drop    <= '0;
+      pend_seen    <= 1'b0;
+      sched_depth  <= '0;
+      sched_parity <= 1'b0;
+      sched_fine   <= '0;
+      cancel_q     <= 1'b0;
+    end else begin
+      cancel_q <= 1'b0;
+
+      // Once per frame
+      if (assemble) begin
+        asm_count <= next_count;
+        if (cancel_jump || cancel_cmd) begin
+          pend     <= 1'b0;
+          cancel_q <= 1'b1;
+        end else if (take_switch) begin
+          pend         <= 1'b0;
+          sched_depth  <= pend_depth;
+          sched_parity <= pend_parity;
+          sched_fine   <= pend_fine;
+        end else if (pend && rel_near && (rel == '0)) begin
+          pend_seen <= 1'b1;
+        end
+      end
+
+      // New request, after the frame step so that it replaces a pending one
+      // even in the cycle that one is applied or cancelled
+      if (tx.eq_push) begin
+        if (!push_ok) begin
+          cancel_q <= 1'b1;
+        end else begin
+          pend        <= 1'b1;
+          pend_frame  <= tx.eq_frame;
+          pend_depth  <= push_depth;
+          pend_parity <= push_parity;
+          pend_fine   <= tx.eq_fine;
+          pend_inc    <= !UPLINK && (tx.eq_depth > base_depth);
+          pend_dec    <= !UPLINK && (tx.eq_depth < base_depth);
+          pend_drop   <= base_depth - push_depth;
+          pend_seen   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Payload register and equalization buffer
+  // ===========================================================================
+
+  source_e source;
+  source_e s_source;
+  logic    s_parity;
+  logic    s_switch;
+  logic    h_parity;
+  logic    h_switch;
+  logic    h_perr;
+  logic    s_perr;
+
+  always_comb begin
+    if (take_gap) begin
+      source = SRC_IDLE;
+    end else if (use_depth == '0) begin
+      source = SRC_BYPASS;
+    end else begin
+      source = SRC_RAM;
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      s_source <= SRC_IDLE;
+      s_parity <= 1'b0;
+      s_switch <= 1'b0;
+      h_parity <= 1'b0;
+      h_switch <= 1'b0;
+      h_perr   <= 1'b0;
+    end else if (assemble) begin
+      s_source <= source;
+      s_parity <= use_parity;
+      s_switch <= take_switch;
+    end else begin
+      h_parity <= s_parity;
+      h_switch <= s_switch;
+      h_perr   <= s_perr;
+    end
+  end
+
+  // Per-format contents of the frame presented from S and held in H
+  logic [W0_DATA_W-1:0] s_word0;
+  logic [W0_DATA_W-1:0] h_word0;
+  logic [W1_DATA_W-1:0] h_word1;
+  logic                 s_echo;
+  logic                 h_echo;
+
+  if (!UPLINK) begin : g_dn
+
+    logic [   ENTRY_W-1:0] entry;
+    logic [   ENTRY_W-1:0] payload_q;
+    logic [EQ_DEPTH_W-1:0] write_ptr;
+    logic                  ram_en;
+    logic                  ram_we;
+    logic [EQ_DEPTH_W-1:0] ram_addr;
+    logic [     RAM_W-1:0] ram_wdata;
+    logic [     RAM_W-1:0] ram_rdata;
+    logic [  PARITY_W-1:0] parity_gen;
+    logic [  PARITY_W-1:0] parity_chk;
+    logic [   ENTRY_W-1:0] s_entry;
+    logic [   ENTRY_W-1:0] h_entry;
+
+    assign entry = {tx.fc, tx.shared};
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        payload_q <= '0;
+        write_ptr <= '0;
+      end else if (assemble) begin
+        payload_q <= tx.valid ? entry : '0;
+        write_ptr <= write_ptr + 1'b1;
+      end
+    end
+
+    // Buffer access: write in phase-1 cycles, read in phase-0 cycles
+    for (genvar g = 0; g < PARITY_W; g++) begin : g_parity
+      assign parity_gen[g] = ^payload_q[g*GROUP_W+:GROUP_W];
+      assign parity_chk[g] = ^ram_rdata[g*GROUP_W+:GROUP_W];
+    end
+
+    assign ram_en    = present || (source == SRC_RAM);
+    assign ram_we    = present;
+    assign ram_addr  = present ? write_ptr : write_ptr + 1'b1 - use_depth;
+    assign ram_wdata = {parity_gen, payload_q};
+
+    nsk_ram_sp #(
+      .DEPTH(EQ_FRAMES),
+      .WIDTH(RAM_W)
+    ) u_buffer (
+      .clk  (clk_core),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+    );
+
+    always_comb begin
+      case (s_source)
+        SRC_BYPASS: s_entry = payload_q;
+        SRC_RAM:    s_entry = ram_rdata[ENTRY_W-1:0];
+        default:    s_entry = '0;
+      endcase
+    end
+
+    assign s_perr = (s_source == SRC_RAM) && (parity_chk != ram_rdata[RAM_W-1:ENTRY_W]);
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        h_entry <= '0;
+      end else if (present) begin
+        h_entry <= s_entry;
+      end
+    end
+
+    // Credit count and whitening after the buffer
+    assign s_word0 = {s_entry[ENTRY_W-1-:CMD_W], tx.credit,
+                      s_entry[ENTRY_W-CMD_W-1:W1_DATA_W]} ^ WHITEN_W0;
+    assign h_word0 = {h_entry[ENTRY_W-1-:CMD_W], tx.credit,
+                      h_entry[ENTRY_W-CMD_W-1:W1_DATA_W]} ^ WHITEN_W0;
+    assign h_word1 = h_entry[W1_DATA_W-1:0] ^ WHITEN_W1;
+    assign s_echo = s_entry[DN_PAYLOAD_W+:KIND_W] == DN_KIND_ECHO_REQ;
+    assign h_echo = h_entry[DN_PAYLOAD_W+:KIND_W] == DN_KIND_ECHO_REQ;
+
+  end else begin : g_up
+
+    logic [UP_ENTRY_W-1:0] entry;
+    logic [UP_ENTRY_W-1:0] payload_q;
+    logic [UP_ENTRY_W-1:0] s_entry;
+    logic [UP_ENTRY_W-1:0] h_entry;
+
+    assign entry = {tx.throttled, tx.fill, tx.fill_dom, tx.up_shared};
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        payload_q <= '0;
+      end else if (assemble) begin
+        payload_q <= tx.valid ? entry : '0;
+      end
+    end
+
+    assign s_entry = (s_source == SRC_BYPASS) ? payload_q : '0;
+    assign s_perr  = 1'b0;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        h_entry <= '0;
+      end else if (present) begin
+        h_entry <= s_entry;
+      end
+    end
+
+    // Almost-full and error are taken live, in the cycle before word 1
+    // leaves; their path is register, word-1 CRC part, output register
+    assign s_word0 = s_entry[UP_ENTRY_W-1:UP_LOW_W] ^ WHITEN_W0;
+    assign h_word0 = h_entry[UP_ENTRY_W-1:UP_LOW_W] ^ WHITEN_W0;
+    assign h_word1 = {tx.almost_full, tx.error, h_entry[UP_LOW_W-1:0]} ^ WHITEN_W1;
+    assign s_echo  = 1'b0;
+    assign h_echo  = 1'b0;
+
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  // A parity change leaves one filler word (0 to 1) or cuts the last frame
+  // of the old parity short (1 to 0); the far end realigns either way
+  logic                  load_s0;
+  logic                  load_h0;
+  logic                  load_h1;
+  logic                  word0_sent;
+  logic                  load0;
+  logic [    WORD_W-1:0] word0;
+  logic [    WORD_W-1:0] word1;
+  logic [     CRC_W-1:0] crc0;
+  logic [     CRC_W-1:0] crc0_q;
+  logic                  load_perr;
+  logic                  load_switch;
+  logic                  load_echo;
+  logic                  launch_q;
+  logic                  perr_q;
+  logic [EQ_DEPTH_W-1:0] applied_depth;
+  logic                  applied_parity;
+
+  assign load_s0     = present && !s_parity;
+  assign load_h0     = !present && h_parity;
+  assign load_h1     = word0_sent && (present ? (s_parity && h_parity) : !h_parity);
+  assign load0       = load_s0 || load_h0;
+
+  assign word0       = {FRAME_HEADER, load_s0 ? s_word0 : h_word0};
+  assign load_perr   = load_s0 ? s_perr : h_perr;
+  assign load_switch = load_s0 ? s_switch : h_switch;
+  assign load_echo   = load_s0 ? s_echo : h_echo;
+  assign crc0        = crc16_word0(word0) ^ {CRC_W{load_perr}};
+  assign word1       = {h_word1, crc0_q ^ crc16_word1(h_word1)};
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      tx_word        <= '0;
+      crc0_q         <= '0;
+      tx_fine        <= '0;
+      applied_depth  <= '0;
+      applied_parity <= 1'b0;
+      launch_q       <= 1'b0;
+      word0_sent     <= 1'b0;
+      perr_q         <= 1'b0;
+      done_q         <= 1'b0;
+      in_flight      <= 1'b0;
+    end else begin
+      launch_q <= load0 && load_echo;
+      perr_q   <= load0 && load_perr;
+      done_q   <= load0 && load_switch;
+
+      // No word 1 leaves before the first word 0 after reset
+      if (load0) word0_sent <= 1'b1;
+
+      if (load0) begin
+        tx_word <= word0;
+        crc0_q  <= crc0;
+      end else if (load_h1) begin
+        tx_word <= word1;
+      end else begin
+        tx_word <= '0;
+      end
+
+      if (load0 && load_switch) begin
+        tx_fine        <= sched_fine;
+        applied_depth  <= sched_depth;
+        applied_parity <= sched_parity;
+        in_flight      <= 1'b0;
+      end else if (assemble && take_switch) begin
+        in_flight <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  assign tx.drop_window    = pend && pend_dec && sel_rel_near && sel_rel[REL_W-1] &&
+                             ((-sel_rel) <= REL_W'(pend_drop));
+  assign tx.launch = launch_q;
+  assign tx.launch_fine = tx_fine;
+  assign tx.applied_depth = applied_depth;
+  assign tx.applied_parity = applied_parity;
+  assign tx.applied_fine = tx_fine;
+  assign tx.eq_pending = pend || in_flight;
+  assign tx.eq_done = done_q;
+  assign tx.eq_cancel = cancel_q;
+  assign tx.parity_error = perr_q;
 
 endmodule
-/* verilator lint_on UNUSEDPARAM */
-/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,727 @@
+// =============================================================================
+// nsk_rx_lane_tb.sv : receive lane against a clock-slip SerDes model
+// =============================================================================
+
+`timescale 1fs / 1fs
+
+module nsk_rx_lane_tb #(
+  parameter bit UPLINK = 1'b0,
+  parameter int SEED   = 1
+);
+  import nsk_pkg::*;
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int NUM_PORTS = 4;
+  localparam int LANE = UPLINK ? NUM_PORTS : 1;
+  localparam int DN_INDEX = UPLINK ? 0 : LANE;
+  localparam longint T = 64'd12_500_000;  // core period, fs
+  localparam longint UI = T / WORD_W;  // 312.5 ps
+  localparam longint TCO = 64'd50_000;  // SerDes word after its edge
+  localparam longint SERDES_LAT = 64'd2_000_000;  // last bit in to rx_clk edge
+  localparam longint CORE_START = 64'd1_000_000;
+  localparam int PERIOD = DDMTD_N * 256;  // phase units per T
+  localparam int UPDATE_EVERY = 64;  // core cycles per phase result
+  localparam int LOCK_GOOD = 6;
+  localparam int LOSS_BAD = 4;
+  localparam longint WATCHDOG = 64'd3_000_000;  // core cycles
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic              clk_core = 1'b0;
+  logic              rst_core_n = 1'b0;
+  logic              rx_clk = 1'b0;
+  logic              rx_lock = 1'b0;
+  logic [WORD_W-1:0] rx_word = '0;
+  logic              rx_bitslip;
+
+  nsk_cfg_if #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(4)
+  ) cfg ();
+
+  nsk_phase_if #(.NUM_LANES(NUM_PORTS + 1)) phase ();
+
+  nsk_lane_rx_if rx ();
+
+  nsk_rx_lane #(
+    .LANE     (LANE),
+    .NUM_PORTS(NUM_PORTS),
+    .UPLINK   (UPLINK)
+  ) dut (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .rx_clk    (rx_clk),
+    .rx_lock   (rx_lock),
+    .rx_word   (rx_word),
+    .rx_bitslip(rx_bitslip),
+    .cfg       (cfg),
+    .phase     (phase),
+    .rx        (rx)
+  );
+
+  // ===========================================================================
+  // Scoreboard state
+  // ===========================================================================
+
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR at %0t fs: %s", $time, msg);
+  endtask
+
+  // ===========================================================================
+  // Frame source
+  // ===========================================================================
+
+  dn_frame_t               frame_fields         [longint];
+  logic      [FRAME_W-1:0] frame_bits           [longint];
+  bit                      bad_hdr              [longint];
+  bit                      bad_crc              [longint];
+  int                      error_permille = 0;
+  longint                  force_bad_from = -1;
+  int                      force_bad_count = 0;
+
+  // Repeated frames whose word 1 also starts with the header pattern
+  bit                      repeat_frames = 1'b0;
+  dn_frame_t               repeat_fields;
+
+  function automatic void make_frame(input longint n);
+    dn_frame_t               f;
+    logic      [FRAME_W-1:0] b;
+    int                      flip;
+    f.fc.code = code_t'($urandom);
+    f.fc.mask = dmask_t'($urandom);
+    f.credit  = 4'($urandom);
+    f.kind    = dn_kind_e'($urandom_range(0, 6));
+    f.payload = {5'($urandom), 32'($urandom)};
+    if (repeat_frames) f = repeat_fields;
+    b          = dn_pack(f);
+    bad_hdr[n] = 1'b0;
+    bad_crc[n] = 1'b0;
+    if ((n >= force_bad_from && n < force_bad_from + force_bad_count) || ($urandom_range(
+            0, 999
+        ) < error_permille)) begin
+      if ($urandom_range(0, 1) == 0) begin
+        bad_hdr[n] = 1'b1;
+        b[FRAME_W-1-$urandom_range(0, HEADER_W-1)] ^= 1'b1;
+      end else begin
+        bad_crc[n] = 1'b1;
+        flip       = $urandom_range(0, FRAME_W - HEADER_W - 1);
+        b[flip] ^= 1'b1;
+      end
+    end
+    frame_fields[n] = f;
+    frame_bits[n]   = b;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] word_at(input longint start);
+    logic [WORD_W-1:0] w;
+    for (int i = 0; i < WORD_W; i++) begin
+      longint j;
+      longint n;
+      int     pos;
+      j   = start + i;
+      n   = j / FRAME_W;
+      pos = int'(j % FRAME_W);
+      if (!frame_bits.exists(n)) make_frame(n);
+      w[WORD_W-1-i] = frame_bits[n][FRAME_W-1-pos];
+    end
+    return w;
+  endfunction
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+
+  initial begin
+    #(CORE_START);
+    forever begin
+      clk_core = 1'b1;
+      #(T / 2);
+      clk_core = 1'b0;
+      #(T / 2);
+    end
+  end
+
+  function automatic longint edge_after(input longint t);
+    if (t < CORE_START) return 0;
+    return (t - CORE_START) / T + 1;
+  endfunction
+
+  // ===========================================================================
+  // Clock-slip SerDes and capture prediction
+  // ===========================================================================
+
+  // Bit j of the stream arrives at t0 + j*UI. The word starting at bit s is
+  // presented at t0 + (s+40)*UI + SERDES_LAT, and a slip lengthens the next
+  // period by one UI, so the recovered clock follows the word boundary.
+  typedef struct {
+    longint n;
+    int     w;
+    bit     aligned;
+    longint launch;
+    longint phi;
+    bit     fall;
+    longint rule_edge;
+  } capture_t;
+
+  capture_t captures            [longint];
+  longint   t0;
+  longint   stream_pos = 0;
+  int       lock_offset = 0;
+  bit       lock_applied = 1'b0;
+  longint   last_edge = 0;
+  longint   slips = 0;
+
+  function automatic void record_launch(input longint start, input longint r);
+    capture_t c;
+    longint   m1;
+    longint   m_cap;
+    m1              = edge_after(r);
+    c.phi           = CORE_START + m1 * T - r;
+    c.fall          = rx.cap_fall;
+    c.launch        = r;
+    c.n             = start / FRAME_W;
+    c.aligned       = (start % WORD_W) == 0;
+    c.w             = int'((start % FRAME_W) / WORD_W);
+    c.rule_edge     = (c.phi >= T / 4) ? m1 : m1 + 1;
+    m_cap           = (c.fall && c.phi < T / 2) ? m1 + 1 : m1;
+    captures[m_cap] = c;
+  endfunction
+
+  initial begin
+    longint e;
+    longint prev_start;
+    bit     slip;
+    prev_start = 0;
+    forever begin
+      if (rx_lock && !lock_applied) begin
+        stream_pos   = stream_pos + longint'((lock_offset - int'(stream_pos % FRAME_W) + FRAME_W) % FRAME_W);
+        lock_applied = 1'b1;
+      end
+      if (!rx_lock) lock_applied = 1'b0;
+      e = t0 + (stream_pos + WORD_W) * UI + SERDES_LAT;
+
+      // A new fiber set while unlocked may put the next edge in the past;
+      // whole frames are skipped so the boundary offset is kept
+      while (e <= $time + T / 4) begin
+        stream_pos += FRAME_W;
+        e = t0 + (stream_pos + WORD_W) * UI + SERDES_LAT;
+      end
+      #(e - $time);
+      slip      = rx_bitslip;
+      rx_clk    = 1'b1;
+      last_edge = e;
+      record_launch(prev_start, e);
+      #(TCO);
+      rx_word    = rx_lock ? word_at(stream_pos) : {8'($urandom), 32'($urandom)};
+      prev_start = stream_pos;
+      #(T / 2 - TCO);
+      rx_clk = 1'b0;
+      if (slip) slips++;
+      stream_pos = stream_pos + WORD_W + (slip ? 1 : 0);
+    end
+  end
+
+  // ===========================================================================
+  // Averaged phase, exact and updated every UPDATE_EVERY cycles
+  // ===========================================================================
+
+  int     phase_value = 0;
+  longint last_update = 0;
+  longint cycle = 0;
+
+  function automatic int phase_of(input longint r);
+    longint phi;
+    phi = CORE_START + edge_after(r) * T - r;
+    return int'((phi * PERIOD) / T);
+  endfunction
+
+  initial begin
+    for (int l = 0; l <= NUM_PORTS; l++) begin
+      phase.phase[l] = '0;
+      phase.sub[l]   = '0;
+    end
+    phase.valid  = '0;
+    phase.update = '0;
+    forever begin
+      @(negedge clk_core);
+      cycle++;
+      phase.update = '0;
+      if (cycle % UPDATE_EVERY == 0 && last_edge > 0) begin
+        phase_value        = phase_of(last_edge);
+        phase.phase[LANE]  = PHASE_W'(phase_value);
+        phase.sub[LANE]    = SUBCYCLE_W'(phase_value / DDMTD_N);
+        phase.valid[LANE]  = 1'b1;
+        phase.update[LANE] = 1'b1;
+        last_update        = cycle;
+      end
+      if (cycle > WATCHDOG) begin
+        fail("watchdog expired");
+        $display("rx_lane: %0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Monitor
+  // ===========================================================================
+
+  longint latency_ref = -1;
+  longint cur_n = -1;
+  longint prev_n = -1;
+  bit     in_frame = 1'b0;
+  bit     expect_hdr_err = 1'b0;
+  bit     expect_crc_err = 1'b0;
+  int     bad_run = 0;
+  bit     expect_lost = 1'b0;
+  bit     lost_allowed = 1'b0;
+  bit     was_up = 1'b0;
+  int     frames_seen = 0;
+  int     relocks_seen = 0;
+  int     hdr_errs = 0;
+  int     crc_errs = 0;
+  bit     forced = 1'b0;
+  bit     exact_rule = 1'b1;
+  bit     settling = 1'b0;
+  bit     rst_q = 1'b0;
+  int     quiet = 0;
+  bit     skip = 1'b0;
+  bit     skip_q = 1'b0;
+
+  function automatic longint margin_of(input bit fall, input longint phi);
+    longint s;
+    s = fall ? ((phi + T / 2) % T) : phi;
+    return (s < T - s) ? s : T - s;
+  endfunction
+
+  always @(posedge clk_core) begin
+    longint m;
+    m = ($time - CORE_START) / T;
+    if (captures.exists(m - 8)) captures.delete(m - 8);
+    if (!rst_core_n || !rst_q) begin
+      rst_q          = rst_core_n;
+      was_up         = 1'b0;
+      expect_hdr_err = 1'b0;
+      expect_crc_err = 1'b0;
+      expect_lost    = 1'b0;
+      in_frame       = 1'b0;
+    end else begin
+      check_cycle(m);
+    end
+  end
+
+  task automatic check_cycle(input longint m);
+    capture_t c;
+    bit       good;
+
+    // Event pulses belong to the previous frame end
+    if (rx.hdr_err !== expect_hdr_err)
+      fail($sformatf("hdr_err %0b, expected %0b", rx.hdr_err, expect_hdr_err));
+    if (rx.crc_err !== expect_crc_err)
+      fail($sformatf("crc_err %0b, expected %0b", rx.crc_err, expect_crc_err));
+    if (rx.lost && !expect_lost && !lost_allowed) fail("unexpected loss of lock");
+    if (expect_lost && !rx.lost) fail("loss of lock expected after bad frames");
+    if (rx.hdr_err) hdr_errs++;
+    if (rx.crc_err) crc_errs++;
+    if (rx.relock) relocks_seen++;
+    expect_hdr_err = 1'b0;
+    expect_crc_err = 1'b0;
+    expect_lost    = 1'b0;
+
+    if (!rx.up && (rx.sof || rx.eof)) fail("frame timing outside LANE_UP");
+    if (rx.up && !was_up) begin
+      in_frame = 1'b0;
+      prev_n   = -1;
+      bad_run  = 0;
+    end
+    was_up = rx.up;
+
+    // Frames that began while settling are not checked
+    skip_q = skip;
+    skip   = settling || quiet > 0;
+    quiet  = settling ? 3 : (quiet > 0 ? quiet - 1 : 0);
+    if (skip) begin
+      in_frame = 1'b0;
+      prev_n   = -1;
+    end
+
+    if (rx.sof && !skip) begin
+      if (!captures.exists(m - 1)) begin
+        fail("sof with no word predicted at this edge");
+      end else begin
+        c = captures[m-1];
+        if (!c.aligned || c.w != 0)
+          fail($sformatf("sof on a word that is not word 0 (w=%0d aligned=%0b)", c.w, c.aligned));
+        if (prev_n >= 0 && c.n != prev_n + 1) fail($sformatf("frame %0d follows %0d", c.n, prev_n));
+        cur_n    = c.n;
+        in_frame = 1'b1;
+
+        // Capture rule exactly after a fresh selection, outside the sticky
+        // zone otherwise; T/8 margin unless software forced the path
+        if ((exact_rule || c.phi < T / 8 || c.phi > 3 * T / 8) && !forced && (m - 1) != c.rule_edge)
+          fail($sformatf(
+               "capture at edge %0d, rule gives %0d (phase %0d fs)", m - 1, c.rule_edge, c.phi));
+        if (!forced && margin_of(c.fall, c.phi) < T / 8 - 1000)
+          fail($sformatf(
+               "capture margin %0d fs below T/8 (fall %0b)", margin_of(c.fall, c.phi), c.fall));
+
+        // Alignment does not depend on the bitslip count
+        if (latency_ref < 0) begin
+          latency_ref = (m - 1) * T + CORE_START - (t0 + c.n * FRAME_W * UI);
+        end else if ((m - 1) * T + CORE_START - (t0 + c.n * FRAME_W * UI) != latency_ref) begin
+          fail($sformatf(
+               "latency %0d fs, first lock gave %0d fs",
+               (m - 1) * T + CORE_START - (t0 + c.n * FRAME_W * UI),
+               latency_ref
+               ));
+        end
+
+        // Reported capture offset
+        if (cycle - last_update > 4) begin
+          logic [9:0] exp_off;
+          bit         exp_late;
+          exp_late = rx.cap_fall && (phase_value < PERIOD / 2);
+          exp_off  = 10'(phase_value / DDMTD_N) + (exp_late ? 10'd256 : 10'd0);
+          if (rx.cap_offset !== exp_off || rx.cap_late !== exp_late)
+            fail($sformatf(
+                 "cap_offset %0d late %0b, expected %0d %0b",
+                 rx.cap_offset,
+                 rx.cap_late,
+                 exp_off,
+                 exp_late
+                 ));
+        end
+      end
+    end
+
+    if (rx.eof && !skip && (in_frame || !skip_q)) begin
+      if (!in_frame) begin
+        fail("eof without sof");
+      end else if (!captures.exists(m - 1)) begin
+        fail("eof with no word predicted at this edge");
+      end else begin
+        c = captures[m-1];
+        if (c.n != cur_n || c.w != 1 || !c.aligned)
+          fail("eof on a word that is not word 1 of the frame");
+        good = !bad_hdr[cur_n] && !bad_crc[cur_n];
+        if (rx.crc_ok !== good)
+          fail($sformatf(
+               "crc_ok %0b for frame %0d (bad header %0b, bad CRC %0b)",
+               rx.crc_ok,
+               cur_n,
+               bad_hdr[cur_n],
+               bad_crc[cur_n]
+               ));
+        if (good && rx.dn !== frame_fields[cur_n])
+          fail($sformatf("downstream fields of frame %0d", cur_n));
+        if (good && rx.up_fields !== up_unpack(frame_bits[cur_n]))
+          fail($sformatf("upstream fields of frame %0d", cur_n));
+        expect_hdr_err = bad_hdr[cur_n];
+        expect_crc_err = !bad_hdr[cur_n] && bad_crc[cur_n];
+        bad_run        = good ? 0 : bad_run + 1;
+        expect_lost    = bad_run >= LOSS_BAD;
+        frames_seen++;
+        prev_n = cur_n;
+      end
+      in_frame = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+
+  task automatic core_cycles(input int n);
+    repeat (n) @(posedge clk_core);
+  endtask
+
+  // Fiber with the aligned word-0 launch at a given phase before the next
+  // core edge (fraction of T, in thousandths)
+  task automatic set_fiber(input int phase_permille);
+    longint phi;
+    lost_allowed = 1'b1;
+    rx_lock      = 1'b0;
+    core_cycles(4);
+    phi = (T * phase_permille) / 1000;
+    t0 = CORE_START + 20 * T - phi - SERDES_LAT - 2 * FRAME_W * UI +
+        longint'($urandom_range(0, 3)) * T;
+    latency_ref = -1;
+  endtask
+
+  task automatic wait_up(input int limit, output bit ok);
+    int n;
+    n  = 0;
+    ok = 1'b0;
+    while (n < limit) begin
+      @(posedge clk_core);
+      n++;
+      if (rx.up) begin
+        ok = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Drop lock, pick the word boundary offset of the next lock, relock
+  task automatic relock(input int offset, input int observe_frames);
+    bit ok;
+    lost_allowed = 1'b1;
+    rx_lock      = 1'b0;
+    core_cycles(8 + $urandom_range(0, 16));
+    lock_offset = offset;
+    rx_lock     = 1'b1;
+    core_cycles(4);
+    lost_allowed = 1'b0;
+    wait_up(20000, ok);
+    if (!ok) fail($sformatf("no lock after relock at offset %0d", offset));
+    core_cycles(2 * observe_frames);
+  endtask
+
+  task automatic core_reset();
+    lost_allowed = 1'b1;
+    rst_core_n   = 1'b0;
+    core_cycles(4);
+    rst_core_n = 1'b1;
+    core_cycles(2);
+    lost_allowed = 1'b0;
+  endtask
+
+  task automatic report(input string name, input int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    int e0;
+    int phases[$];
+    bit ok;
+
+    void'($urandom(SEED));
+    cfg.glb           = '0;
+    cfg.glb.lock_good = 8'(LOCK_GOOD);
+    cfg.glb.loss_bad  = 8'(LOSS_BAD);
+    for (int p = 0; p < NUM_PORTS; p++) cfg.port[p] = '0;
+    cfg.up_cap_force      = 1'b0;
+    cfg.up_cap_force_fall = 1'b0;
+    cfg.cap_reselect      = '0;
+    cfg.time_sync         = 1'b0;
+    cfg.tq_push           = 1'b0;
+    cfg.tq_entry          = '0;
+    cfg.cal_start         = 1'b0;
+    cfg.cal_ports         = '0;
+    cfg.eq_push           = 1'b0;
+    cfg.eq_port           = '0;
+    cfg.eq_frame          = '0;
+    cfg.eq_depth          = '0;
+    cfg.eq_parity         = 1'b0;
+    cfg.eq_fine           = '0;
+    for (int d = 0; d < 4; d++) cfg.dom[d] = '0;
+    set_fiber(500);
+    core_cycles(10);
+    rst_core_n = 1'b1;
+
+    // Every word boundary offset on two fibers: the aligned output and the
+    // capture edge must not depend on how many slips the search took
+    for (int i = 0; i < 2; i++) begin
+      int p;
+      p  = (i == 0) ? 130 : 620;
+      e0 = errors;
+      set_fiber(p);
+      core_reset();
+      for (int off = 0; off < FRAME_W; off++) relock(off, 6);
+      report($sformatf("offset_sweep_phase%0d", p), e0);
+    end
+
+    // Random and boundary phases, fresh selection, random offsets
+    phases = '{50, 124, 126, 200, 249, 251, 374, 376, 499, 501, 749, 751, 874, 876, 950};
+    for (int i = 0; i < 6; i++) phases.push_back($urandom_range(0, 999));
+    e0 = errors;
+    foreach (phases[i]) begin
+      set_fiber(phases[i]);
+      core_reset();
+      for (int k = 0; k < 8; k++) relock($urandom_range(0, FRAME_W - 1), 6);
+    end
+    report("phase_sweep", e0);
+
+    // Repeated frames with the header pattern in both words: the lane must
+    // still lock on word 0 from every offset
+    e0                    = errors;
+    repeat_fields         = '0;
+    repeat_fields.kind    = DN_KIND_IDLE;
+    repeat_fields.payload = 37'h0_00F0_0000;
+    repeat_frames         = 1'b1;
+    set_fiber($urandom_range(0, 999));
+    core_reset();
+    for (int k = 0; k < 16; k++) relock($urandom_range(0, FRAME_W - 1), 6);
+    repeat_frames = 1'b0;
+    report("header_in_both_words", e0);
+
+    // Sparse bad headers and CRC errors while up
+    e0 = errors;
+    set_fiber($urandom_range(0, 999));
+    core_reset();
+    relock($urandom_range(0, FRAME_W - 1), 4);
+    hdr_errs       = 0;
+    crc_errs       = 0;
+    error_permille = 60;
+    core_cycles(2 * 3000);
+    error_permille = 0;
+    core_cycles(40);
+    if (hdr_errs == 0 || crc_errs == 0) fail("no header or CRC error seen");
+    report("sparse_errors", e0);
+
+    // A run of LOSS_BAD bad frames loses lock, the lane then relocks alone
+    e0              = errors;
+    force_bad_from  = stream_pos / FRAME_W + 8;
+    force_bad_count = LOSS_BAD;
+    core_cycles(2 * 20);
+    if (rx.up) fail("still up after a run of bad frames");
+    force_bad_count = 0;
+    wait_up(20000, ok);
+    if (!ok) fail("no relock after loss");
+    core_cycles(2 * 20);
+    report("loss_and_recovery", e0);
+
+    // Forced paths with little margin report the edge they really use
+    e0 = errors;
+    for (int i = 0; i < 2; i++) begin
+      set_fiber(i == 0 ? 450 : 900);
+      core_reset();
+      forced = 1'b1;
+      if (UPLINK) begin
+        cfg.up_cap_force      = 1'b1;
+        cfg.up_cap_force_fall = (i == 0);
+      end else begin
+        cfg.port[DN_INDEX].cap_force      = 1'b1;
+        cfg.port[DN_INDEX].cap_force_fall = (i == 0);
+      end
+      relock($urandom_range(0, FRAME_W - 1), 8);
+      if (rx.cap_fall !== (i == 0) || rx.cap_late !== (i == 0)) fail("forced path not applied");
+
+      // Released with low margin, the lane switches and realigns once
+      lost_allowed = 1'b1;
+      settling     = 1'b1;
+      if (UPLINK) cfg.up_cap_force = 1'b0;
+      else cfg.port[DN_INDEX].cap_force = 1'b0;
+      core_cycles(2 * UPDATE_EVERY);
+      wait_up(20000, ok);
+      core_cycles(4);
+      forced       = 1'b0;
+      settling     = 1'b0;
+      lost_allowed = 1'b0;
+      latency_ref  = -1;
+      core_cycles(2 * 10);
+      if (rx.cap_fall !== (i == 1)) fail("low-margin path kept after the force was released");
+    end
+    report("forced_low_margin", e0);
+
+    // Forced path with enough margin, then sticky after release
+    e0 = errors;
+    set_fiber(300);
+    core_reset();
+    forced     = 1'b1;
+    exact_rule = 1'b0;
+    if (UPLINK) begin
+      cfg.up_cap_force      = 1'b1;
+      cfg.up_cap_force_fall = 1'b1;
+    end else begin
+      cfg.port[DN_INDEX].cap_force      = 1'b1;
+      cfg.port[DN_INDEX].cap_force_fall = 1'b1;
+    end
+    relock($urandom_range(0, FRAME_W - 1), 8);
+    if (!rx.cap_fall || !rx.cap_late) fail("forced falling-edge path not applied");
+    latency_ref = -1;
+    if (UPLINK) cfg.up_cap_force = 1'b0;
+    else cfg.port[DN_INDEX].cap_force = 1'b0;
+    for (int k = 0; k < 4; k++) relock($urandom_range(0, FRAME_W - 1), 6);
+    if (!rx.cap_fall) fail("path not kept after the force was released");
+
+    // Software reselect picks the direct path; the capture moves one cycle
+    latency_ref            = -1;
+    lost_allowed           = 1'b1;
+    settling               = 1'b1;
+    cfg.cap_reselect[LANE] = 1'b1;
+    core_cycles(1);
+    cfg.cap_reselect[LANE] = 1'b0;
+    wait_up(20000, ok);
+    core_cycles(4);
+    settling     = 1'b0;
+    lost_allowed = 1'b0;
+    forced       = 1'b0;
+    exact_rule   = 1'b1;
+    core_cycles(2 * 10);
+    if (rx.cap_fall) fail("reselect kept the falling-edge path");
+    report("forced_path_and_reselect", e0);
+
+    // Fiber drift into the low-margin zone switches the path once
+    e0 = errors;
+    set_fiber(560);
+    core_reset();
+    relock($urandom_range(0, FRAME_W - 1), 6);
+    if (rx.cap_fall) fail("expected the direct path at phase 0.56");
+    exact_rule = 1'b0;
+    begin
+      int switches;
+      switches     = 0;
+      lost_allowed = 1'b1;
+      settling     = 1'b1;
+      for (int k = 0; k < 70; k++) begin
+        if (switches == 0) t0 += 64'd100_000;
+        repeat (UPDATE_EVERY) begin
+          @(posedge clk_core);
+          if (rx.cap_switch) switches++;
+        end
+      end
+      if (switches != 1) fail($sformatf("%0d path switches during the drift", switches));
+      if (!rx.cap_fall) fail("drift past 7T/8 did not select the falling-edge path");
+      latency_ref = -1;
+      wait_up(20000, ok);
+      core_cycles(4);
+      settling     = 1'b0;
+      lost_allowed = 1'b0;
+      exact_rule   = 1'b1;
+      core_cycles(2 * 20);
+    end
+    report("drift_switch", e0);
+
+    // Core reset in mid-traffic
+    e0 = errors;
+    core_cycles(7);
+    core_reset();
+    if (rx.up || rx.sof || rx.eof) fail("frames passed during core reset");
+    latency_ref = -1;
+    wait_up(20000, ok);
+    if (!ok) fail("no lock after core reset");
+    core_cycles(2 * 20);
+    report("core_reset_mid_traffic", e0);
+
+    e0 = errors;
+    if (frames_seen < 1000) fail($sformatf("only %0d frames checked", frames_seen));
+    if (relocks_seen < 200) fail($sformatf("only %0d relocks seen", relocks_seen));
+    report("coverage_counts", e0);
+    $display("frames checked %0d, relocks %0d, slips %0d, errors %0d", frames_seen, relocks_seen,
+             slips, errors);
+    $display("rx_lane: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
