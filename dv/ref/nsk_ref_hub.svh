@@ -1,0 +1,541 @@
+// =============================================================================
+// nsk_ref_hub.svh : frame-by-frame model of selection, time and control
+// =============================================================================
+
+class nsk_ref_hub;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  int         num_ports;
+  int         num_domains;
+  logic [7:0] domain_bits;
+  logic [7:0] port_mask[];
+  bit         port_enabled[];
+  bit         port_fenced[];
+  logic [7:0] bcast_accept;
+  int         pos_limit;
+  bit         auto_sync;
+  bit         auto_resync;
+
+  // Domain controller thresholds at their reset values, hold-off in frames
+  int         throttle_threshold[MAX_DOMAINS];
+  int         release_threshold[MAX_DOMAINS];
+  int         clear_threshold[MAX_DOMAINS];
+  int         clear_holdoff[MAX_DOMAINS];
+  bit         controller_enabled;
+
+  // Fill-driven commands may leave this many cycles after the prediction
+  int         fill_slack;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // Frame numbering
+  longint     seq;
+  longint     count;
+  bit         count_valid;
+  bit         sync_armed;
+  int         time_mismatches;
+  int         loads;
+
+  // Equalization
+  ref_eq_t        eq[];
+  ref_eq_update_t eq_pending[];
+  longint         last_cmd_frame[];
+  int             eq_applied;
+  int             eq_cancelled;
+
+  // Timed-command queue
+  longint     timed_fire[$];
+  ref_cmd_t   timed_cmd[$];
+  longint     timed_last;
+  bit         timed_last_valid;
+  bit         timed_due;
+  int         timed_rejected;
+  int         timed_late;
+  int         timed_dropped;
+  int         timed_fired;
+
+  // Local fast control
+  logic [7:0] local_queue[MAX_DOMAINS][$];
+  bit         local_loose[MAX_DOMAINS][$];
+  int         round_robin;
+  logic [7:0] pending_on;
+  bit         pending_on_loose;
+  int         local_waits;
+  int         local_overflows;
+
+  // Domain controller
+  bit         dom_throttled[MAX_DOMAINS];
+  longint     clear_ready[MAX_DOMAINS];
+  longint     status_cycle[][$];
+  ref_status_t status_value[][$];
+
+  // Predictions per port
+  ref_expect_t expected[][$];
+  longint      time_cycle[][$];
+  longint      time_payload[][$];
+  longint      time_frame[][$];
+
+  function new(int ports, int domains);
+    num_ports        = ports;
+    num_domains      = domains;
+    domain_bits      = 8'((1 << num_domains) - 1);
+    port_mask        = new[num_ports];
+    port_enabled     = new[num_ports];
+    port_fenced      = new[num_ports];
+    eq               = new[num_ports];
+    eq_pending       = new[num_ports];
+    last_cmd_frame   = new[num_ports];
+    status_cycle     = new[num_ports];
+    status_value     = new[num_ports];
+    expected         = new[num_ports];
+    time_cycle       = new[num_ports];
+    time_payload     = new[num_ports];
+    time_frame       = new[num_ports];
+
+    // Endpoint ports spread over the domains
+    for (int p = 0; p < num_ports; p++) begin
+      port_mask[p]      = 8'(1 << (p % num_domains));
+      port_enabled[p]   = 1'b1;
+      port_fenced[p]    = 1'b0;
+      eq[p]             = '{depth: 0, parity: 0, fine: 0};
+      eq_pending[p]     = '{valid: 1'b0, at_frame: 0, setting: '{0, 0, 0}};
+      last_cmd_frame[p] = -1000;
+    end
+
+    bcast_accept       = domain_bits;
+    pos_limit          = 1;
+    auto_sync          = 1'b1;
+    auto_resync        = 1'b0;
+    for (int d = 0; d < MAX_DOMAINS; d++) begin
+      throttle_threshold[d] = 192;
+      release_threshold[d]  = 128;
+      clear_threshold[d]    = 240;
+      clear_holdoff[d]      = 64;
+    end
+    controller_enabled = 1'b1;
+    fill_slack         = 2 * FRAME_CYCLES;
+    reset();
+  endfunction
+
+  // State after rst_core_n, configuration kept
+  function void reset();
+    seq              = 0;
+    count            = 0;
+    count_valid      = 1'b0;
+    sync_armed       = 1'b0;
+    time_mismatches  = 0;
+    loads            = 0;
+    timed_fire.delete();
+    timed_cmd.delete();
+    timed_last_valid = 1'b0;
+    timed_due        = 1'b0;
+    timed_rejected   = 0;
+    timed_late       = 0;
+    timed_dropped    = 0;
+    timed_fired      = 0;
+    round_robin      = 0;
+    pending_on       = '0;
+    pending_on_loose = 1'b0;
+    local_waits      = 0;
+    local_overflows  = 0;
+    eq_applied       = 0;
+    eq_cancelled     = 0;
+    for (int d = 0; d < MAX_DOMAINS; d++) begin
+      local_queue[d].delete();
+      local_loose[d].delete();
+      dom_throttled[d] = 1'b0;
+      clear_ready[d]   = 0;
+    end
+    for (int p = 0; p < num_ports; p++) begin
+      eq[p]            = '{depth: 0, parity: 0, fine: 0};
+      eq_pending[p].valid = 1'b0;
+      status_cycle[p].delete();
+      status_value[p].delete();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Port membership
+  // ===========================================================================
+
+  function logic [7:0] effective_mask(int port);
+    if (!port_enabled[port] || port_fenced[port]) return 8'h00;
+    return port_mask[port] & domain_bits;
+  endfunction
+
+  function bit is_member(int port, int domain);
+    return effective_mask(port)[domain];
+  endfunction
+
+  // Exit cycle of word 0 at a port for a frame presented at base cycle
+  function longint exit_cycle(int port, longint base);
+    return base + longint'(eq_cycles(eq[port]));
+  endfunction
+
+  // ===========================================================================
+  // Inputs from software
+  // ===========================================================================
+
+  function void arm_sync();
+    sync_armed = 1'b1;
+  endfunction
+
+  function bit timed_insert(longint fire, ref_cmd_t cmd);
+    if (timed_fire.size() >= TIMED_DEPTH ||
+        (timed_last_valid && fire <= timed_last) ||
+        (count_valid && fire <= count)) begin
+      timed_rejected++;
+      return 1'b0;
+    end
+    timed_fire.push_back(fire);
+    timed_cmd.push_back(cmd);
+    timed_last       = fire;
+    timed_last_valid = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // A later request replaces a pending one
+  function void schedule_eq(int port, longint at_frame, ref_eq_t setting);
+    eq_pending[port] = '{valid: 1'b1, at_frame: at_frame, setting: setting};
+  endfunction
+
+  // Equalization written while no frame is in flight, as after reset
+  function void force_eq(int port, ref_eq_t setting);
+    eq[port] = setting;
+  endfunction
+
+  // ===========================================================================
+  // Local fast control
+  // ===========================================================================
+
+  function void local_command(int domain, logic [7:0] code, bit loose = 1'b0);
+    if (code == CODE_THROTTLE_ON) begin
+      throttle_on(domain, loose);
+      return;
+    end
+    if (local_queue[domain].size() >= LOCAL_DEPTH) begin
+      local_overflows++;
+      return;
+    end
+    local_queue[domain].push_back(code);
+    local_loose[domain].push_back(loose);
+  endfunction
+
+  // Throttle-on bypasses the queue and withdraws a waiting throttle-off
+  function void throttle_on(int domain, bit loose = 1'b0);
+    pending_on[domain] = 1'b1;
+    pending_on_loose  |= loose;
+    for (int i = local_queue[domain].size() - 1; i >= 0; i--) begin
+      if (local_queue[domain][i] == CODE_THROTTLE_OFF) begin
+        local_queue[domain].delete(i);
+        local_loose[domain].delete(i);
+      end
+    end
+  endfunction
+
+  // Endpoint status captured in cycle c (the cycle of word 1)
+  function void status(int port, longint c, ref_status_t value);
+    status_cycle[port].push_back(c);
+    status_value[port].push_back(value);
+  endfunction
+
+  // A port sends a frame every two cycles, so a latest frame older than
+  // that means the next one was lost and the port is left out.
+  function ref_status_t status_at(int port, longint cycle);
+    ref_status_t result;
+    ref_status_t none;
+    none   = '{crc_ok: 1'b0, almost_full: '0, error: '0, throttled: '0, fill: 0, fill_domain: 0};
+    result = none;
+    foreach (status_cycle[port][i]) begin
+      if (status_cycle[port][i] > cycle) break;
+      result = status_cycle[port][i] > cycle - longint'(FRAME_CYCLES) ? status_value[port][i] : none;
+    end
+    return result;
+  endfunction
+
+  function void trim_status(longint cycle);
+    for (int p = 0; p < num_ports; p++) begin
+      while (status_cycle[p].size() > 1 && status_cycle[p][1] <= cycle - 64) begin
+        void'(status_cycle[p].pop_front());
+        void'(status_value[p].pop_front());
+      end
+    end
+  endfunction
+
+  // Almost-full and error per domain over members with a good frame
+  function logic [15:0] reduce_flags(longint cycle);
+    logic [7:0]  almost_full;
+    logic [7:0]  error;
+    ref_status_t st;
+    almost_full = '0;
+    error       = '0;
+    for (int p = 0; p < num_ports; p++) begin
+      st = status_at(p, cycle);
+      if (st.crc_ok) begin
+        almost_full |= st.almost_full & effective_mask(p);
+        error       |= st.error & effective_mask(p);
+      end
+    end
+    return {almost_full, error};
+  endfunction
+
+  function int max_fill(int domain, longint cycle);
+    ref_status_t st;
+    int          result;
+    result = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      if (!is_member(p, domain)) continue;
+      st = status_at(p, cycle);
+      if (!st.crc_ok || st.fill <= result) continue;
+
+      // A one-domain port reports for its domain whatever the field says
+      if ($countones(effective_mask(p)) == 1 || st.fill_domain == domain) result = st.fill;
+    end
+    return result;
+  endfunction
+
+  // Almost-full bits expected in the upstream frame whose word 0 leaves at t
+  function logic [7:0] upstream_almost_full(longint t);
+    logic [15:0] flags;
+    flags = reduce_flags(t - 1);
+    return flags[15:8];
+  endfunction
+
+  function logic [7:0] upstream_error(longint t);
+    logic [15:0] flags;
+    flags = reduce_flags(t - 1);
+    return flags[7:0];
+  endfunction
+
+  // Controller decisions taken in selector cycle s
+  function void run_controller(longint s);
+    logic [15:0] flags;
+    int          fill;
+    flags = reduce_flags(s - longint'(STATUS_TO_SEL));
+    for (int d = 0; d < num_domains; d++) begin
+      fill = max_fill(d, s - longint'(STATUS_TO_SEL));
+      if (!dom_throttled[d] && (flags[8+d] || fill >= throttle_threshold[d])) begin
+        dom_throttled[d] = 1'b1;
+        throttle_on(d, !flags[8+d]);
+      end else if (dom_throttled[d] && !flags[8+d] && fill < release_threshold[d]) begin
+        dom_throttled[d] = 1'b0;
+        local_command(d, CODE_THROTTLE_OFF, 1'b1);
+      end
+      if (fill >= clear_threshold[d] && seq >= clear_ready[d]) begin
+        local_command(d, CODE_FIFO_CLEAR, 1'b1);
+        clear_ready[d] = seq + 1 + longint'(clear_holdoff[d]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+
+  // Position holding a command of this code, or -1
+  function int find_code(ref_cmds_t cmds, logic [7:0] code, int last_pos);
+    for (int i = 0; i <= last_pos; i++) if (cmds[i].code == code) return i;
+    return -1;
+  endfunction
+
+  function int find_free(ref_cmds_t cmds);
+    for (int i = 0; i < 2; i++) if (cmds[i].code == CODE_NONE) return i;
+    return -1;
+  endfunction
+
+  // Place a hub command, merging with an equal code first
+  function bit place(ref ref_cmds_t cmds, ref int filled, ref_cmd_t cmd);
+    int pos;
+    pos = find_code(cmds, cmd.code, 1);
+    if (pos >= 0) begin
+      cmds[pos].mask |= cmd.mask;
+      return 1'b1;
+    end
+    pos = find_free(cmds);
+    if (pos < 0 || filled >= pos_limit) return 1'b0;
+    cmds[pos] = cmd;
+    filled++;
+    return 1'b1;
+  endfunction
+
+  // One hub frame. base is the cycle in which a depth-0, parity-0 port
+  // presents word 0. up is the upstream frame it is built from, if any.
+  function ref_cmds_t frame(longint base, bit up_present, ref_up_frame_t up,
+                            output bit loose[NUM_POSITIONS]);
+    ref_cmds_t cmds;
+    int        filled;
+    longint    sel;
+    ref_cmd_t  cmd;
+    int        domain;
+    int        start;
+
+    cmds  = '0;
+    loose = '{default: 1'b0};
+    sel   = base - longint'(SEL_TO_WORD0);
+    seq++;
+    if (count_valid) count++;
+
+    // Upstream commands and time message
+    if (up_present && up.crc_ok) begin
+      cmds[0] = up.cmds[0];
+      if (up.kind == DN_CMDS) begin
+        cmds[1] = up.cmds[1];
+        cmds[2] = up.cmds[2];
+      end
+      for (int i = 0; i < NUM_POSITIONS; i++) begin
+        if (cmds[i].mask == 8'hFF) cmds[i].mask = bcast_accept & domain_bits;
+      end
+      if (up.kind == DN_TIME) begin
+        if (sync_armed || (auto_sync && !count_valid)) begin
+          count       = up.payload << TIME_LOW_BITS;
+          count_valid = 1'b1;
+          sync_armed  = 1'b0;
+          loads++;
+        end else if (count_valid && count != (up.payload << TIME_LOW_BITS)) begin
+          time_mismatches++;
+          if (auto_resync) begin
+            count = up.payload << TIME_LOW_BITS;
+            loads++;
+          end
+        end
+      end
+
+      // Time sync to the hub's domains arms a load from a later message
+      for (int i = 0; i < NUM_POSITIONS; i++) begin
+        if (cmds[i].code == CODE_TIME_SYNC && (cmds[i].mask & domain_bits) != '0) sync_armed = 1'b1;
+      end
+    end
+
+    // Scheduled equalization updates
+    apply_eq_updates();
+
+    // Local throttle-on into position 2
+    if (controller_enabled) run_controller(sel);
+    trim_status(sel);
+    if (pending_on != '0 && cmds[2].code inside {CODE_NONE, CODE_THROTTLE_ON}) begin
+      cmds[2].code  = CODE_THROTTLE_ON;
+      cmds[2].mask |= pending_on;
+      loose[2]         = pending_on_loose;
+      pending_on       = '0;
+      pending_on_loose = 1'b0;
+    end
+
+    // Local queues, round robin over domains
+    filled = 0;
+    start  = round_robin;
+    for (int k = 0; k < num_domains; k++) begin
+      domain = (start + k) % num_domains;
+      if (local_queue[domain].size() == 0) continue;
+      cmd = '{code: local_queue[domain][0], mask: 8'(1 << domain)};
+      if (place(cmds, filled, cmd)) begin
+        for (int i = 0; i < 2; i++) if (cmds[i].code == cmd.code) loose[i] |= local_loose[domain][0];
+        void'(local_queue[domain].pop_front());
+        void'(local_loose[domain].pop_front());
+        round_robin = (domain + 1) % num_domains;
+      end else begin
+        local_waits++;
+      end
+    end
+
+    // Timed command at the head
+    if (timed_fire.size() > 0 && count_valid) begin
+      if (timed_fire[0] == count) timed_due = 1'b1;
+      if (!timed_due && timed_fire[0] < count) begin
+        void'(timed_fire.pop_front());
+        void'(timed_cmd.pop_front());
+        timed_dropped++;
+        timed_late++;
+      end else if (timed_due && place(cmds, filled, timed_cmd[0])) begin
+        if (timed_fire[0] != count) timed_late++;
+        void'(timed_fire.pop_front());
+        void'(timed_cmd.pop_front());
+        timed_due = 1'b0;
+        timed_fired++;
+      end
+    end
+
+    // Per-port contents
+    predict_ports(base, cmds, loose);
+    return cmds;
+  endfunction
+
+  function void predict_ports(longint base, ref_cmds_t cmds, bit loose[NUM_POSITIONS]);
+    logic [7:0]  mask;
+    ref_expect_t item;
+    longint      exit_at;
+    bit          slot_taken;
+    for (int p = 0; p < num_ports; p++) begin
+      mask       = effective_mask(p);
+      exit_at    = exit_cycle(p, base);
+      slot_taken = 1'b0;
+      for (int i = 0; i < NUM_POSITIONS; i++) begin
+        if (cmds[i].code == CODE_NONE || (cmds[i].mask & mask) == '0) continue;
+        item.frame    = count_valid ? count : seq;
+        item.base     = base;
+        item.earliest = exit_at;
+        item.latest   = exit_at + longint'(loose[i] ? fill_slack : 0);
+        item.pos      = i;
+        item.cmd      = '{code: cmds[i].code, mask: cmds[i].mask & mask};
+        item.fine     = eq[p].fine;
+        item.origin   = loose[i] ? "fill" : "exact";
+        expected[p].push_back(item);
+        last_cmd_frame[p] = count_valid ? count : seq;
+        if (i > 0) slot_taken = 1'b1;
+      end
+
+      // Time message unless commands hold the shared slot
+      if (count_valid && count[TIME_LOW_BITS-1:0] == '0 && !slot_taken) begin
+        time_cycle[p].push_back(exit_at);
+        time_payload[p].push_back(count >> TIME_LOW_BITS);
+        time_frame[p].push_back(count);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Equalization updates at their frame
+  // ===========================================================================
+
+  function void apply_eq_updates();
+    int drop;
+    if (!count_valid) return;
+    for (int p = 0; p < num_ports; p++) begin
+      if (!eq_pending[p].valid) continue;
+
+      // Frame skipped by a reload
+      if (count > eq_pending[p].at_frame) begin
+        eq_pending[p].valid = 1'b0;
+        eq_cancelled++;
+        continue;
+      end
+      if (count != eq_pending[p].at_frame) continue;
+      eq_pending[p].valid = 1'b0;
+
+      // Decrease drops the frames of the window unless a command is in it
+      drop = eq[p].depth - eq_pending[p].setting.depth;
+      if (drop > 0 && last_cmd_frame[p] >= count - longint'(drop)) begin
+        eq_cancelled++;
+        continue;
+      end
+      if (drop > 0) drop_time_window(p, count - longint'(drop));
+      eq[p] = eq_pending[p].setting;
+      eq_applied++;
+    end
+  endfunction
+
+  function void drop_time_window(int port, longint first_frame);
+    for (int i = time_frame[port].size() - 1; i >= 0; i--) begin
+      if (time_frame[port][i] >= first_frame) begin
+        time_cycle[port].delete(i);
+        time_payload[port].delete(i);
+        time_frame[port].delete(i);
+      end
+    end
+  endfunction
+
+endclass

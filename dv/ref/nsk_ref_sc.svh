@@ -1,0 +1,151 @@
+// =============================================================================
+// nsk_ref_sc.svh : slow-control request and reply matching
+// =============================================================================
+
+class nsk_ref_sc;
+
+  string             name;
+  int                errors;
+  int                print_limit;
+  int                num_domains;
+  nsk_ref_sc_request outstanding[int];
+  int                replies_matched;
+  int                requests_done;
+
+  // Reply share and latency per domain
+  longint            share_start;
+  longint            share_stop;
+  int                share_count[MAX_DOMAINS];
+  nsk_ref_figure     latency[MAX_DOMAINS];
+
+  function new(int domains, string label = "sc");
+    name             = label;
+    num_domains      = domains;
+    errors           = 0;
+    print_limit      = 20;
+    replies_matched  = 0;
+    requests_done    = 0;
+    share_start      = 0;
+    share_stop       = -1;
+    for (int d = 0; d < MAX_DOMAINS; d++) begin
+      share_count[d] = 0;
+      latency[d]     = new($sformatf("reply_latency_dom%0d", d), "frames");
+    end
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= print_limit) $display("ERROR %s: %s", name, text);
+  endfunction
+
+  function int key(int tag, int generation);
+    return tag * 4 + generation;
+  endfunction
+
+  // ===========================================================================
+  // Requests and replies
+  // ===========================================================================
+
+  function void expect_request(nsk_ref_sc_request request);
+    int k;
+    k = key(request.tag, request.generation);
+    if (outstanding.exists(k)) begin
+      error($sformatf("tag %0d generation %0d reused while outstanding", request.tag, request.generation));
+    end
+    outstanding[k] = request;
+  endfunction
+
+  // A reply must belong to exactly one outstanding request
+  function void observe_reply(int tag, int generation, int status, logic [31:0] data, longint frame);
+    nsk_ref_sc_request request;
+    int                k;
+    k = key(tag, generation);
+    if (!outstanding.exists(k)) begin
+      error($sformatf("reply tag %0d generation %0d status %0d at frame %0d matches no request",
+                      tag, generation, status, frame));
+      return;
+    end
+
+    request = outstanding[k];
+    if (request.status.size() == 0) begin
+      error($sformatf("reply tag %0d generation %0d has no predicted reply left", tag, generation));
+      return;
+    end
+    if (status != request.status[0]) begin
+      error($sformatf("reply tag %0d generation %0d: status %0d, expected %0d",
+                      tag, generation, status, request.status[0]));
+    end
+    if (request.data_valid[0] && data != request.data[0]) begin
+      error($sformatf("reply tag %0d generation %0d: data %08h, expected %08h",
+                      tag, generation, data, request.data[0]));
+    end
+    void'(request.status.pop_front());
+    void'(request.data.pop_front());
+    void'(request.data_valid.pop_front());
+    replies_matched++;
+
+    latency[request.domain].add(real'(frame - request.issued));
+    if (frame >= share_start && (share_stop < share_start || frame < share_stop)) begin
+      share_count[request.domain]++;
+    end
+
+    if (request.status.size() == 0) begin
+      outstanding.delete(k);
+      requests_done++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Figures
+  // ===========================================================================
+
+  function void share_window(longint start, longint stop);
+    share_start = start;
+    share_stop  = stop;
+    for (int d = 0; d < MAX_DOMAINS; d++) share_count[d] = 0;
+  endfunction
+
+  // Largest deviation of a domain's reply share from its weight, in percent
+  // of that weight
+  function real share_deviation(int weight[MAX_DOMAINS], output int worst_domain);
+    int  total;
+    int  weight_sum;
+    real share;
+    real target;
+    real deviation;
+    real worst;
+    total      = 0;
+    weight_sum = 0;
+    worst      = 0.0;
+    worst_domain = -1;
+    for (int d = 0; d < num_domains; d++) begin
+      total      += share_count[d];
+      weight_sum += weight[d];
+    end
+    if (total == 0 || weight_sum == 0) return 100.0;
+    for (int d = 0; d < num_domains; d++) begin
+      share     = real'(share_count[d]) / total;
+      target    = real'(weight[d]) / weight_sum;
+      deviation = 100.0 * (share - target) / target;
+      if (deviation < 0) deviation = -deviation;
+      if (deviation > worst) begin
+        worst        = deviation;
+        worst_domain = d;
+      end
+    end
+    return worst;
+  endfunction
+
+  // Every request must be answered by the end
+  function int final_check();
+    foreach (outstanding[k]) begin
+      error($sformatf("request tag %0d generation %0d of domain %0d issued at frame %0d has %0d replies missing",
+                      outstanding[k].tag, outstanding[k].generation, outstanding[k].domain,
+                      outstanding[k].issued, outstanding[k].status.size()));
+    end
+    $display("%s: %0d replies matched, %0d requests complete, %0d errors",
+             name, replies_matched, requests_done, errors);
+    return errors;
+  endfunction
+
+endclass

@@ -1,0 +1,445 @@
+// =============================================================================
+// nsk_ref_selftest.sv : reference model against hand-worked cases
+// =============================================================================
+
+module nsk_ref_selftest;
+  import nsk_ref_pkg::*;
+
+  // Checks compare fields of every width through one longint argument, so
+  // width expansion is expected throughout this file.
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int PORTS   = 11;
+  localparam int DOMAINS = 4;
+
+  int failures = 0;
+  int checks   = 0;
+
+  nsk_ref_hub        hub;
+  nsk_ref_scoreboard sb;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic void expect_value(string what, longint seen, longint want);
+    checks++;
+    if (seen != want) begin
+      failures++;
+      $display("FAIL %s: %0d, expected %0d", what, seen, want);
+    end
+  endfunction
+
+  function automatic void fresh();
+    hub = new(PORTS, DOMAINS);
+    sb  = new(hub);
+    sb.print_limit = 0;
+    sb.check_time  = 1'b0;
+  endfunction
+
+  function automatic ref_cmd_t c(logic [7:0] code, logic [7:0] mask);
+    return '{code: code, mask: mask};
+  endfunction
+
+  function automatic ref_up_frame_t up_frame(longint c0, ref_cmd_t p0, ref_cmd_t p1, ref_cmd_t p2);
+    ref_up_frame_t f;
+    f.c0      = c0;
+    f.crc_ok  = 1'b1;
+    f.cmds    = {p2, p1, p0};
+    f.kind    = (p1.code != 0 || p2.code != 0) ? DN_CMDS : DN_IDLE;
+    f.payload = 0;
+    return f;
+  endfunction
+
+  function automatic ref_up_frame_t time_frame(longint c0, longint count);
+    ref_up_frame_t f;
+    f         = up_frame(c0, c(0, 0), c(0, 0), c(0, 0));
+    f.kind    = DN_TIME;
+    f.payload = count >> TIME_LOW_BITS;
+    return f;
+  endfunction
+
+  function automatic ref_cmds_t run_frame(longint base, bit present, ref_up_frame_t f);
+    bit loose[NUM_POSITIONS];
+    return hub.frame(base, present, f, loose);
+  endfunction
+
+  function automatic ref_cmds_t idle_frame(longint base);
+    ref_up_frame_t f;
+    f = up_frame(base - longint'(HUB_LATENCY), c(0, 0), c(0, 0), c(0, 0));
+    return run_frame(base, 1'b1, f);
+  endfunction
+
+  function automatic void seen(int port, longint cycle, ref_cmd_t p0, ref_cmd_t p1, ref_cmd_t p2,
+                               int fine = 0);
+    ref_dn_obs_t obs;
+    obs.port    = port;
+    obs.cycle   = cycle;
+    obs.fine    = fine;
+    obs.crc_ok  = 1'b1;
+    obs.cmds    = {p2, p1, p0};
+    obs.kind    = (p1.code != 0 || p2.code != 0) ? DN_CMDS : DN_IDLE;
+    obs.payload = 0;
+    sb.observe_dn(obs);
+  endfunction
+
+  // Scoreboard errors after the end of the case
+  function automatic int finish(longint last);
+    return sb.final_check(last);
+  endfunction
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // Upstream command to domain 0 reaches ports 0, 4 and 8 at c0 + 16
+  task automatic case_upstream(int variant);
+    ref_cmds_t cmds;
+    fresh();
+    cmds = run_frame(116, 1'b1, up_frame(100, c(8'h10, 8'h01), c(0, 0), c(0, 0)));
+    expect_value("upstream position 0", cmds[0], c(8'h10, 8'h01));
+    case (variant)
+      0: begin
+        seen(0, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(4, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(8, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        expect_value("upstream clean run", finish(200), 0);
+      end
+      1: begin
+        seen(0, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(8, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        expect_value("missing port 4 caught", finish(200), 1);
+      end
+      2: begin
+        seen(0, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(0, 118, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(4, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(8, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        expect_value("duplicate caught", finish(200), 1);
+      end
+      3: begin
+        seen(0, 118, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(4, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(8, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        expect_value("late frame caught", finish(200), 2);
+      end
+      4: begin
+        seen(0, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(1, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(4, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        seen(8, 116, c(8'h10, 1), c(0, 0), c(0, 0));
+        expect_value("cross-domain command caught", finish(200), 1);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Issue order on one port
+  task automatic case_order();
+    fresh();
+    void'(run_frame(116, 1'b1, up_frame(100, c(8'h11, 8'h01), c(0, 0), c(0, 0))));
+    void'(run_frame(118, 1'b1, up_frame(102, c(8'h12, 8'h01), c(0, 0), c(0, 0))));
+    seen(0, 118, c(8'h12, 1), c(0, 0), c(0, 0));
+    seen(0, 118, c(8'h11, 1), c(0, 0), c(0, 0));
+    for (int p = 4; p <= 8; p += 4) begin
+      seen(p, 116, c(8'h11, 1), c(0, 0), c(0, 0));
+      seen(p, 118, c(8'h12, 1), c(0, 0), c(0, 0));
+    end
+    expect_value("order and missing caught", finish(200), 2);
+  endtask
+
+  // All-domain command reaches only accepting domains, trunk port reduced
+  task automatic case_broadcast();
+    ref_cmds_t cmds;
+    fresh();
+    hub.bcast_accept = 8'h05;
+    hub.port_mask[1] = 8'h03;
+    cmds = run_frame(116, 1'b1, up_frame(100, c(8'h20, 8'hFF), c(0, 0), c(0, 0)));
+    expect_value("broadcast mask", cmds[0].mask, 8'h05);
+    expect_value("port 1 (trunk 0,1)", hub.expected[1][0].cmd.mask, 8'h01);
+    expect_value("port 2 domain 2", hub.expected[2][0].cmd.mask, 8'h04);
+    expect_value("port 3 none", hub.expected[3].size(), 0);
+    expect_value("port 5 none", hub.expected[5].size(), 0);
+    expect_value("port 6 domain 2", hub.expected[6].size(), 1);
+  endtask
+
+  // Three domains, distinct codes, trunk ports with overlapping masks
+  task automatic case_trunk();
+    ref_cmds_t cmds;
+    fresh();
+    hub.port_mask[1] = 8'h03;
+    hub.port_mask[2] = 8'h06;
+    cmds = run_frame(116, 1'b1, up_frame(100, c(8'h30, 8'h01), c(8'h31, 8'h02), c(1, 8'h04)));
+    expect_value("trunk 1 entries", hub.expected[1].size(), 2);
+    expect_value("trunk 1 position 1 mask", hub.expected[1][1].cmd.mask, 8'h02);
+    expect_value("trunk 2 entries", hub.expected[2].size(), 2);
+    expect_value("trunk 2 position 2", hub.expected[2][1].pos, 2);
+    expect_value("port 6 position 2 only", hub.expected[6][0].pos, 2);
+    expect_value("port 6 exit", hub.expected[6][0].earliest, 116);
+  endtask
+
+  // DR-1: upstream command and local commands in one frame
+  task automatic case_local();
+    ref_cmds_t cmds;
+    fresh();
+    hub.local_command(1, CODE_FIFO_CLEAR);
+    hub.local_command(2, CODE_FIFO_CLEAR);
+    hub.local_command(3, CODE_THROTTLE_OFF);
+    hub.throttle_on(0);
+    cmds = run_frame(116, 1'b1, up_frame(100, c(8'h10, 8'h01), c(0, 0), c(0, 0)));
+    expect_value("upstream keeps position 0", cmds[0], c(8'h10, 8'h01));
+    expect_value("local clears merged in position 1", cmds[1], c(CODE_FIFO_CLEAR, 8'h06));
+    expect_value("throttle-on in position 2", cmds[2], c(CODE_THROTTLE_ON, 8'h01));
+    expect_value("throttle-off waits", hub.local_queue[3].size(), 1);
+    cmds = idle_frame(118);
+    expect_value("throttle-off next frame", cmds[0], c(CODE_THROTTLE_OFF, 8'h08));
+
+    // Throttle-on withdraws a waiting throttle-off
+    hub.local_command(2, CODE_THROTTLE_OFF);
+    hub.throttle_on(2);
+    cmds = idle_frame(120);
+    expect_value("withdrawn throttle-off", hub.local_queue[2].size(), 0);
+    expect_value("only throttle-on", cmds[0].code, 0);
+    expect_value("throttle-on domain 2", cmds[2], c(CODE_THROTTLE_ON, 8'h04));
+
+    // Position limit of two
+    hub.pos_limit = 2;
+    hub.local_command(0, 8'h40);
+    hub.local_command(1, 8'h41);
+    hub.local_command(2, 8'h42);
+    cmds = idle_frame(122);
+    expect_value("limit 2 position 0", cmds[0].code, 8'h40);
+    expect_value("limit 2 position 1", cmds[1].code, 8'h41);
+    expect_value("third waits", hub.local_queue[2].size(), 1);
+  endtask
+
+  // Timed commands: exact frame, rejection, late and dropped heads
+  task automatic case_timed();
+    ref_cmds_t cmds;
+    longint    base;
+    fresh();
+    hub.arm_sync();
+    cmds = run_frame(116, 1'b1, time_frame(100, 48'h1000));
+    expect_value("count loaded", hub.count, 48'h1000);
+    expect_value("insert", hub.timed_insert(48'h1003, c(8'h50, 8'h02)), 1);
+    expect_value("equal fire rejected", hub.timed_insert(48'h1003, c(8'h51, 8'h02)), 0);
+    expect_value("past fire rejected", hub.timed_insert(48'h1000, c(8'h51, 8'h02)), 0);
+    expect_value("second insert", hub.timed_insert(48'h1004, c(8'h52, 8'h01)), 1);
+    base = 118;
+    for (int n = 1; n <= 2; n++) begin
+      cmds = idle_frame(base);
+      expect_value("not yet fired", cmds[0].code, 0);
+      base += 2;
+    end
+    cmds = idle_frame(base);
+    expect_value("fires on its frame", cmds[0], c(8'h50, 8'h02));
+    expect_value("count at fire", hub.count, 48'h1003);
+
+    // Local command takes the only position, timed command leaves late
+    hub.local_command(3, CODE_FIFO_CLEAR);
+    base += 2;
+    cmds = idle_frame(base);
+    expect_value("local first", cmds[0], c(CODE_FIFO_CLEAR, 8'h08));
+    base += 2;
+    cmds = idle_frame(base);
+    expect_value("late timed", cmds[0], c(8'h52, 8'h01));
+    expect_value("late count", hub.timed_late, 1);
+
+    // A reload past the head's fire frame removes it
+    expect_value("insert ahead", hub.timed_insert(48'h1010, c(8'h53, 8'h01)), 1);
+    hub.arm_sync();
+    base += 2;
+    cmds = run_frame(base, 1'b1, time_frame(base - 16, 48'h2000));
+    expect_value("reloaded", hub.count, 48'h2000);
+    expect_value("head dropped", hub.timed_dropped, 1);
+    expect_value("queue empty", hub.timed_fire.size(), 0);
+    expect_value("nothing fired", cmds[0].code, 0);
+  endtask
+
+  // Equalization: exit cycle and fine code, scheduled update, cancel
+  task automatic case_eq();
+    fresh();
+    hub.force_eq(3, '{depth: 2, parity: 1, fine: 77});
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
+    void'(run_frame(118, 1'b1, up_frame(102, c(8'h60, 8'h08), c(0, 0), c(0, 0))));
+    expect_value("port 3 exit", hub.expected[3][0].earliest, 118 + 5);
+    expect_value("port 3 fine", hub.expected[3][0].fine, 77);
+    seen(3, 123, c(8'h60, 8'h08), c(0, 0), c(0, 0), 76);
+    seen(7, 118, c(8'h60, 8'h08), c(0, 0), c(0, 0), 0);
+    seen(7, 118, c(8'h60, 8'h08), c(0, 0), c(0, 0), 0);
+    expect_value("wrong fine code and duplicate caught", finish(130), 2);
+
+    // Decrease with a command in the drop window is cancelled
+    fresh();
+    hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
+    hub.schedule_eq(3, 48'h803, '{depth: 1, parity: 0, fine: 9});
+    void'(run_frame(118, 1'b1, up_frame(102, c(8'h61, 8'h08), c(0, 0), c(0, 0))));
+    void'(idle_frame(120));
+    void'(idle_frame(122));
+    expect_value("cancelled", hub.eq_cancelled, 1);
+    expect_value("kept depth", hub.eq[3].depth, 4);
+
+    // Same update without the command applies
+    fresh();
+    hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
+    hub.schedule_eq(3, 48'h803, '{depth: 1, parity: 0, fine: 9});
+    for (longint b = 118; b <= 122; b += 2) void'(idle_frame(b));
+    expect_value("applied", hub.eq_applied, 1);
+    void'(run_frame(124, 1'b1, up_frame(108, c(8'h62, 8'h08), c(0, 0), c(0, 0))));
+    expect_value("new exit", hub.expected[3][0].earliest, 124 + 2);
+    expect_value("new fine", hub.expected[3][0].fine, 9);
+  endtask
+
+  // Time messages expected on free shared slots only
+  task automatic case_time_message();
+    ref_dn_obs_t obs;
+    fresh();
+    sb.check_time   = 1'b1;
+    hub.count       = 48'h7FE;
+    hub.count_valid = 1'b1;
+    void'(idle_frame(116));
+    void'(run_frame(118, 1'b1, up_frame(102, c(0, 0), c(8'h70, 8'h01), c(0, 0))));
+    expect_value("count 800", hub.count, 48'h800);
+    expect_value("no time on port 0", hub.time_cycle[0].size(), 0);
+    expect_value("time on port 1", hub.time_payload[1][0], 1);
+    obs = '{port: 1, cycle: 118, fine: 0, crc_ok: 1'b1, cmds: '0, kind: DN_TIME, payload: 1};
+    sb.observe_dn(obs);
+    obs.port = 2;
+    obs.kind = DN_IDLE;
+    sb.observe_dn(obs);
+    obs.port    = 3;
+    obs.kind    = DN_TIME;
+    obs.payload = 2;
+    sb.observe_dn(obs);
+    expect_value("time checks", sb.errors, 2);
+  endtask
+
+  // Reaction chain from an almost-full endpoint frame captured at c = 201
+  task automatic case_reaction();
+    ref_status_t st;
+    ref_cmds_t   cmds;
+    fresh();
+    st = '{crc_ok: 1'b1, almost_full: 8'h00, error: 8'h00, throttled: 8'h00, fill: 0, fill_domain: 1};
+    for (longint c = 195; c < 201; c += 2) hub.status(5, c, st);
+    st.almost_full = 8'hFF;
+    for (longint c = 201; c < 207; c += 2) hub.status(5, c, st);
+    st.almost_full = 8'h00;
+    for (longint c = 207; c < 215; c += 2) hub.status(5, c, st);
+
+    expect_value("upstream almost-full at c+1", hub.upstream_almost_full(202), 8'h02);
+    expect_value("not in the frame before", hub.upstream_almost_full(200), 8'h00);
+    expect_value("stale status left out", hub.upstream_almost_full(220), 8'h00);
+    cmds = idle_frame(204);
+    expect_value("no throttle at sel c+0", cmds[2].code, 0);
+    cmds = idle_frame(206);
+    expect_value("throttle at c+5", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
+    cmds = idle_frame(208);
+    expect_value("once", cmds[2].code, 0);
+    cmds = idle_frame(210);
+    expect_value("still on", cmds[0].code, 0);
+    cmds = idle_frame(212);
+    expect_value("throttle-off", cmds[0], c(CODE_THROTTLE_OFF, 8'h02));
+  endtask
+
+  // Fill level by port membership
+  task automatic case_fill();
+    ref_status_t st;
+    fresh();
+    hub.port_mask[1] = 8'h03;
+    st = '{crc_ok: 1'b1, almost_full: 8'h00, error: 8'h00, throttled: 8'h00, fill: 200, fill_domain: 3};
+    hub.status(5, 301, st);
+    st.fill        = 210;
+    st.fill_domain = 2;
+    hub.status(1, 301, st);
+    st.fill        = 220;
+    st.fill_domain = 0;
+    hub.status(9, 301, st);
+    expect_value("one-domain port ignores the field", hub.max_fill(1, 301), 220);
+    expect_value("trunk port outside its domains", hub.max_fill(2, 301), 0);
+    st.fill_domain = 1;
+    st.fill        = 230;
+    hub.status(1, 303, st);
+    expect_value("trunk port named domain", hub.max_fill(1, 303), 230);
+    expect_value("stale status left out", hub.max_fill(1, 306), 0);
+  endtask
+
+  // Slow-control matching
+  task automatic case_sc();
+    nsk_ref_sc         sc;
+    nsk_ref_sc_request request;
+    sc = new(DOMAINS);
+    sc.print_limit = 0;
+    request = new(2, 5, 3, 1, 10);
+    request.add_reply(1, 32'hA, 1'b1);
+    request.add_reply(0, 32'hB, 1'b1);
+    sc.expect_request(request);
+    request = new(0, 1, 4, 0, 12);
+    request.add_reply(0, 32'h0, 1'b0);
+    sc.expect_request(request);
+    sc.observe_reply(3, 1, 1, 32'hA, 20);
+    sc.observe_reply(4, 0, 0, 32'h1234, 21);
+    sc.observe_reply(3, 1, 0, 32'hB, 22);
+    expect_value("matched cleanly", sc.errors, 0);
+    sc.observe_reply(3, 1, 0, 32'hB, 23);
+    expect_value("duplicate reply caught", sc.errors, 1);
+    request = new(1, 2, 5, 2, 30);
+    request.add_reply(0, 32'hC, 1'b1);
+    sc.expect_request(request);
+    sc.observe_reply(5, 1, 0, 32'hC, 40);
+    expect_value("old generation caught", sc.errors, 2);
+    expect_value("missing reply caught", sc.final_check(), 3);
+    expect_value("latency domain 2", longint'(sc.latency[2].maximum()), 12);
+  endtask
+
+  // Time offsets and figures
+  task automatic case_time();
+    nsk_ref_time   tm;
+    nsk_ref_figure fig;
+    int            low;
+    int            high;
+    tm = new(3, 20.0);
+    tm.print_limit = 0;
+    for (int n = 0; n < 10; n++) begin
+      tm.sample(0, 1000.0 + n * 25000.0, n);
+      tm.sample(1, 1060.0 + n * 25000.0, n);
+    end
+    expect_value("constant offsets", tm.errors, 0);
+    expect_value("spread ps", longint'(tm.spread(low, high)), 60);
+    expect_value("spread ports", low * 10 + high, 1);
+    tm.sample(0, 1030.0 + 10 * 25000.0, 10);
+    expect_value("drift caught", tm.errors, 1);
+
+    fig = new("percentile", "");
+    for (int i = 1; i <= 100; i++) fig.add(real'(101 - i));
+    expect_value("p99", longint'(fig.percentile(99.0)), 99);
+    expect_value("max", longint'(fig.maximum()), 100);
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    for (int v = 0; v <= 4; v++) case_upstream(v);
+    case_order();
+    case_broadcast();
+    case_trunk();
+    case_local();
+    case_timed();
+    case_eq();
+    case_time_message();
+    case_reaction();
+    case_fill();
+    case_sc();
+    case_time();
+    if (failures == 0) $display("PASS nsk_ref_selftest: %0d checks", checks);
+    else $display("FAIL nsk_ref_selftest: %0d of %0d checks failed", failures, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,470 @@
+// =============================================================================
+// nsk_tb_endpoint.svh : endpoint and child-hub model of one port
+// =============================================================================
+
+typedef enum int {
+  EP_NORMAL,
+  EP_SILENT,
+  EP_GARBAGE,
+  EP_FULL,
+  EP_UNSOLICITED,
+  EP_CHILD_HUB
+} ep_mode_e;
+
+// Command seen by an endpoint, with the deserializer edge of its word 0
+typedef struct {
+  longint  frame;
+  realtime t_word0;
+  int      position;
+  tb_cmd_t command;
+} ep_cmd_t;
+
+typedef struct {
+  logic [5:0]  hop0;
+  logic [5:0]  hop1;
+  logic [2:0]  domain;
+  logic [3:0]  tag;
+  logic [1:0]  gen;
+  logic [3:0]  op;
+  logic [31:0] addr;
+  logic [31:0] data;
+} tb_sc_req_t;
+
+typedef struct {
+  logic [3:0]  tag;
+  logic [1:0]  gen;
+  logic [3:0]  status;
+  logic [31:0] data;
+  bit          ack;
+} tb_sc_reply_t;
+
+localparam int OP_READ       = 1;
+localparam int OP_WRITE      = 2;
+localparam int OP_READ_BLOCK = 3;
+
+localparam int ST_OK         = 0;
+localparam int ST_OK_MORE    = 1;
+localparam int ST_BAD_ROUTE  = 5;
+localparam int ST_BAD_OP     = 7;
+
+class nsk_tb_endpoint;
+  int             port;
+  int             num_domains;
+  nsk_tb_fiber    from_hub;
+  nsk_tb_fiber    to_hub;
+  ep_mode_e       mode;
+  logic [7:0]     dmask;
+  int             domain;
+
+  // Timing of the far end
+  realtime        tx_phase;
+  int             echo_frames;
+  int             reply_delay;
+  int             window;
+
+  // Receive alignment
+  logic [39:0]    prev_word;
+  realtime        prev_edge;
+  bit             aligned;
+  bit             expect_word1;
+  int             bad_frames;
+  longint         frame_index;
+  longint         frames_ok;
+  longint         crc_errors;
+  longint         realigns;
+  tb_dn_t         last_frame;
+  realtime        last_word0;
+
+  // Transmit side
+  logic [79:0]    tx_frame;
+  bit             tx_word1;
+  longint         tx_frames;
+  logic [7:0]     force_almost_full;
+  logic [7:0]     force_error;
+
+  // Logs
+  ep_cmd_t        commands[$];
+  longint         time_messages[$];
+  realtime        time_arrivals[$];
+  longint         local_count;
+  bit             local_count_valid;
+
+  // Buffer under the burst profile, per domain
+  real            fill[8];
+  real            average_load;
+  real            drain;
+  int             burst_frames;
+  int             burst_phase;
+  real            almost_full_level;
+  logic [7:0]     throttled;
+  longint         clears;
+  int             fill_rotate;
+
+  // Echo
+  bit             echo_pending;
+  logic [3:0]     echo_id;
+  longint         echo_due;
+  realtime        echo_t_request;
+
+  // Slow control: register space, requests in execution, replies, credits
+  logic [31:0]    registers[logic [31:0]];
+  tb_sc_req_t     request;
+  int             request_part;
+  tb_sc_req_t     executing[$];
+  longint         execute_at[$];
+  tb_sc_reply_t   replies[$];
+  logic [3:0]     credit_freed;
+  logic [3:0]     replies_sent;
+  logic [1:0]     reply_seq;
+  bit             credits_valid;
+  bit             ack_pending;
+  bit             ack_sent;
+  bit             body_pending;
+  tb_sc_reply_t   body_reply;
+  longint         requests_seen;
+
+  function new(int port, int num_domains, int window, nsk_tb_fiber from_hub,
+               nsk_tb_fiber to_hub);
+    this.port        = port;
+    this.num_domains = num_domains;
+    this.window      = window;
+    this.from_hub    = from_hub;
+    this.to_hub      = to_hub;
+    mode             = EP_NORMAL;
+    domain           = port % num_domains;
+    dmask            = 8'(1 << domain);
+    tx_phase         = real'($urandom_range(255, 0)) * T_STEP;
+    echo_frames      = 8;
+    reply_delay      = 4;
+    aligned          = 0;
+    expect_word1     = 0;
+    bad_frames       = 0;
+    frame_index      = 0;
+    frames_ok        = 0;
+    crc_errors       = 0;
+    realigns         = 0;
+    local_count      = 0;
+    local_count_valid = 0;
+    tx_word1         = 0;
+    tx_frames        = 0;
+    force_almost_full = '0;
+    force_error      = '0;
+    foreach (fill[index]) fill[index] = 0.0;
+    average_load     = 0.0;
+    drain            = 1.0;
+    burst_frames     = 64;
+    burst_phase      = 0;
+    almost_full_level = 192.0;
+    throttled        = '0;
+    clears           = 0;
+    fill_rotate      = 0;
+    echo_pending     = 0;
+    request_part     = 0;
+    credit_freed     = '0;
+    replies_sent     = '0;
+    reply_seq        = '0;
+    credits_valid    = 1;
+    ack_pending      = 0;
+    ack_sent         = 0;
+    body_pending     = 0;
+    requests_seen    = 0;
+  endfunction
+
+  // Register contents before any write
+  function logic [31:0] register_value(logic [31:0] address);
+    if (registers.exists(address)) return registers[address];
+    return address ^ {8'(port), 24'h5A_0000};
+  endfunction
+
+  task start();
+    fork
+      run();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Receive and transmit, one word out per word in
+  // ===========================================================================
+
+  task run();
+    tb_word_t word;
+    realtime  edge_time;
+    forever begin
+      from_hub.words_in_flight.get(word);
+      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+      if (edge_time > $realtime) #(edge_time - $realtime);
+      receive_word(word.data, edge_time);
+      send_word(edge_time);
+    end
+  endtask
+
+  function void receive_word(logic [39:0] word, realtime edge_time);
+    logic [79:0] frame;
+    bit          word1;
+    frame = {prev_word, word};
+    word1 = 0;
+    if (aligned) begin
+      if (expect_word1) begin
+        word1 = 1;
+        if (frame_ok(frame)) begin
+          bad_frames = 0;
+          frame_received(dn_decode(frame), prev_edge);
+        end else begin
+          crc_errors++;
+          bad_frames++;
+          if (bad_frames >= 4) begin
+            aligned = 0;
+            realigns++;
+          end
+        end
+      end
+    end else if (frame_ok(frame)) begin
+      aligned    = 1;
+      bad_frames = 0;
+      word1      = 1;
+      frame_received(dn_decode(frame), prev_edge);
+    end
+    expect_word1 = aligned && !word1;
+    prev_word    = word;
+    prev_edge    = edge_time;
+  endfunction
+
+  function void send_word(realtime edge_time);
+    logic [39:0] word;
+    // Word 0 leaves with the receive word 0 once aligned
+    if (aligned ? expect_word1 : !tx_word1) begin
+      tx_frame = build_frame(edge_time);
+      word     = tx_frame[79:40];
+      tx_word1 = 1;
+    end else begin
+      word     = tx_frame[39:0];
+      tx_word1 = 0;
+    end
+    if (mode == EP_GARBAGE) word = {$urandom, 8'($urandom)} & ~(40'hF << 36) | (40'hA << 36);
+    to_hub.send(word, edge_time + tx_phase + D_SER);
+  endfunction
+
+  // ===========================================================================
+  // Downstream frame contents
+  // ===========================================================================
+
+  function void frame_received(tb_dn_t fields, realtime t_word0);
+    tb_cmd_t command;
+    frame_index++;
+    frames_ok++;
+    local_count++;
+    last_frame = fields;
+    last_word0 = t_word0;
+
+    if (credits_valid) begin
+      credit_freed = fields.credit;
+    end else if (ack_sent && fields.credit == 4'd0) begin
+      credits_valid = 1;
+      credit_freed  = '0;
+    end
+
+    for (int position = 0; position < 3; position++) begin
+      command = dn_command(fields, position);
+      if (command.code != CMD_NONE) begin
+        commands.push_back('{frame_index, t_word0, position, command});
+        act_on(command);
+      end
+    end
+
+    case (int'(fields.kind))
+      DN_TIME: begin
+        time_messages.push_back(longint'(fields.payload) << 11);
+        time_arrivals.push_back(t_word0);
+        local_count       = longint'(fields.payload) << 11;
+        local_count_valid = 1;
+      end
+      DN_ECHO_REQ: begin
+        if (mode != EP_SILENT) begin
+          echo_pending   = 1;
+          echo_id        = fields.payload[36:33];
+          echo_due       = frame_index + echo_frames;
+          // The input register takes word 0 one cycle after its deserializer edge
+          echo_t_request = t_word0 + T_CORE;
+        end
+      end
+      DN_SC_HEAD: begin
+        request        = '{default: '0};
+        request.hop0   = fields.payload[36:31];
+        request.hop1   = fields.payload[30:25];
+        request.domain = fields.payload[24:22];
+        request.tag    = fields.payload[21:18];
+        request.gen    = fields.payload[17:16];
+        request.op     = fields.payload[15:12];
+        request.addr[31:20] = fields.payload[11:0];
+        request_part   = 1;
+      end
+      DN_SC_BODY: begin
+        if (request_part == 1 && !fields.payload[36]) begin
+          request.addr[19:0]   = fields.payload[35:16];
+          request.data[31:16]  = fields.payload[15:0];
+          request_part         = 2;
+        end else if (request_part == 2 && fields.payload[36]) begin
+          request.data[15:0]   = fields.payload[35:20];
+          request_part         = 0;
+          requests_seen++;
+          if (mode != EP_SILENT) begin
+            executing.push_back(request);
+            execute_at.push_back(frame_index + reply_delay);
+          end
+        end else begin
+          request_part = 0;
+        end
+      end
+      DN_CREDIT_RESET: begin
+        replies_sent  = '0;
+        credits_valid = 0;
+        ack_pending   = 1;
+        ack_sent      = 0;
+      end
+      default: ;
+    endcase
+
+    while (executing.size() > 0 && execute_at[0] <= frame_index) begin
+      execute(executing.pop_front());
+      void'(execute_at.pop_front());
+    end
+  endfunction
+
+  function void act_on(tb_cmd_t command);
+    if ((command.mask & dmask) == '0) return;
+    case (command.code)
+      CMD_THROTTLE_ON:  throttled |= command.mask & dmask;
+      CMD_THROTTLE_OFF: throttled &= ~(command.mask & dmask);
+      CMD_FIFO_CLEAR: begin
+        for (int d = 0; d < 8; d++) if (command.mask[d] && dmask[d]) fill[d] = 0.0;
+        clears++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void execute(tb_sc_req_t req);
+    tb_sc_reply_t reply;
+    int           words;
+    reply     = '{default: '0};
+    reply.tag = req.tag;
+    reply.gen = req.gen;
+    if (req.hop0 != 6'd63) begin
+      reply.status = 4'(ST_BAD_ROUTE);
+      replies.push_back(reply);
+      return;
+    end
+    case (int'(req.op))
+      OP_READ: begin
+        reply.data = register_value(req.addr);
+        replies.push_back(reply);
+      end
+      OP_WRITE: begin
+        registers[req.addr] = req.data;
+        replies.push_back(reply);
+      end
+      OP_READ_BLOCK: begin
+        words = int'(req.data[3:0]) + 1;
+        for (int index = 0; index < words; index++) begin
+          reply.data   = register_value(req.addr + 32'(index));
+          reply.status = 4'(index == words - 1 ? ST_OK : ST_OK_MORE);
+          replies.push_back(reply);
+        end
+      end
+      default: begin
+        reply.status = 4'(ST_BAD_OP);
+        replies.push_back(reply);
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Upstream frame contents
+  // ===========================================================================
+
+  function void update_buffer();
+    real arriving;
+    burst_phase = (burst_phase + 1) % (4 * burst_frames);
+    arriving    = burst_phase < burst_frames ? 4.0 * average_load : 0.0;
+    for (int d = 0; d < 8; d++) begin
+      if (!dmask[d]) continue;
+      if (!throttled[d]) fill[d] += arriving;
+      fill[d] -= drain;
+      if (fill[d] < 0.0) fill[d] = 0.0;
+      if (fill[d] > 255.0) fill[d] = 255.0;
+    end
+  endfunction
+
+  function bit credit_available();
+    return credits_valid && 4'(replies_sent - credit_freed) < 4'(window);
+  endfunction
+
+  function logic [79:0] build_frame(realtime edge_time);
+    tb_up_t      fields;
+    real         highest;
+    int          fill_domain;
+    logic [7:0]  full;
+    realtime     turnaround;
+    fields = '0;
+    tx_frames++;
+    update_buffer();
+
+    // Status, alike in all eight bits for an endpoint
+    full        = '0;
+    highest     = 0.0;
+    fill_domain = domain;
+    for (int d = 0; d < 8; d++) begin
+      if (dmask[d] && fill[d] >= almost_full_level) full[d] = 1'b1;
+    end
+    if (mode == EP_CHILD_HUB) begin
+      fill_rotate        = (fill_rotate + 1) % num_domains;
+      fill_domain        = fill_rotate;
+      highest            = fill[fill_domain];
+      fields.throttled   = throttled;
+      fields.almost_full = full;
+    end else begin
+      highest            = fill[domain];
+      fields.throttled   = throttled != '0 ? 8'hFF : 8'h00;
+      fields.almost_full = full != '0 ? 8'hFF : 8'h00;
+    end
+    fields.fill        = 8'($rtoi(highest));
+    fields.fill_dom    = 3'(fill_domain);
+    fields.almost_full |= force_almost_full;
+    fields.error       = force_error;
+    if (mode == EP_FULL) fields.almost_full = 8'hFF;
+
+    // Shared slot: echo first, then reply body, acknowledge, reply head
+    if (echo_pending && frame_index >= echo_due) begin
+      turnaround     = edge_time + tx_phase - echo_t_request;
+      fields.kind    = 3'(UP_ECHO_REPLY);
+      fields.payload = {echo_id, 18'($rtoi(turnaround / T_STEP + 0.5))};
+      echo_pending   = 0;
+    end else if (body_pending) begin
+      fields.kind    = 3'(UP_REPLY_BODY);
+      fields.payload = body_reply.data[21:0];
+      body_pending   = 0;
+    end else if (ack_pending) begin
+      fields.kind    = 3'(UP_CREDIT_ACK);
+      ack_pending    = 0;
+      ack_sent       = 1;
+    end else if (mode == EP_UNSOLICITED) begin
+      body_reply     = '{default: '0};
+      body_reply.tag = 4'($urandom);
+      body_reply.gen = 2'($urandom);
+      fields.kind    = 3'(UP_REPLY_HEAD);
+      fields.payload = {body_reply.tag, body_reply.gen, reply_seq, 4'(ST_OK), 10'h0};
+      body_pending   = 1;
+    end else if (replies.size() > 0 && !(echo_pending && echo_due <= frame_index + 2)) begin
+      if (credit_available()) begin
+        body_reply     = replies.pop_front();
+        fields.kind    = 3'(UP_REPLY_HEAD);
+        fields.payload = {body_reply.tag, body_reply.gen, reply_seq, body_reply.status,
+                          body_reply.data[31:22]};
+        reply_seq++;
+        replies_sent++;
+        body_pending   = 1;
+      end
+    end
+    return up_encode(fields);
+  endfunction
+endclass

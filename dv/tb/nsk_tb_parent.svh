@@ -1,0 +1,313 @@
+// =============================================================================
+// nsk_tb_parent.svh : parent hub model on the upstream link
+// =============================================================================
+
+typedef struct {
+  tb_sc_req_t   request;
+  bit           done;
+  tb_sc_reply_t reply;
+  realtime      t_sent;
+  realtime      t_done;
+} parent_req_t;
+
+typedef struct {
+  logic [3:0]  id;
+  realtime     t_launch;
+  realtime     t_reply;
+  logic [17:0] turnaround;
+  bit          done;
+} parent_echo_t;
+
+class nsk_tb_parent;
+  nsk_tb_fiber    to_hub;
+  nsk_tb_fiber    from_hub;
+  int             num_ports;
+
+  // Transmit timing: word k leaves its serializer at k x T + phase
+  realtime        phase;
+  realtime        phase_next;
+  longint         frame_count;
+  bit             time_messages;
+  realtime        marker_launch[longint];
+
+  // Frame tagging: a generic code in position 0 of every frame
+  bit             tag_frames;
+  logic [7:0]     tag_mask;
+  int             tag;
+
+  // Contents waiting to be sent
+  tb_cmd_t        fc_queue[$];
+  tb_cmd_pair_t   cmds_queue[$];
+  tb_dn_t         raw_queue[$];
+  logic [36:0]    sc_frames[$];
+  logic [2:0]     sc_kinds[$];
+  bit             credit_reset_pending;
+  bit             echo_request_pending;
+  logic [3:0]     echo_next_id;
+
+  // Receive side
+  logic [39:0]    prev_word;
+  realtime        prev_edge;
+  bit             aligned;
+  bit             expect_word1;
+  int             bad_frames;
+  longint         frames_ok;
+  longint         crc_errors;
+  tb_up_t         last_status;
+  realtime        last_status_time;
+
+  // Slow control, as the requester above the hub
+  parent_req_t    requests[int];
+  int             next_request;
+  int             tag_owner[16];
+  logic [1:0]     generation;
+  tb_sc_reply_t   head;
+  bit             head_valid;
+  longint         replies;
+  longint         unmatched_replies;
+  longint         acks;
+
+  // Reply staging with a programmable window
+  int             window;
+  int             free_delay;
+  longint         staged_free_at[$];
+  logic [3:0]     freed;
+  longint         window_overruns;
+  parent_echo_t   echoes[$];
+
+  function new(int num_ports, nsk_tb_fiber to_hub, nsk_tb_fiber from_hub);
+    this.num_ports     = num_ports;
+    this.to_hub        = to_hub;
+    this.from_hub      = from_hub;
+    phase              = real'($urandom_range(12499, 0));
+    phase_next         = phase;
+    frame_count        = 48'h1000 * longint'($urandom_range(255, 1)) - 64;
+    time_messages      = 1;
+    tag_frames         = 0;
+    tag_mask           = 8'hFF;
+    tag                = 0;
+    credit_reset_pending = 0;
+    echo_request_pending = 0;
+    echo_next_id       = '0;
+    aligned            = 0;
+    expect_word1       = 0;
+    bad_frames         = 0;
+    frames_ok          = 0;
+    crc_errors         = 0;
+    next_request       = 0;
+    foreach (tag_owner[index]) tag_owner[index] = -1;
+    generation         = '0;
+    head_valid         = 0;
+    replies            = 0;
+    unmatched_replies  = 0;
+    acks               = 0;
+    window             = 8;
+    free_delay         = 2;
+    freed              = '0;
+    window_overruns    = 0;
+  endfunction
+
+  task start();
+    fork
+      transmit();
+      receive();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Transmit
+  // ===========================================================================
+
+  // A phase change takes effect at the next frame and moves the serial
+  // stream, as a change of fiber or parent equalization would.
+  function void set_phase(realtime new_phase);
+    phase_next = new_phase;
+  endfunction
+
+  task transmit();
+    longint      word_index;
+    realtime     t_launch;
+    logic [79:0] frame;
+    tb_dn_t      fields;
+    word_index = longint'($realtime / T_CORE) + 2;
+    forever begin
+      phase    = phase_next;
+      fields   = next_frame();
+      frame    = dn_encode(fields);
+      t_launch = real'(word_index) * T_CORE + phase;
+      if (frame_count[10:0] == 11'd0) marker_launch[frame_count] = t_launch;
+      if (fields.kind == 3'(DN_ECHO_REQ) && echoes.size() > 0 && echoes[$].t_launch == 0.0)
+        echoes[$].t_launch = t_launch;
+      if (t_launch > $realtime) #(t_launch - $realtime);
+      to_hub.send(frame[79:40], t_launch);
+      #(T_CORE);
+      to_hub.send(frame[39:0], t_launch + T_CORE);
+      word_index += 2;
+    end
+  endtask
+
+  function tb_dn_t next_frame();
+    tb_dn_t       fields;
+    tb_cmd_pair_t pair;
+    frame_count++;
+    release_staging();
+    if (raw_queue.size() > 0) begin
+      fields        = raw_queue.pop_front();
+      fields.credit = freed;
+      return fields;
+    end
+    fields        = dn_idle();
+    fields.credit = freed;
+
+    if (fc_queue.size() > 0) begin
+      fields.fc = fc_queue.pop_front();
+    end else if (tag_frames) begin
+      fields.fc.code = CMD_GENERIC + 8'(tag % 240);
+      fields.fc.mask = tag_mask;
+      tag++;
+    end
+
+    if (cmds_queue.size() > 0) begin
+      pair           = cmds_queue.pop_front();
+      fields.kind    = 3'(DN_CMDS);
+      fields.payload = cmds_payload(pair.first, pair.second);
+    end else if (time_messages && frame_count[10:0] == 11'd0) begin
+      fields.kind    = 3'(DN_TIME);
+      fields.payload = frame_count[47:11];
+    end else if (echo_request_pending) begin
+      fields.kind          = 3'(DN_ECHO_REQ);
+      fields.payload       = {echo_next_id, 33'd0};
+      echo_request_pending = 0;
+      echoes.push_back('{echo_next_id, real'(0), real'(0), '0, 0});
+      echo_next_id++;
+    end else if (credit_reset_pending) begin
+      fields.kind          = 3'(DN_CREDIT_RESET);
+      credit_reset_pending = 0;
+    end else if (sc_frames.size() > 0) begin
+      fields.kind    = sc_kinds.pop_front();
+      fields.payload = sc_frames.pop_front();
+    end
+    return fields;
+  endfunction
+
+  // ===========================================================================
+  // Slow control requests
+  // ===========================================================================
+
+  function int send_request(logic [5:0] hop0, logic [5:0] hop1, logic [2:0] domain,
+                            logic [3:0] op, logic [31:0] addr, logic [31:0] data);
+    tb_sc_req_t request;
+    int         free_tag;
+    free_tag = -1;
+    foreach (tag_owner[index]) begin
+      if (free_tag < 0 && tag_owner[index] < 0) free_tag = index;
+    end
+    if (free_tag < 0) return -1;
+    request            = '{hop0, hop1, domain, 4'(free_tag), generation, op, addr, data};
+    tag_owner[free_tag] = next_request;
+    requests[next_request] = '{request, 0, '{default: '0}, $realtime, real'(0)};
+    sc_kinds.push_back(3'(DN_SC_HEAD));
+    sc_frames.push_back({hop0, hop1, domain, 4'(free_tag), generation, op, addr[31:20]});
+    sc_kinds.push_back(3'(DN_SC_BODY));
+    sc_frames.push_back({1'b0, addr[19:0], data[31:16]});
+    sc_kinds.push_back(3'(DN_SC_BODY));
+    sc_frames.push_back({1'b1, data[15:0], 20'd0});
+    return next_request++;
+  endfunction
+
+  // ===========================================================================
+  // Receive
+  // ===========================================================================
+
+  task receive();
+    tb_word_t    word;
+    realtime     edge_time;
+    logic [79:0] frame;
+    bit          word1;
+    forever begin
+      from_hub.words_in_flight.get(word);
+      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+      if (edge_time > $realtime) #(edge_time - $realtime);
+      frame = {prev_word, word.data};
+      word1 = 0;
+      if (aligned) begin
+        if (expect_word1) begin
+          word1 = 1;
+          if (frame_ok(frame)) begin
+            bad_frames = 0;
+            frame_received(up_decode(frame), prev_edge);
+          end else begin
+            crc_errors++;
+            if (++bad_frames >= 4) aligned = 0;
+          end
+        end
+      end else if (frame_ok(frame)) begin
+        aligned = 1;
+        word1   = 1;
+        frame_received(up_decode(frame), prev_edge);
+      end
+      expect_word1 = aligned && !word1;
+      prev_word    = word.data;
+      prev_edge    = edge_time;
+    end
+  endtask
+
+  function void frame_received(tb_up_t fields, realtime t_word0);
+    frames_ok++;
+    last_status      = fields;
+    last_status_time = t_word0;
+    case (int'(fields.kind))
+      UP_ECHO_REPLY: begin
+        foreach (echoes[index]) begin
+          if (!echoes[index].done && echoes[index].id == fields.payload[21:18]) begin
+            echoes[index].done       = 1;
+            echoes[index].t_reply    = t_word0;
+            echoes[index].turnaround = fields.payload[17:0];
+            break;
+          end
+        end
+      end
+      UP_REPLY_HEAD: begin
+        head.tag    = fields.payload[21:18];
+        head.gen    = fields.payload[17:16];
+        head.status = fields.payload[13:10];
+        head.data   = {fields.payload[9:0], 22'd0};
+        head_valid  = 1;
+      end
+      UP_REPLY_BODY: begin
+        if (head_valid) begin
+          head.data[21:0] = fields.payload;
+          reply_received(head);
+        end
+        head_valid = 0;
+      end
+      UP_CREDIT_ACK: acks++;
+      default: ;
+    endcase
+  endfunction
+
+  function void reply_received(tb_sc_reply_t reply);
+    int owner;
+    replies++;
+    staged_free_at.push_back(frame_count + free_delay);
+    if (staged_free_at.size() > window) window_overruns++;
+    owner = tag_owner[reply.tag];
+    if (owner < 0 || requests[owner].request.gen != reply.gen) begin
+      unmatched_replies++;
+      return;
+    end
+    requests[owner].reply  = reply;
+    requests[owner].t_done = $realtime;
+    if (reply.status != 4'(ST_OK_MORE)) begin
+      requests[owner].done = 1;
+      tag_owner[reply.tag] = -1;
+    end
+  endfunction
+
+  function void release_staging();
+    while (staged_free_at.size() > 0 && staged_free_at[0] <= frame_count) begin
+      void'(staged_free_at.pop_front());
+      freed++;
+    end
+  endfunction
+endclass

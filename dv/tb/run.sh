@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build the top-level testbench and run one test
+# =============================================================================
+# Usage: dv/tb/run.sh [--large] <test> [seed] [plusargs...]
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+size=small
+if [ "${1:-}" = "--large" ]; then
+  size=large
+  shift
+fi
+test=${1:?usage: dv/tb/run.sh [--large] <test> [seed] [plusargs...]}
+seed=${2:-1}
+shift $(( $# >= 2 ? 2 : 1 ))
+
+build=${BUILD_DIR:-$root/build}/tb_$size
+binary=$build/Vnsk_tb_top
+mkdir -p "$build"
+cd "$root"
+
+# Bound checkers come from their own file list, when the design has one
+checkers=""
+[ -f rtl/nsk_chk.f ] && checkers="-f rtl/nsk_chk.f"
+
+# Reference model and further top-level tests, when present
+extra=""
+[ -f dv/ref/nsk_ref_pkg.sv ] && extra="+incdir+dv/ref dv/ref/nsk_ref_pkg.sv"
+[ -f dv/tests/top/nsk_top_tests.svh ] && extra="$extra +incdir+dv/tests/top +define+NSK_TOP_TESTS"
+
+sources="rtl/nsk_$size.f dv/tb/*.sv dv/tb/*.svh dv/tb/tests/*.svh $(ls dv/ref/* dv/tests/top/* 2>/dev/null)"
+
+# Build once per size, again only when a source is newer than the binary.
+# Runs started together wait on one lock so that only one of them builds.
+exec 9>"$build/.build.lock"
+flock 9
+stale=1
+if [ -x "$binary" ]; then
+  stale=0
+  lists="rtl/nsk_common.f $( [ -f rtl/nsk_chk.f ] && echo rtl/nsk_chk.f )"
+  for file in $(cat $lists | sed -e '/^+/d' -e '/^-f/d') $lists $sources; do
+    [ -f "$file" ] && [ "$file" -nt "$binary" ] && stale=1 && break
+  done
+fi
+
+if [ $stale -eq 1 ]; then
+  echo "run.sh: building the $size testbench in $build"
+  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+      --x-initial unique --x-assign unique --timescale 1ps/1fs \
+      -Mdir "$build" -o Vnsk_tb_top --top-module nsk_tb_top +incdir+dv/tb -y rtl/units -y rtl/lib \
+      -f "rtl/nsk_$size.f" $checkers $extra \
+      dv/tb/nsk_tb_ctl_if.sv dv/tb/nsk_tb_pkg.sv dv/tb/nsk_tb_clocks.sv \
+      dv/tb/nsk_tb_serdes_rx.sv dv/tb/nsk_tb_serdes_tx.sv dv/tb/nsk_tb_top.sv \
+      >"$build/build.log" 2>&1; then
+    tail -n 40 "$build/build.log"
+    echo "$test: 0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
+flock -u 9
+
+log=$build/$test.$seed.log
+"$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+error+limit+1000 "$@" 2>&1 | tee "$log"
+
+# Failed assertions count as failures; the run goes on after them
+summary=$(grep -E "^checks of $test: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+asserts=$(grep -c "Assertion failed" "$log")
+if [ -z "$summary" ]; then
+  passed=0
+  failed=$((asserts + 1))
+else
+  passed=$(echo "$summary" | sed -E 's/^.*: ([0-9]+) passed.*/\1/')
+  failed=$(( $(echo "$summary" | sed -E 's/.* ([0-9]+) failed$/\1/') + asserts ))
+fi
+echo "$test: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -1,0 +1,78 @@
+// =============================================================================
+// nsk_top_tests.svh : top-level tests on the reference model
+// =============================================================================
+
+`include "nsk_top_bench.svh"
+`include "nsk_top_base.svh"
+`include "nsk_top_isolation.svh"
+`include "nsk_top_dr1.svh"
+`include "nsk_top_dr2.svh"
+`include "nsk_top_r4.svh"
+`include "nsk_top_reaction.svh"
+`include "nsk_top_all_full.svh"
+`include "nsk_top_crc_fc.svh"
+`include "nsk_top_timed.svh"
+`include "nsk_top_r1.svh"
+`include "nsk_top_eq_update.svh"
+`include "nsk_top_cal.svh"
+`include "nsk_top_sc.svh"
+`include "nsk_top_fair.svh"
+
+// Test by name, or null
+function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
+  case (test_name)
+    "top_isolation": begin
+      nsk_top_isolation test = new(env);
+      return test;
+    end
+    "top_dr1": begin
+      nsk_top_dr1 test = new(env);
+      return test;
+    end
+    "top_dr2": begin
+      nsk_top_dr2 test = new(env);
+      return test;
+    end
+    "top_r4": begin
+      nsk_top_r4 test = new(env);
+      return test;
+    end
+    "top_reaction": begin
+      nsk_top_reaction test = new(env);
+      return test;
+    end
+    "top_all_full": begin
+      nsk_top_all_full test = new(env);
+      return test;
+    end
+    "top_crc_fc": begin
+      nsk_top_crc_fc test = new(env);
+      return test;
+    end
+    "top_timed": begin
+      nsk_top_timed test = new(env);
+      return test;
+    end
+    "top_r1": begin
+      nsk_top_r1 test = new(env);
+      return test;
+    end
+    "top_eq_update": begin
+      nsk_top_eq_update test = new(env);
+      return test;
+    end
+    "top_cal": begin
+      nsk_top_cal test = new(env);
+      return test;
+    end
+    "top_sc": begin
+      nsk_top_sc test = new(env);
+      return test;
+    end
+    "top_fair": begin
+      nsk_top_fair test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,58 @@
+// =============================================================================
+// nsk_top_cal_tests.svh : calibration, reset and slow-control tests
+// =============================================================================
+
+`include "nsk_cal_base.svh"
+`include "nsk_cal_spread.svh"
+`include "nsk_cal_eq_traffic.svh"
+`include "nsk_cal_reset.svh"
+`include "nsk_sc_base.svh"
+`include "nsk_sc_tests.svh"
+`include "nsk_sc_uplink.svh"
+
+// Test by name, or null
+function automatic nsk_tb_test make_top_cal_test(string test_name, nsk_tb_env env);
+  case (test_name)
+    "top_cal_spread": begin
+      nsk_cal_spread test = new(env);
+      return test;
+    end
+    "top_cal_jitter": begin
+      nsk_cal_jitter test = new(env);
+      return test;
+    end
+    "top_cal_wrap": begin
+      nsk_cal_wrap test = new(env);
+      return test;
+    end
+    "top_eq_traffic": begin
+      nsk_cal_eq_traffic test = new(env);
+      return test;
+    end
+    "top_reset_model": begin
+      nsk_cal_reset test = new(env);
+      return test;
+    end
+    "top_sc_writes": begin
+      nsk_sc_writes test = new(env);
+      return test;
+    end
+    "top_sc_timeout": begin
+      nsk_sc_timeout test = new(env);
+      return test;
+    end
+    "top_sc_errors": begin
+      nsk_sc_errors test = new(env);
+      return test;
+    end
+    "top_sc_uplink_short": begin
+      nsk_sc_uplink test = new(env, "top_sc_uplink_short", 1.0);
+      return test;
+    end
+    "top_sc_uplink_long": begin
+      nsk_sc_uplink test = new(env, "top_sc_uplink_long", 100.0);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,384 @@
+// =============================================================================
+// nsk_sc_base.svh : slow-control requests, replies and their matching
+// =============================================================================
+
+// =============================================================================
+// Statuses, registers and fields
+// =============================================================================
+
+localparam int          SC_ST_OK          = 0;
+localparam int          SC_ST_OK_MORE     = 1;
+localparam int          SC_ST_TIMEOUT     = 2;
+localparam int          SC_ST_LINK_DOWN   = 3;
+localparam int          SC_ST_PORT_DOWN   = 4;
+localparam int          SC_ST_BAD_ROUTE   = 5;
+localparam int          SC_ST_ADDR_ERROR  = 6;
+localparam int          SC_ST_BAD_OP      = 7;
+
+localparam logic [11:0] SC_REG_IRQ_STATUS = 12'h008;
+localparam logic [11:0] SC_REG_IRQ_ENABLE = 12'h00C;
+localparam logic [11:0] SC_REG_PACE       = 12'h090;
+localparam logic [11:0] SC_REG_TIMEOUT    = 12'h098;
+localparam logic [11:0] SC_REG_TIMEOUTS   = 12'h0A0;
+localparam logic [11:0] SC_REG_LINK_DOWNS = 12'h0A4;
+localparam logic [11:0] SC_REG_REJECTS    = 12'h0A8;
+localparam logic [11:0] SC_REG_STALE      = 12'h0AC;
+localparam logic [11:0] SC_REG_UNMAPPED   = 12'h038;
+
+localparam int          SC_IRQ_TIMEOUT    = 10;
+localparam int          SC_HOP_HUB        = 63;
+
+// =============================================================================
+// Replies at the hub's upstream pins
+// =============================================================================
+
+typedef struct {
+  int          tag;
+  int          gen;
+  int          seq;
+  int          status;
+  logic [31:0] data;
+  longint      cycle;
+} sc_reply_t;
+
+class nsk_sc_reply_monitor extends nsk_tb_listener;
+  int          up_lane;
+  sc_reply_t   replies[$];
+  bit          head_valid;
+  sc_reply_t   head;
+  longint      last_head_cycle;
+  longint      min_head_gap;
+  longint      heads;
+  longint      orphan_bodies;
+  longint      lost_heads;
+
+  function new(int lanes);
+    up_lane         = lanes - 1;
+    head_valid      = 0;
+    last_head_cycle = -1;
+    min_head_gap    = 1 << 30;
+    heads           = 0;
+    orphan_bodies   = 0;
+    lost_heads      = 0;
+  endfunction
+
+  virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
+    tb_up_t fields;
+    if (lane != up_lane) return;
+    fields = up_decode(frame);
+    case (int'(fields.kind))
+      UP_REPLY_HEAD: begin
+        if (head_valid) lost_heads++;
+        head.tag    = int'(fields.payload[21:18]);
+        head.gen    = int'(fields.payload[17:16]);
+        head.seq    = int'(fields.payload[15:14]);
+        head.status = int'(fields.payload[13:10]);
+        head.data   = {fields.payload[9:0], 22'd0};
+        head.cycle  = cycle;
+        head_valid  = 1;
+        heads++;
+        if (last_head_cycle >= 0 && cycle - last_head_cycle < min_head_gap)
+          min_head_gap = cycle - last_head_cycle;
+        last_head_cycle = cycle;
+      end
+      UP_REPLY_BODY: begin
+        if (!head_valid) begin
+          orphan_bodies++;
+        end else begin
+          head.data[21:0] = fields.payload;
+          replies.push_back(head);
+        end
+        head_valid = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+endclass
+
+// =============================================================================
+// One request with the replies the specification gives for it
+// =============================================================================
+
+class nsk_sc_expect;
+  int          index;
+  string       what;
+  int          tag;
+  int          gen;
+  int          status[$];
+  logic [31:0] data[$];
+  bit          data_known[$];
+  int          replies;
+  bit          done;
+  bit          any_final;
+  bit          hub_may_end;
+  longint      issued;
+
+  function new(int request_index, string text);
+    index     = request_index;
+    what      = text;
+    replies   = 0;
+    done        = 0;
+    any_final   = 0;
+    hub_may_end = 0;
+  endfunction
+
+  function void add(int reply_status, logic [31:0] reply_data, bit known);
+    status.push_back(reply_status);
+    data.push_back(reply_data);
+    data_known.push_back(known);
+  endfunction
+endclass
+
+// =============================================================================
+// Base class of the slow-control tests
+// =============================================================================
+
+class nsk_sc_base extends nsk_tb_test;
+
+  nsk_sc_reply_monitor replies;
+  nsk_sc_expect        open_requests[$];
+  nsk_sc_expect        all_requests[$];
+  int                  matched;
+  int                  unmatched;
+  int                  wrong;
+  int                  reply_cursor;
+  bit                  matching;
+
+  // Set once requests stop completing, so the rest of the run fails fast
+  bit                  stalled;
+
+  // Endpoint registers written by the test, per port
+  logic [31:0]         written[][logic [31:0]];
+
+  function new(nsk_tb_env environment, string test_name);
+    super.new(environment, test_name);
+    replies = new(env.num_ports + 1);
+    monitor.add(replies);
+    written      = new[env.num_ports];
+    matched      = 0;
+    unmatched    = 0;
+    wrong        = 0;
+    reply_cursor = 0;
+    matching     = 0;
+    stalled      = 0;
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  task write_reg(logic [11:0] addr, logic [31:0] data);
+    bit ok;
+    env.apb.write(addr, data, ok);
+    void'(check(ok, $sformatf("APB write %03h = %08h", addr, data)));
+  endtask
+
+  task read_reg(logic [11:0] addr, output logic [31:0] data);
+    bit ok;
+    env.apb.read(addr, data, ok);
+    void'(check(ok, $sformatf("APB read %03h", addr)));
+  endtask
+
+  // PORT_CTRL with the reset domain and the given enable, fence and quota
+  task set_port(int port, bit enable, bit fence, int quota);
+    logic [7:0] mask;
+    mask = 8'(1 << (port % env.num_domains));
+    write_reg(lane_reg(port, env.num_ports, CAL_PORT_CTRL), {11'h0, 5'(quota), mask, 6'h0, fence, enable});
+  endtask
+
+  // ===========================================================================
+  // Bring-up
+  // ===========================================================================
+
+  task bring_up(output bit ok);
+    env.parent.tag_frames = 1;
+    env.start();
+    env.wait_forwarding(env.all_ports(), 4, 40000, ok);
+    env.parent.tag_frames = 0;
+    if (!check(ok, "forwarding on every port after reset")) return;
+    env.wait_lanes_up(60000, ok);
+    void'(check(ok, "every lane up after reset"));
+    ok = 1;
+    matching = 1;
+    fork
+      match_forever();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  function logic [31:0] endpoint_value(int port, logic [31:0] addr);
+    if (written[port].exists(addr)) return written[port][addr];
+    return addr ^ {8'(port), 24'h5A_0000};
+  endfunction
+
+  // Sends one request when the parent has a free tag
+  task send(int hop0, int hop1, int domain, int op, logic [31:0] addr, logic [31:0] data,
+            nsk_sc_expect item, input longint timeout = 20000);
+    int     index;
+    longint waited;
+    if (!check(!stalled, $sformatf("%s not sent, earlier requests never completed", item.what))) return;
+    index  = -1;
+    waited = 0;
+    while (index < 0 && waited < timeout) begin
+      index = env.parent.send_request(6'(hop0), 6'(hop1), 3'(domain), 4'(op), addr, data);
+      if (index < 0) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+    end
+    if (!check(index >= 0, $sformatf("a free parent tag for %s", item.what))) begin
+      stalled = 1;
+      return;
+    end
+    item.index  = index;
+    item.tag    = int'(env.parent.requests[index].request.tag);
+    item.gen    = int'(env.parent.requests[index].request.gen);
+    item.issued = core_cycle;
+    open_requests.push_back(item);
+    all_requests.push_back(item);
+  endtask
+
+  task read_port(int port, logic [31:0] addr, output nsk_sc_expect item);
+    item = new(-1, $sformatf("read of port %0d at %08h", port, addr));
+    item.add(SC_ST_OK, endpoint_value(port, addr), 1);
+    send(port, SC_HOP_HUB, port % env.num_domains, OP_READ, addr, 0, item);
+  endtask
+
+  task write_port(int port, logic [31:0] addr, logic [31:0] data, output nsk_sc_expect item);
+    item = new(-1, $sformatf("write of port %0d at %08h", port, addr));
+    item.add(SC_ST_OK, 32'h0, 1);
+    written[port][addr] = data;
+    send(port, SC_HOP_HUB, port % env.num_domains, OP_WRITE, addr, data, item);
+  endtask
+
+  task block_port(int port, logic [31:0] addr, int words, output nsk_sc_expect item);
+    item = new(-1, $sformatf("block read of %0d words of port %0d at %08h", words, port, addr));
+    for (int word = 0; word < words; word++) begin
+      item.add(word == words - 1 ? SC_ST_OK : SC_ST_OK_MORE, endpoint_value(port, addr + 32'(word)), 1);
+    end
+    send(port, SC_HOP_HUB, port % env.num_domains, OP_READ_BLOCK, addr, 32'(words - 1), item);
+  endtask
+
+  // A request whose only reply is a status made by the hub
+  task status_request(int hop0, int hop1, int domain, int op, logic [31:0] addr, logic [31:0] data,
+                      int status, string what, output nsk_sc_expect item);
+    item = new(-1, what);
+    item.add(status, 32'h0, 0);
+    send(hop0, hop1, domain, op, addr, data, item);
+  endtask
+
+  // ===========================================================================
+  // Matching replies to requests
+  // ===========================================================================
+
+  // Each reply must match exactly one outstanding request by tag and
+  // generation, and bring the next reply that request expects
+  function void match(sc_reply_t reply);
+    int           found;
+    int           words;
+    nsk_sc_expect item;
+    found = -1;
+    foreach (open_requests[i]) begin
+      if (open_requests[i].tag == reply.tag && open_requests[i].gen == reply.gen) begin
+        if (found >= 0) begin
+          void'(check(0, $sformatf("reply tag %0d gen %0d matches two requests", reply.tag, reply.gen)));
+        end else begin
+          found = i;
+        end
+      end
+    end
+    if (found < 0) begin
+      unmatched++;
+      void'(check(0, $sformatf("reply tag %0d gen %0d status %0d data %08h at cycle %0d matches no request",
+                               reply.tag, reply.gen, reply.status, reply.data, reply.cycle)));
+      return;
+    end
+
+    item = open_requests[found];
+    words = item.replies;
+    item.replies++;
+    matched++;
+
+    // Under errors the hub may end any request with a status of its own
+    if (item.hub_may_end && reply.status inside {SC_ST_TIMEOUT, SC_ST_LINK_DOWN, SC_ST_PORT_DOWN}) begin
+      item.status.delete();
+      item.data.delete();
+      item.data_known.delete();
+    end else if (item.status.size() == 0) begin
+      wrong++;
+      void'(check(0, $sformatf("%s: reply %0d, none expected", item.what, words)));
+    end else begin
+      if (!check(reply.status == item.status[0] &&
+                 (!item.data_known[0] || reply.data == item.data[0]),
+                 $sformatf("%s: reply %0d status %0d data %08h, expected status %0d data %08h", item.what,
+                           words, reply.status, reply.data, item.status[0], item.data[0])))
+        wrong++;
+      void'(item.status.pop_front());
+      void'(item.data.pop_front());
+      void'(item.data_known.pop_front());
+    end
+    if (reply.status != SC_ST_OK_MORE) begin
+      item.done      = 1;
+      item.any_final = 1;
+      open_requests.delete(found);
+    end
+  endfunction
+
+  task match_forever();
+    while (matching) begin
+      @(negedge env.bus.clk_core);
+      while (reply_cursor < replies.replies.size()) begin
+        match(replies.replies[reply_cursor]);
+        reply_cursor++;
+      end
+    end
+  endtask
+
+  // A request that may end with the answer or with a status made by the hub
+  function void allow_final(nsk_sc_expect item, int status);
+    item.status.delete();
+    item.data.delete();
+    item.data_known.delete();
+    item.add(status, 32'h0, 0);
+  endfunction
+
+  // Waits until every open request has its final reply
+  task wait_all(longint timeout, string when);
+    longint waited;
+    waited = 0;
+    if (stalled) timeout = 0;
+    while (open_requests.size() > 0 && waited < timeout) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    foreach (open_requests[i]) begin
+      void'(check(0, $sformatf("%s: %s (tag %0d) has no final reply after %0d cycles", when,
+                               open_requests[i].what, open_requests[i].tag, waited)));
+    end
+    open_requests.delete();
+  endtask
+
+  // Replies expected but not received, and the parent's own view
+  function void final_report();
+    int missing;
+    missing = 0;
+    foreach (all_requests[i]) if (all_requests[i].status.size() > 0) missing++;
+    void'(check(missing == 0, $sformatf("%0d requests short of replies", missing)));
+    void'(check(unmatched == 0 && wrong == 0,
+                $sformatf("%0d replies matched no request, %0d were wrong", unmatched, wrong)));
+    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0,
+                $sformatf("%0d reply bodies without a head, %0d heads without a body",
+                          replies.orphan_bodies, replies.lost_heads)));
+    void'(check(env.parent.unmatched_replies == 0,
+                $sformatf("parent: %0d replies matched no request", env.parent.unmatched_replies)));
+    void'(check(env.parent.window_overruns == 0,
+                $sformatf("parent: %0d replies beyond its window of %0d", env.parent.window_overruns,
+                          env.parent.window)));
+    $display("%s: %0d requests, %0d replies matched, reply heads at least %0d cycles apart", name,
+             all_requests.size(), matched, replies.min_head_gap);
+  endfunction
+
+endclass

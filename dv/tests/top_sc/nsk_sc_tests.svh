@@ -1,0 +1,314 @@
+// =============================================================================
+// nsk_sc_tests.svh : slow-control tests at the top level
+// =============================================================================
+
+// =============================================================================
+// Writes read back, errors made at once, and reply pacing
+// =============================================================================
+
+class nsk_sc_writes extends nsk_sc_base;
+
+  localparam int PACE_FRAMES = 6;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_sc_writes");
+  endfunction
+
+  // Writes to every endpoint and to the hub, then reads of the same places
+  task write_round(int round);
+    nsk_sc_expect item;
+    logic [31:0]  addr;
+    logic [31:0]  value;
+    for (int p = 0; p < env.num_ports; p++) begin
+      addr = 32'h0030_0000 * 32'(round + 1) + 32'h100 * 32'(p);
+      write_port(p, addr, $urandom, item);
+      write_port(p, addr + 32'h1, $urandom, item);
+    end
+    value = 32'h0000_0400 | 32'(round);
+    item  = new(-1, "hub write of IRQ_ENABLE");
+    item.add(SC_ST_OK, 32'h0, 0);
+    send(SC_HOP_HUB, SC_HOP_HUB, env.num_domains - 1, OP_WRITE, 32'(SC_REG_IRQ_ENABLE), value, item);
+    wait_all(40000, "writes");
+
+    for (int p = 0; p < env.num_ports; p++) begin
+      addr = 32'h0030_0000 * 32'(round + 1) + 32'h100 * 32'(p);
+      block_port(p, addr, 2, item);
+    end
+    item = new(-1, "hub read of IRQ_ENABLE");
+    item.add(SC_ST_OK, value, 1);
+    send(SC_HOP_HUB, SC_HOP_HUB, env.num_domains - 1, OP_READ, 32'(SC_REG_IRQ_ENABLE), 0, item);
+    wait_all(40000, "reads after the writes");
+    read_reg(SC_REG_IRQ_ENABLE, value);
+    void'(check(value == (32'h0000_0400 | 32'(round)), $sformatf("IRQ_ENABLE reads %08h over APB", value)));
+  endtask
+
+  virtual task run();
+    bit           ok;
+    nsk_sc_expect item;
+    logic [31:0]  value;
+    int           rejects;
+    bring_up(ok);
+    if (!ok) return;
+    write_round(0);
+
+    // Errors made by the hub at once: operations the registers do not have,
+    // the last bad hop, a disabled port and a fenced one
+    rejects = 0;
+    for (int op = 4; op < 16; op += 5) begin
+      status_request(SC_HOP_HUB, SC_HOP_HUB, 0, op, 32'(REG_ID), 0, SC_ST_BAD_OP,
+                     $sformatf("hub request with operation %0d", op), item);
+    end
+    status_request(62, SC_HOP_HUB, 0, OP_READ, 32'h10, 0, SC_ST_BAD_ROUTE, "request to hop 62", item);
+    rejects++;
+    set_port(3, 0, 0, 4);
+    status_request(3, SC_HOP_HUB, 3 % env.num_domains, OP_READ, 32'h30, 0, SC_ST_PORT_DOWN,
+                   "read of disabled port 3", item);
+    rejects++;
+    set_port(5, 1, 1, 4);
+    status_request(5, SC_HOP_HUB, 5 % env.num_domains, OP_WRITE, 32'h30, 1, SC_ST_PORT_DOWN,
+                   "write to fenced port 5", item);
+    rejects++;
+    wait_all(20000, "errors made at once");
+    void'(check(!written[5].exists(32'h30) && !env.endpoints[5].registers.exists(32'h30),
+                "the write to the fenced port never reached it"));
+    set_port(3, 1, 0, 4);
+    set_port(5, 1, 0, 4);
+    read_port(3, 32'h31, item);
+    read_port(5, 32'h30, item);
+    wait_all(20000, "ports back");
+    read_reg(SC_REG_REJECTS, value);
+    void'(check(value[15:0] >= 16'(rejects), $sformatf("SC_REJECTS %0d after %0d rejected routes and ports",
+                                                        value[15:0], rejects)));
+
+    // Reply pacing: block reads fill the buffer, heads leave PACE_FRAMES apart
+    write_reg(SC_REG_PACE, 32'(PACE_FRAMES));
+    replies.min_head_gap = 1 << 30;
+    replies.last_head_cycle = -1;
+    for (int p = 0; p < env.num_ports; p++) block_port(p, 32'h0050_0000 + 32'h100 * 32'(p), 8, item);
+    wait_all(80000, "paced block reads");
+    void'(check(replies.min_head_gap >= 2 * PACE_FRAMES,
+                $sformatf("reply heads %0d cycles apart with REPLY_PACE %0d", replies.min_head_gap,
+                          PACE_FRAMES)));
+    write_round(1);
+    read_reg(SC_REG_TIMEOUTS, value);
+    void'(check(value[15:0] == 16'h0, $sformatf("SC_TIMEOUTS %0d", value[15:0])));
+    read_reg(SC_REG_STALE, value);
+    void'(check(value[15:0] == 16'h0, $sformatf("SC_STALE %0d", value[15:0])));
+    final_report();
+  endtask
+
+endclass
+
+// =============================================================================
+// Timeouts, a late reply on quota 1, link loss and the credit reset after it
+// =============================================================================
+
+class nsk_sc_timeout extends nsk_sc_base;
+
+  localparam int TIMEOUT_CYCLES = 3000;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_sc_timeout");
+  endfunction
+
+  task counter(logic [11:0] addr, int expected, string what);
+    logic [31:0] value;
+    read_reg(addr, value);
+    void'(check(int'(value[15:0]) == expected, $sformatf("%s %0d, expected %0d", what, value[15:0], expected)));
+  endtask
+
+  // A silent port: every request ends with ST_TIMEOUT
+  task silent_port(int port);
+    nsk_sc_expect first;
+    nsk_sc_expect second;
+    logic [31:0]  irq_status;
+    env.endpoints[port].mode = EP_SILENT;
+    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h40, 0, SC_ST_TIMEOUT,
+                   $sformatf("read of silent port %0d", port), first);
+    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h41, 0, SC_ST_TIMEOUT,
+                   $sformatf("second read of silent port %0d", port), second);
+    wait_all(4 * TIMEOUT_CYCLES, "silent port");
+    counter(SC_REG_TIMEOUTS, 2, "SC_TIMEOUTS");
+    read_reg(SC_REG_IRQ_STATUS, irq_status);
+    void'(check(irq_status[SC_IRQ_TIMEOUT], $sformatf("SC_TIMEOUT raised, IRQ_STATUS %08h", irq_status)));
+    write_reg(SC_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // The port answers again after its credit reset
+    env.endpoints[port].mode = EP_NORMAL;
+    read_port(port, 32'h42, first);
+    wait_all(4 * TIMEOUT_CYCLES, "silent port back");
+    void'(check(env.endpoints[port].ack_sent, $sformatf("port %0d endpoint got CREDIT_RESET", port)));
+  endtask
+
+  // Quota 1: a reply that comes after its request timed out must not be
+  // taken for the next request on the port (DR-4). The port has a 100 m
+  // fiber, and the endpoint starts its reply about 8 frames after the hub's
+  // timer expires, so the reply is on its way before the CREDIT_RESET that
+  // follows the timeout reaches the endpoint.
+  task late_reply(int port);
+    nsk_sc_expect late;
+    nsk_sc_expect next;
+    logic [31:0]  stale_before;
+    int           fiber_frames;
+    read_reg(SC_REG_STALE, stale_before);
+    set_port(port, 1, 0, 1);
+    fiber_frames = int'(tx_fiber[port].delay / (2.0 * T_CORE)) + 2;
+    env.endpoints[port].reply_delay = TIMEOUT_CYCLES / 2 + 8 - (fiber_frames + 6);
+    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h50, 0, SC_ST_TIMEOUT,
+                   $sformatf("read of port %0d answered after the timeout", port), late);
+    wait_all(2 * TIMEOUT_CYCLES, "late reply timeout");
+    env.endpoints[port].reply_delay = 4;
+    read_port(port, 32'h51, next);
+    wait_all(4 * TIMEOUT_CYCLES, "request after the late reply");
+    counter(SC_REG_STALE, int'(stale_before[15:0]) + 1, "SC_STALE after the late reply");
+    set_port(port, 1, 0, 4);
+  endtask
+
+  // Link loss with requests outstanding, then relock and full credit
+  task link_loss(int port);
+    nsk_sc_expect item;
+    logic [31:0]  link_downs_before;
+    bit           ok;
+    read_reg(SC_REG_LINK_DOWNS, link_downs_before);
+    env.endpoints[port].reply_delay = 400;
+    for (int n = 0; n < 3; n++) begin
+      status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h60 + 32'(n), 0,
+                     SC_ST_LINK_DOWN, $sformatf("read %0d of port %0d before its link loss", n, port), item);
+    end
+    env.wait_cycles(200);
+    serdes[port].drop_lock();
+    wait_all(2000, "link loss");
+    counter(SC_REG_LINK_DOWNS, int'(link_downs_before[15:0]) + 3, "SC_LINK_DOWNS");
+    env.wait_cycles(100);
+    serdes[port].restore_lock();
+    env.endpoints[port].reply_delay = 4;
+    env.wait_lanes_up(60000, ok);
+    void'(check(ok, $sformatf("port %0d up after its relock", port)));
+
+    // Twice the window of reads in a row, which needs every credit back (R-2)
+    for (int n = 0; n < 2 * env.reply_window; n++) read_port(port, 32'h70 + 32'(n), item);
+    wait_all(4 * TIMEOUT_CYCLES, "after the relock");
+  endtask
+
+  virtual task run();
+    bit ok;
+    tx_fiber[4].set_length(100.0, 0.0);
+    rx_fiber[4].set_length(100.0, 0.0);
+    bring_up(ok);
+    if (!ok) return;
+    write_reg(SC_REG_TIMEOUT, 32'(TIMEOUT_CYCLES));
+    write_reg(SC_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    silent_port(2);
+    late_reply(4);
+    link_loss(6);
+    final_report();
+  endtask
+
+endclass
+
+// =============================================================================
+// Bit errors on every downstream link under request load, with relocks and
+// equalization changes (DR-3)
+// =============================================================================
+
+class nsk_sc_errors extends nsk_sc_base;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_sc_errors");
+  endfunction
+
+  // Scheduled update of one port, 200 frames ahead of the hub's count
+  task eq_update(int port, int depth);
+    logic [31:0] count_lo;
+    logic [31:0] count_hi;
+    longint      at_frame;
+    read_reg(12'h028, count_lo);
+    read_reg(12'h02C, count_hi);
+    at_frame = {count_hi[15:0], count_lo} + 200;
+    write_reg(12'h080, 32'(port));
+    write_reg(12'h084, at_frame[31:0]);
+    write_reg(12'h088, {16'h0, at_frame[47:32]});
+    write_reg(12'h08C, {1'b1, 23'h0, 2'b0, 6'(depth)});
+  endtask
+
+  // Relocks and equalization changes while replies are in flight
+  task disturb(longint window);
+    env.wait_cycles(window / 10);
+    eq_update(7, 8);
+    env.wait_cycles(window / 5);
+    env.relock(3, 100);
+    env.wait_cycles(window / 5);
+    eq_update(7, 2);
+    env.wait_cycles(window / 5);
+    env.relock(9, 60);
+  endtask
+
+  virtual task run();
+    bit           ok;
+    int           frames;
+    longint       stop_at;
+    int           port;
+    nsk_sc_expect item;
+    logic [31:0]  value;
+    bring_up(ok);
+    if (!ok) return;
+    frames = plusarg_int("frames", 50000);
+
+    // A short timeout frees the parent's tags of lost requests sooner
+    write_reg(SC_REG_TIMEOUT, 32'd1500);
+
+    // About one frame in 200 corrupted in each direction of every port
+    for (int p = 0; p < env.num_ports; p++) begin
+      tx_fiber[p].ber = 1.25e-4;
+      rx_fiber[p].ber = 1.25e-4;
+    end
+    note($sformatf("%s: bit errors on every downstream link for %0d frames", name, frames));
+
+    // Reads and block reads to random ports; each may also end in a timeout
+    // or a link loss made by the hub
+    stop_at = core_cycle + 2 * longint'(frames);
+    fork
+      disturb(2 * longint'(frames));
+    join_none
+    while (core_cycle < stop_at && !stalled) begin
+      port = $urandom_range(env.num_ports - 1, 0);
+      if ($urandom_range(3, 0) == 0) block_port(port, 32'($urandom) & 32'h00FF_FFF0, 3, item);
+      else read_port(port, 32'($urandom) & 32'h00FF_FFFF, item);
+      item.hub_may_end = 1;
+      env.wait_cycles($urandom_range(12, 4));
+    end
+    for (int p = 0; p < env.num_ports; p++) begin
+      tx_fiber[p].ber = 0.0;
+      rx_fiber[p].ber = 0.0;
+    end
+    wait_all(40000, "after the errors");
+
+    // Throughput recovers: every port answers a full window again
+    env.wait_lanes_up(60000, ok);
+    void'(check(ok, "every lane up after the errors"));
+    for (int p = 0; p < env.num_ports; p++) begin
+      for (int n = 0; n < env.reply_window; n++) read_port(p, 32'h0A00_0000 + 32'h10 * 32'(p) + 32'(n), item);
+    end
+    wait_all(40000, "recovery");
+    read_reg(SC_REG_TIMEOUTS, value);
+    note($sformatf("%s: %0d requests completed by timeout, %0d flipped bits on port 0", name,
+                   value[15:0], tx_fiber[0].flips + rx_fiber[0].flips));
+    read_reg(lane_reg(7, env.num_ports, CAL_PORT_EQ), value);
+    void'(check(value[5:0] == 6'd2, $sformatf("port 7 PORT_EQ %08h after the decrease", value)));
+    final_report_errors();
+  endtask
+
+  // Under errors a request may end early with a status made by the hub, so
+  // only its final reply and the data of the words that came are checked
+  function void final_report_errors();
+    void'(check(unmatched == 0 && wrong == 0,
+                $sformatf("%0d replies matched no request, %0d were wrong", unmatched, wrong)));
+    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0,
+                $sformatf("%0d reply bodies without a head, %0d heads without a body",
+                          replies.orphan_bodies, replies.lost_heads)));
+    void'(check(env.parent.window_overruns == 0,
+                $sformatf("parent: %0d replies beyond its window", env.parent.window_overruns)));
+    $display("%s: %0d requests, %0d replies matched", name, all_requests.size(), matched);
+  endfunction
+
+endclass

@@ -1,0 +1,50 @@
+// =============================================================================
+// nsk_sc_uplink.svh : flooding domain with a short and a long uplink
+// =============================================================================
+
+// DR-6: a domain flooding replies raises another domain's 99th-percentile
+// reply latency by at most 8 frames, on a 1 m and on a 100 m uplink, with
+// REPLY_PACE set from the uplink's credit loop
+class nsk_sc_uplink extends nsk_top_fair;
+
+  real meters;
+
+  function new(nsk_tb_env environment, string test_name, real uplink_meters);
+    super.new(environment);
+    name   = test_name;
+    meters = uplink_meters;
+  endfunction
+
+  // Reply to the parent, staging for free_delay frames, credit back to the
+  // hub: both fiber passes plus the fixed serializer and deserializer delays
+  function int pace_frames();
+    realtime loop;
+    int      loop_frames;
+    loop        = 2.0 * (meters * PS_PER_METER + D_SER + 40.0 * T_UI + D_DES + T_CORE) +
+                  real'(env.parent.free_delay + 2) * 2.0 * T_CORE;
+    loop_frames = int'($ceil(loop / (2.0 * T_CORE)));
+    return (loop_frames + 7) / 8;
+  endfunction
+
+  virtual task run();
+    bit ok;
+    int pace;
+    rx_fiber[env.up_lane].set_length(meters, 0.0);
+    tx_fiber[env.up_lane].set_length(meters, 0.0);
+    bring_up(ok);
+    if (!ok) return;
+    bench.expect_commands = 0;
+    bench.read_paths();
+    pace = pace_frames();
+    note($sformatf("%s: %0.0f m uplink, REPLY_PACE %0d", name, meters, pace));
+    write_reg(12'h090, 32'(pace));
+    for (int d = 0; d < env.num_domains; d++) begin
+      weight[d]    = d + 1;
+      next_port[d] = 0;
+      write_reg(domain_addr(d, TOP_DOM_CTRL), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
+    end
+    flood(plusarg_int("flood_frames", 3000));
+    finish_checks();
+  endtask
+
+endclass
