@@ -58,49 +58,49 @@ module nsk_tx_lane
   // Scheduled update
   // ===========================================================================
 
-  logic [FRAME_COUNT_W-1:0] asm_count;
-  logic [FRAME_COUNT_W-1:0] next_count;
-  logic [FRAME_COUNT_W-1:0] rel_full;
-  logic [FRAME_COUNT_W-1:0] lead_full;
-  logic [FRAME_COUNT_W-1:0] sel_rel_full;
-  logic [        REL_W-1:0] rel;
-  logic [        REL_W-1:0] sel_rel;
-  logic                     rel_near;
-  logic                     sel_rel_near;
+  logic [LANE_COUNT_W-1:0] asm_count;
+  logic [LANE_COUNT_W-1:0] next_count;
+  logic [LANE_COUNT_W-1:0] rel_full;
+  logic [LANE_COUNT_W-1:0] lead_full;
+  logic [LANE_COUNT_W-1:0] sel_rel_full;
+  logic [       REL_W-1:0] rel;
+  logic [       REL_W-1:0] sel_rel;
+  logic                    rel_near;
+  logic                    sel_rel_near;
 
-  logic                     pend;
-  logic [FRAME_COUNT_W-1:0] pend_frame;
-  logic [   EQ_DEPTH_W-1:0] pend_depth;
-  logic                     pend_parity;
-  logic [       FINE_W-1:0] pend_fine;
-  logic                     pend_inc;
-  logic                     pend_dec;
-  logic [   EQ_DEPTH_W-1:0] pend_drop;
-  logic                     pend_seen;
-  logic                     in_flight;
+  logic                    pend;
+  logic [LANE_COUNT_W-1:0] pend_frame;
+  logic [  EQ_DEPTH_W-1:0] pend_depth;
+  logic                    pend_parity;
+  logic [      FINE_W-1:0] pend_fine;
+  logic                    pend_inc;
+  logic                    pend_dec;
+  logic [  EQ_DEPTH_W-1:0] pend_drop;
+  logic                    pend_seen;
+  logic                    in_flight;
 
-  logic [   EQ_DEPTH_W-1:0] sched_depth;
-  logic                     sched_parity;
-  logic [       FINE_W-1:0] sched_fine;
+  logic [  EQ_DEPTH_W-1:0] sched_depth;
+  logic                    sched_parity;
+  logic [      FINE_W-1:0] sched_fine;
 
-  logic [   EQ_DEPTH_W-1:0] push_depth;
-  logic                     push_parity;
-  logic                     push_ok;
-  logic                     do_switch;
-  logic                     do_gap;
-  logic                     take_switch;
-  logic                     take_gap;
-  logic                     cancel_jump;
-  logic                     past_switch;
-  logic                     past_frame;
-  logic                     cancel_cmd;
-  logic                     in_window;
-  logic                     has_cmd;
-  logic                     cancel_q;
-  logic                     done_q;
-  logic [   EQ_DEPTH_W-1:0] use_depth;
-  logic [   EQ_DEPTH_W-1:0] base_depth;
-  logic                     use_parity;
+  logic [  EQ_DEPTH_W-1:0] push_depth;
+  logic                    push_parity;
+  logic                    push_ok;
+  logic                    do_switch;
+  logic                    do_gap;
+  logic                    take_switch;
+  logic                    take_gap;
+  logic                    cancel_jump;
+  logic                    past_switch;
+  logic                    past_frame;
+  logic                    cancel_cmd;
+  logic                    in_window;
+  logic                    has_cmd;
+  logic                    cancel_q;
+  logic                    done_q;
+  logic [  EQ_DEPTH_W-1:0] use_depth;
+  logic [  EQ_DEPTH_W-1:0] base_depth;
+  logic                    use_parity;
 
   // The upstream lane has no buffer and takes only the fine code
   assign push_depth = UPLINK ? '0 : tx.eq_depth;
@@ -112,14 +112,14 @@ module nsk_tx_lane
   // once the upper bits show the distance is in [-128, 128)
   assign rel_full = next_count - pend_frame;
   assign rel = rel_full[REL_W-1:0];
-  assign rel_near     = (rel_full[FRAME_COUNT_W-1:REL_W-1] == '0) ||
-                        (rel_full[FRAME_COUNT_W-1:REL_W-1] == '1);
-  assign sel_rel_full = ftime.frame_count - pend_frame;
+  assign rel_near     = (rel_full[LANE_COUNT_W-1:REL_W-1] == '0) ||
+                        (rel_full[LANE_COUNT_W-1:REL_W-1] == '1);
+  assign sel_rel_full = ftime.frame_count[LANE_COUNT_W-1:0] - pend_frame;
   assign sel_rel = sel_rel_full[REL_W-1:0];
-  assign sel_rel_near = (sel_rel_full[FRAME_COUNT_W-1:REL_W-1] == '0) ||
-                        (sel_rel_full[FRAME_COUNT_W-1:REL_W-1] == '1);
-  assign lead_full = tx.eq_frame - ftime.frame_count;
-  assign push_ok = !lead_full[FRAME_COUNT_W-1] && (lead_full >= FRAME_COUNT_W'(EQ_LEAD_FRAMES));
+  assign sel_rel_near = (sel_rel_full[LANE_COUNT_W-1:REL_W-1] == '0) ||
+                        (sel_rel_full[LANE_COUNT_W-1:REL_W-1] == '1);
+  assign lead_full = tx.eq_frame - ftime.frame_count[LANE_COUNT_W-1:0];
+  assign push_ok = !lead_full[LANE_COUNT_W-1] && (lead_full >= LANE_COUNT_W'(EQ_LEAD_FRAMES));
 
   // Switch when frame A leaves at its new delay, insert fill frames while
   // an increase opens the gap
@@ -129,7 +129,7 @@ module nsk_tx_lane
 
   // A reload that skips A, or moves the count after A, loses the switch point
   assign past_switch = !rel_near || rel[REL_W-1] || (rel > REL_W'(pend_depth));
-  assign past_frame = !rel_full[FRAME_COUNT_W-1] && (rel_full != '0);
+  assign past_frame = !rel_full[LANE_COUNT_W-1] && (rel_full != '0);
   assign cancel_jump = pend && (pend_seen ? past_switch : past_frame);
 
   // Frames of the drop window must carry no command for the port

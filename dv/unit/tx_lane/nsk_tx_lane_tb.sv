@@ -420,7 +420,7 @@ module nsk_tx_lane_tb #(
         s.up_shared = '0;
       end
       tx.valid       = s.valid;
-      tx.frame_count = s.count;
+      tx.frame_count = s.count[LANE_COUNT_W-1:0];
       tx.fc          = s.fc;
       tx.shared      = s.shared;
       tx.throttled   = s.throttled;
@@ -433,11 +433,11 @@ module nsk_tx_lane_tb #(
   endtask
 
   function automatic void plan_update(input int c, input longint now);
-    tx.eq_frame  = FRAME_COUNT_W'(now + push_lead);
+    tx.eq_frame  = LANE_COUNT_W'(now + push_lead);
     tx.eq_depth  = EQ_DEPTH_W'(push_depth);
     tx.eq_parity = push_parity[0];
     tx.eq_fine   = FINE_W'(push_fine);
-    if (push_lead < EQ_LEAD_FRAMES) begin
+    if (push_lead < EQ_LEAD_FRAMES || push_lead >= 32768) begin
       expect_cancel_cycle = c + 1;
       return;
     end
@@ -582,6 +582,18 @@ module nsk_tx_lane_tb #(
     schedule(63, 20, 0, 5, 1'b0);
     cycles(2 * 70);
     report("reject_short_lead", e0);
+
+    // Leads of 2^15 frames or more are rejected too; just below is taken and
+    // then replaced by the next request
+    e0 = errors;
+    schedule(32768, 20, 0, 5, 1'b0);
+    cycles(2 * 10);
+    schedule(40000, 20, 0, 5, 1'b0);
+    cycles(2 * 10);
+    schedule(32767, 21, 0, 6, 1'b0);
+    cycles(2 * 10);
+    if (!tx.eq_pending) fail("update 32767 frames ahead not pending");
+    report("lead_limits", e0);
 
     // A count reload past A cancels the update
     e0 = errors;
