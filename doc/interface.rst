@@ -502,7 +502,11 @@ the registers show follows them.
        bad header or CRC error return the lane to ``ALIGN``
 
 ``LOCK_GOOD`` and ``LOSS_BAD`` are register values (``doc/registers.rst``).
-The core takes as word 0 the word that carries the header. Because the header
+The core takes as word 0 the word that, paired with the next word, passes
+the CRC check. The header alone cannot decide it, since word 1 can also begin
+with the header pattern (an upstream frame whose almost-full bits [7:4] are
+all ones, for example). A frame that fails the check moves the next choice to
+the other word. Because the header
 position fixes both the word boundary and the phase of the recovered clock
 relative to the serial stream, every relock restores the same recovered-clock
 phase.
