@@ -1,61 +1,88 @@
 // =============================================================================
-// nsk_sc_alloc_if.sv : reply cells between the forwarder and the merger
+// nsk_sc_alloc_if.sv : reply reservations, completions and tag lookups
 // =============================================================================
 
 interface nsk_sc_alloc_if #(
-  parameter int CELL_W = 10
+    parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
 ) ();
   import nsk_pkg::*;
 
-  // Admission: reserve and allocate one cell for a domain
-  logic                 alloc_valid;
-  logic [DOM_IDX_W-1:0] alloc_domain;
-  logic                 alloc_ready;     // same cycle: a cell is granted
-  logic [CELL_W-1:0]    alloc_cell;
+  localparam int WORDS_W = 5;
 
-  // Pre-write of the upstream tag and generation into the allocated cell
-  logic                 prewrite_valid;
-  logic [CELL_W-1:0]    prewrite_cell;
-  logic [TAG_W-1:0]     prewrite_tag;
-  logic [GEN_W-1:0]     prewrite_gen;
-  logic                 prewrite_ready;
+  // ===========================================================================
+  // Reservation at admission, granted in the same cycle
+  // ===========================================================================
 
-  // Completion by the hub itself (timeout, link down, port down, bad route,
-  // register access). The cell joins its domain's reply list.
-  logic                 complete_valid;
-  logic [CELL_W-1:0]    complete_cell;
-  sc_status_e           complete_status;
-  logic [SC_DATA_W-1:0] complete_data;
-  logic                 complete_ready;
+  logic                        rsv_valid;
+  logic       [ DOM_IDX_W-1:0] rsv_domain;
+  logic       [   WORDS_W-1:0] rsv_cells;
+  logic                        rsv_ready;
 
-  // Reply from a downstream port: tag lookup in the per-port tag table.
-  // A hit frees the tag and returns the cell.
-  logic                 lookup_valid;
-  logic [PORT_IDX_W-1:0] lookup_port;
-  logic [TAG_W-1:0]     lookup_tag;
-  logic [GEN_W-1:0]     lookup_gen;
-  logic                 lookup_last;     // final word of the request
-  logic                 lookup_hit;      // same cycle
-  logic [CELL_W-1:0]    lookup_cell;
+  // ===========================================================================
+  // Completion by the hub, taken in the cycle complete_ready is high
+  // ===========================================================================
 
-  modport fwd (
-    output alloc_valid, alloc_domain, input  alloc_ready, alloc_cell,
-    output prewrite_valid, prewrite_cell, prewrite_tag, prewrite_gen,
-    input  prewrite_ready,
-    output complete_valid, complete_cell, complete_status, complete_data,
-    input  complete_ready,
-    input  lookup_valid, lookup_port, lookup_tag, lookup_gen, lookup_last,
-    output lookup_hit, lookup_cell
+  logic                        complete_valid;
+  logic       [ DOM_IDX_W-1:0] complete_domain;
+  logic       [     TAG_W-1:0] complete_tag;
+  logic       [     GEN_W-1:0] complete_gen;
+  sc_status_e                  complete_status;
+  logic       [ SC_DATA_W-1:0] complete_data;
+  logic       [   WORDS_W-1:0] complete_release;  // reserved cells no longer needed
+  logic                        complete_drop;  // orphan: release only, no reply
+  logic                        complete_ready;
+
+  // ===========================================================================
+  // Tag lookup of a staged reply, answered and applied in the same cycle
+  // ===========================================================================
+
+  logic                        lookup_valid;
+  logic       [PORT_IDX_W-1:0] lookup_port;
+  logic       [     TAG_W-1:0] lookup_tag;
+  logic       [     GEN_W-1:0] lookup_gen;
+  sc_status_e                  lookup_status;
+  logic                        lookup_hit;
+  logic       [ DOM_IDX_W-1:0] lookup_domain;
+  logic       [     TAG_W-1:0] lookup_up_tag;
+  logic       [     GEN_W-1:0] lookup_up_gen;
+  sc_status_e                  lookup_up_status;
+  logic       [   WORDS_W-1:0] lookup_release;
+  logic                        lookup_drop;
+
+  // ===========================================================================
+  // Credit resets
+  // ===========================================================================
+
+  logic       [ NUM_PORTS-1:0] reset_start;  // pulse: relock or timeout on a port
+  logic       [ NUM_PORTS-1:0] reset_busy;  // port waits for CREDIT_ACK
+  logic       [ NUM_PORTS-1:0] reset_id;
+  logic                        parent_reset;  // pulse: new CREDIT_RESET from upstream
+  logic       [ NUM_PORTS-1:0] reply_lost;  // pulse: a reply on the port was lost
+
+  modport fwd(
+      output rsv_valid, rsv_domain, rsv_cells,
+      input rsv_ready,
+      output complete_valid, complete_domain, complete_tag, complete_gen, complete_status,
+      output complete_data, complete_release, complete_drop,
+      input complete_ready,
+      input lookup_valid, lookup_port, lookup_tag, lookup_gen, lookup_status,
+      output lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
+      output lookup_release, lookup_drop,
+      output reset_start,
+      input reset_busy, reset_id, parent_reset, reply_lost
   );
 
-  modport merge (
-    input  alloc_valid, alloc_domain, output alloc_ready, alloc_cell,
-    input  prewrite_valid, prewrite_cell, prewrite_tag, prewrite_gen,
-    output prewrite_ready,
-    input  complete_valid, complete_cell, complete_status, complete_data,
-    output complete_ready,
-    output lookup_valid, lookup_port, lookup_tag, lookup_gen, lookup_last,
-    input  lookup_hit, lookup_cell
+  modport merge(
+      input rsv_valid, rsv_domain, rsv_cells,
+      output rsv_ready,
+      input complete_valid, complete_domain, complete_tag, complete_gen, complete_status,
+      input complete_data, complete_release, complete_drop,
+      output complete_ready,
+      output lookup_valid, lookup_port, lookup_tag, lookup_gen, lookup_status,
+      input lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
+      input lookup_release, lookup_drop,
+      input reset_start,
+      output reset_busy, reset_id, parent_reset, reply_lost
   );
 
 endinterface

@@ -2,52 +2,814 @@
 // nsk_sc_merge.sv : reply buffer, fair merge and credits
 // =============================================================================
 
-// Placeholder: ports only, outputs tied off
-
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
 module nsk_sc_merge
   import nsk_pkg::*;
 #(
-  parameter int NUM_PORTS    = nsk_pkg::LARGE_NUM_PORTS,
-  parameter int NUM_DOMAINS  = nsk_pkg::LARGE_NUM_DOMAINS,
-  parameter int REPLY_WORDS  = nsk_pkg::LARGE_REPLY_WORDS,
-  parameter int REPLY_WINDOW = nsk_pkg::LARGE_REPLY_WINDOW,
-  parameter int CELL_W       = 10
+    parameter int NUM_PORTS    = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS  = nsk_pkg::LARGE_NUM_DOMAINS,
+    parameter int REPLY_WORDS  = nsk_pkg::LARGE_REPLY_WORDS,
+    parameter int REPLY_WINDOW = nsk_pkg::LARGE_REPLY_WINDOW,
+    parameter int CELL_W       = 10
 ) (
-  input  logic          clk_core,
-  input  logic          rst_core_n,
-  nsk_cfg_if.unit       cfg,
-  nsk_lane_rx_if.core   up_rx,
-  nsk_dn_rx_if.user     dn_rx,
-  nsk_time_if.user      ftime,
-  nsk_sc_alloc_if.merge alloc,
-  nsk_upreply_if.merge  upreply,
-  nsk_credit_if.merge   credit,
-  nsk_stat_if.sc_merge  stat
+    input logic                 clk_core,
+    input logic                 rst_core_n,
+          nsk_cfg_if.unit       cfg,
+          nsk_lane_rx_if.core   up_rx,
+          nsk_dn_rx_if.user     dn_rx,
+          nsk_time_if.user      ftime,
+          nsk_sc_alloc_if.merge alloc,
+          nsk_upreply_if.merge  upreply,
+          nsk_credit_if.merge   credit,
+          nsk_stat_if.sc_merge  stat
 );
 
-  assign alloc.alloc_ready    = 1'b0;
-  assign alloc.alloc_cell     = '0;
-  assign alloc.prewrite_ready = 1'b0;
-  assign alloc.complete_ready = 1'b0;
-  assign alloc.lookup_valid   = 1'b0;
-  assign alloc.lookup_port    = '0;
-  assign alloc.lookup_tag     = '0;
-  assign alloc.lookup_gen     = '0;
-  assign alloc.lookup_last    = 1'b0;
-  assign upreply.valid        = 1'b0;
-  assign upreply.frame        = '0;
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign credit.count[p] = '0;
-  end
-  assign stat.sc_stale_reply  = 1'b0;
-  assign stat.sc_pool_free    = '0;
-  assign stat.sc_dom_replies  = '0;
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
-    assign stat.sc_dom_cells[d] = '0;
+  localparam int NUM_CELLS = REPLY_WORDS / 2;
+  localparam int WORDS_W = 5;
+  localparam int DOM_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
+  localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int STAGE_W = $clog2(REPLY_WINDOW);
+  localparam int OCC_W = STAGE_W + 1;
+  localparam int CELLS_W = 12;
+  localparam int DEFICIT_W = 7;
+  localparam int UP_WINDOW = 8;
+  localparam int SEQ_MOD_W = SEQ_W;
+
+  // Deficit round robin, a reply costs 16 and a refill adds four times the weight
+  localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic [GEN_W-1:0]     gen;
+    sc_status_e           status;
+    logic [SC_DATA_W-1:0] data;
+  } staged_t;
+
+  // ===========================================================================
+  // Receive staging, credits and sequence numbers per port
+  // ===========================================================================
+
+  staged_t                 stage_mem      [NUM_PORTS] [REPLY_WINDOW];
+  logic    [  STAGE_W-1:0] stage_rd       [NUM_PORTS];
+  logic    [  STAGE_W-1:0] stage_wr       [NUM_PORTS];
+  logic    [    OCC_W-1:0] stage_occ      [NUM_PORTS];
+  logic    [NUM_PORTS-1:0] stage_pop;
+  staged_t                 stage_head     [NUM_PORTS];
+
+  logic    [NUM_PORTS-1:0] head_held;
+  staged_t                 head_reply     [NUM_PORTS];
+  logic    [    SEQ_W-1:0] expect_seq     [NUM_PORTS];
+  logic    [ CREDIT_W-1:0] freed          [NUM_PORTS];
+  logic    [ CREDIT_W-1:0] base           [NUM_PORTS];
+  logic    [NUM_PORTS-1:0] resetting;
+  logic    [NUM_PORTS-1:0] reset_id;
+  logic    [NUM_PORTS-1:0] twice;
+  logic    [NUM_PORTS-1:0] stage_overflow;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
+    up_frame_t                frame;
+    logic                     frame_ok;
+    logic                     is_head;
+    logic                     is_body;
+    logic                     is_ack;
+    logic                     push;
+    logic                     head_drop;
+    logic                     ack_match;
+    logic      [   SEQ_W-1:0] gap;
+    logic      [CREDIT_W-1:0] freed_add;
+    logic      [   OCC_W-1:0] occ_next;
+
+    assign frame = dn_rx.frame[p];
+
+    logic unused_fields;
+    assign unused_fields = ^{frame.throttled, frame.fill, frame.fill_dom, frame.almost_full,
+                             frame.error};
+    assign frame_ok = dn_rx.eof[p] && dn_rx.crc_ok[p];
+    assign is_head = frame_ok && frame.kind == UP_KIND_REPLY_HEAD;
+    assign is_body = frame_ok && frame.kind == UP_KIND_REPLY_BODY;
+    assign is_ack = frame_ok && frame.kind == UP_KIND_CREDIT_ACK;
+    // A new cause in the cycle of the ack keeps the reset open for a retry
+    assign ack_match = is_ack && resetting[p] && frame.payload[21] == reset_id[p]
+                       && !alloc.reset_start[p];
+    // The body must come in the frame right after its head, so a head is
+    // never paired with the body of a later reply
+    assign push = is_body && head_held[p] && !dn_rx.lost[p];
+    assign head_drop = head_held[p] && ((dn_rx.eof[p] && !push) || dn_rx.lost[p]);
+    assign gap = frame.payload[15:14] - expect_seq[p];
+    assign stage_overflow[p] = push && stage_occ[p] == OCC_W'(REPLY_WINDOW);
+    assign stage_head[p] = stage_mem[p][stage_rd[p]];
+    // A reply lost to CRC shows as a sequence gap or a head without a body
+    assign alloc.reply_lost[p] = !resetting[p] && ((is_head && gap != '0) || head_drop);
+    assign occ_next = stage_occ[p] + OCC_W'(push && !stage_overflow[p]) - OCC_W'(stage_pop[p]);
+
+    // Entries freed in this cycle, written or discarded, lost to CRC, or a
+    // head whose body never came
+    always_comb begin
+      freed_add = CREDIT_W'(stage_pop[p]) + CREDIT_W'(stage_overflow[p]) + CREDIT_W'(head_drop);
+      if (is_head) begin
+        freed_add = freed_add + CREDIT_W'(gap);
+      end
+    end
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        stage_rd[p]   <= '0;
+        stage_wr[p]   <= '0;
+        stage_occ[p]  <= '0;
+        head_held[p]  <= 1'b0;
+        head_reply[p] <= '0;
+        expect_seq[p] <= '0;
+        freed[p]      <= '0;
+        base[p]       <= '0;
+        resetting[p]  <= 1'b0;
+        reset_id[p]   <= 1'b1;
+        twice[p]      <= 1'b1;
+      end else begin
+
+        // Head held until its body
+        if (dn_rx.lost[p] || ack_match) begin
+          head_held[p] <= 1'b0;
+        end else if (is_head) begin
+          head_held[p]         <= 1'b1;
+          head_reply[p].tag    <= frame.payload[21:18];
+          head_reply[p].gen    <= frame.payload[17:16];
+          head_reply[p].status <= sc_status_e'(frame.payload[13:10]);
+          head_reply[p].data   <= {frame.payload[9:0], 22'd0};
+        end else if (dn_rx.eof[p]) begin
+          head_held[p] <= 1'b0;
+        end
+
+        // Staging FIFO
+        if (push && !stage_overflow[p]) begin
+          stage_wr[p] <= stage_wr[p] + 1'b1;
+        end
+        if (stage_pop[p]) begin
+          stage_rd[p] <= stage_rd[p] + 1'b1;
+        end
+        stage_occ[p] <= occ_next;
+
+        // Credit count and credit reset
+        // The first reset after a core reset runs twice, with identifiers 0
+        // and 1, because the far end may still hold either from before
+        if (ack_match && twice[p]) begin
+          twice[p]    <= 1'b0;
+          reset_id[p] <= !reset_id[p];
+          base[p]     <= base[p] + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
+        end else if (ack_match) begin
+          resetting[p]  <= 1'b0;
+          expect_seq[p] <= '0;
+          freed[p]      <= base[p] + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
+        end else if (!resetting[p]) begin
+          freed[p] <= freed[p] + freed_add;
+          if (is_head) begin
+            expect_seq[p] <= frame.payload[15:14] + 1'b1;
+          end
+        end
+
+        if (alloc.reset_start[p] && !resetting[p]) begin
+          resetting[p] <= 1'b1;
+          reset_id[p]  <= !reset_id[p];
+          base[p]      <= freed[p] + freed_add;
+        end
+      end
+    end
+
+    // Entry storage needs no reset, an entry is read only after it is written
+    always_ff @(posedge clk_core) begin
+      if (push && !stage_overflow[p]) begin
+        stage_mem[p][stage_wr[p]] <= '{
+            tag: head_reply[p].tag,
+            gen: head_reply[p].gen,
+            status: head_reply[p].status,
+            data: {head_reply[p].data[31:22], frame.payload[21:0]}
+        };
+      end
+    end
+
+    assign credit.count[p] = resetting[p] ? base[p] : freed[p];
   end
 
+  assign alloc.reset_busy = resetting;
+  assign alloc.reset_id   = reset_id;
+
+  // ===========================================================================
+  // Select stage, a completion by the hub or else one staged reply
+  // ===========================================================================
+
+  logic               wr_valid;  // write stage register
+  logic               wr_drop;
+  logic [  DOM_W-1:0] wr_dom;
+  logic [WORDS_W-1:0] wr_release;
+  logic [       31:0] wr_word0;
+  logic [        9:0] wr_meta;  // tag, generation and status
+
+  logic               rd_want;
+  logic               select_hold;
+  logic [ PORT_W-1:0] rr_port;
+  logic               port_found;
+  logic [ PORT_W-1:0] port_pick;
+
+  // The select stage gives up one cycle to a read that waits for the RAM
+  assign select_hold = rd_want && wr_valid;
+
+  always_comb begin
+    port_found = 1'b0;
+    port_pick  = '0;
+    for (int k = NUM_PORTS; k >= 1; k--) begin
+      logic [PORT_W:0] p;
+      p = PORT_W'(rr_port) + (PORT_W + 1)'(k);
+      if (p >= (PORT_W + 1)'(NUM_PORTS)) begin
+        p = p - (PORT_W + 1)'(NUM_PORTS);
+      end
+      if (stage_occ[PORT_W'(p)] != '0) begin
+        port_found = 1'b1;
+        port_pick  = PORT_W'(p);
+      end
+    end
+  end
+
+  staged_t picked;
+  assign picked               = stage_head[port_pick];
+
+  assign alloc.complete_ready = alloc.complete_valid && !select_hold;
+  assign alloc.lookup_valid   = port_found && !select_hold && !alloc.complete_valid;
+  assign alloc.lookup_port    = PORT_IDX_W'(port_pick);
+  assign alloc.lookup_tag     = picked.tag;
+  assign alloc.lookup_gen     = picked.gen;
+  assign alloc.lookup_status  = picked.status;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pop
+    assign stage_pop[p] = alloc.lookup_valid && 32'(port_pick) == p;
+  end
+
+  // Next write
+  logic                     nw_valid;
+  logic                     nw_drop;
+  logic       [  DOM_W-1:0] nw_dom;
+  logic       [WORDS_W-1:0] nw_release;
+  logic       [       31:0] nw_word0;
+  logic       [  TAG_W-1:0] nw_tag;
+  logic       [  GEN_W-1:0] nw_gen;
+  sc_status_e               nw_status;
+
+  always_comb begin
+    nw_valid   = 1'b0;
+    nw_drop    = 1'b0;
+    nw_dom     = '0;
+    nw_release = '0;
+    nw_word0   = '0;
+    nw_tag     = '0;
+    nw_gen     = '0;
+    nw_status  = ST_OK;
+    if (alloc.complete_ready) begin
+      nw_valid   = 1'b1;
+      nw_drop    = alloc.complete_drop;
+      nw_dom     = DOM_W'(alloc.complete_domain);
+      nw_release = alloc.complete_release;
+      nw_word0   = alloc.complete_data;
+      nw_tag     = alloc.complete_tag;
+      nw_gen     = alloc.complete_gen;
+      nw_status  = alloc.complete_status;
+    end else if (alloc.lookup_valid && alloc.lookup_hit) begin
+      nw_valid   = 1'b1;
+      nw_drop    = alloc.lookup_drop;
+      nw_dom     = DOM_W'(alloc.lookup_domain);
+      nw_release = alloc.lookup_release;
+      nw_word0   = picked.data;
+      nw_tag     = alloc.lookup_up_tag;
+      nw_gen     = alloc.lookup_up_gen;
+      nw_status  = alloc.lookup_up_status;
+    end
+  end
+
+  // ===========================================================================
+  // Lists, free cells and the RAM
+  // ===========================================================================
+
+  logic [   CELL_W-1:0] list_head     [NUM_DOMAINS];
+  logic [   CELL_W-1:0] list_tail     [NUM_DOMAINS];
+  logic [  CELLS_W-1:0] list_count    [NUM_DOMAINS];
+  logic [  CELLS_W-1:0] stale         [NUM_DOMAINS];
+  logic [NUM_CELLS-1:0] free_map;
+  logic [   CELL_W-1:0] free_cell;
+
+  logic                 ram_en;
+  logic                 ram_we;
+  logic [   CELL_W-1:0] ram_cell;
+  logic [         31:0] ram_wdata0;
+  logic [         31:0] ram_wdata1;
+  logic [         31:0] ram_rdata0;
+  logic [         31:0] ram_rdata1;
+
+  logic                 rd_issue;
+  logic                 rd_pend;
+  logic                 rd_stale;
+  logic                 rd_reset_drop;
+  logic [    DOM_W-1:0] rd_dom;
+  logic [   CELL_W-1:0] rd_cell;
+  logic [   CELL_W-1:0] rd_next;
+
+  logic                 write_now;
+  assign write_now = wr_valid && !wr_drop;
+
+  always_comb begin
+    ram_en     = write_now || rd_issue;
+    ram_we     = write_now;
+    ram_cell   = write_now ? list_tail[wr_dom] : list_head[rd_dom];
+    ram_wdata0 = wr_word0;
+    ram_wdata1 = {wr_meta, 10'(free_cell), 12'd0};
+  end
+
+  if (REPLY_WORDS == LARGE_REPLY_WORDS) begin : g_ram_sp
+    nsk_ram_sp #(
+        .DEPTH(NUM_CELLS),
+        .WIDTH(32)
+    ) u_ram_word0 (
+        .clk  (clk_core),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_cell),
+        .wdata(ram_wdata0),
+        .rdata(ram_rdata0)
+    );
+
+    nsk_ram_sp #(
+        .DEPTH(NUM_CELLS),
+        .WIDTH(32)
+    ) u_ram_word1 (
+        .clk  (clk_core),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_cell),
+        .wdata(ram_wdata1),
+        .rdata(ram_rdata1)
+    );
+  end else begin : g_ram_dp
+    nsk_ram_dp #(
+        .DEPTH(REPLY_WORDS),
+        .WIDTH(32)
+    ) u_ram (
+        .clk    (clk_core),
+        .a_en   (ram_en),
+        .a_we   (ram_we),
+        .a_addr ({ram_cell, 1'b0}),
+        .a_wdata(ram_wdata0),
+        .a_rdata(ram_rdata0),
+        .b_en   (ram_en),
+        .b_we   (ram_we),
+        .b_addr ({ram_cell, 1'b1}),
+        .b_wdata(ram_wdata1),
+        .b_rdata(ram_rdata1)
+    );
+  end
+
+  assign rd_next = ram_rdata1[12+:CELL_W];
+
+  // Cells 0 to NUM_DOMAINS-1 start as the empty tails
+  logic [NUM_CELLS-1:0] free_map_init;
+  always_comb begin
+    free_map_init = '1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      free_map_init[d] = 1'b0;
+    end
+  end
+
+  // Lowest free cell of the next map, registered so an append never waits
+  logic [NUM_CELLS-1:0] free_map_next;
+  logic [CELL_W-1:0]    free_first;
+
+  always_comb begin
+    free_map_next = free_map;
+    if (write_now) begin
+      free_map_next[free_cell] = 1'b0;
+    end
+    if (rd_pend) begin
+      free_map_next[rd_cell] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_first = '0;
+    for (int c = NUM_CELLS - 1; c >= 0; c--) begin
+      if (free_map_next[c]) begin
+        free_first = CELL_W'(c);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reader and deficit round robin
+  // ===========================================================================
+
+  logic [  DEFICIT_W-1:0] deficit   [NUM_DOMAINS];
+  logic [      DOM_W-1:0] rr_dom;
+  logic [NUM_DOMAINS-1:0] backlog;
+  logic [NUM_DOMAINS-1:0] eligible;
+  logic                   dom_found;
+  logic [      DOM_W-1:0] dom_pick;
+
+  // Reply register toward the upstream lane
+  logic                   nxt_valid;
+  logic [      DOM_W-1:0] nxt_dom;
+  logic [           31:0] nxt_word0;
+  logic [           31:0] nxt_word1;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_elig
+    assign backlog[d]  = list_count[d] != '0 && !(rd_want && 32'(rd_dom) == d);
+    assign eligible[d] = backlog[d] && deficit[d] >= REPLY_COST;
+  end
+
+  always_comb begin
+    dom_found = 1'b0;
+    dom_pick  = '0;
+    for (int k = NUM_DOMAINS; k >= 1; k--) begin
+      logic [DOM_W:0] d;
+      d = DOM_W'(rr_dom) + (DOM_W + 1)'(k);
+      if (d >= (DOM_W + 1)'(NUM_DOMAINS)) begin
+        d = d - (DOM_W + 1)'(NUM_DOMAINS);
+      end
+      if (eligible[DOM_W'(d)]) begin
+        dom_found = 1'b1;
+        dom_pick  = DOM_W'(d);
+      end
+    end
+  end
+
+  logic pick_now;
+  logic refill_now;
+  logic nxt_take;
+  logic nxt_free;
+  assign nxt_free   = !nxt_valid || nxt_take;
+  assign pick_now   = nxt_free && !rd_want && !rd_pend && dom_found;
+  assign refill_now = nxt_free && !rd_want && !rd_pend && !dom_found && |backlog;
+  assign rd_issue   = rd_want && !wr_valid;
+
+  // ===========================================================================
+  // Upstream sender
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    SEND_IDLE = 2'd0,
+    SEND_HEAD = 2'd1,
+    SEND_BODY = 2'd2
+  } send_state_e;
+
+  send_state_e                 send_state;
+  logic        [    DOM_W-1:0] cur_dom;
+  logic        [         31:0] cur_word0;
+  logic        [         31:0] cur_word1;
+  logic        [ CREDIT_W-1:0] up_sent;
+  logic        [ CREDIT_W-1:0] up_seen;
+  logic        [SEQ_MOD_W-1:0] up_seq;
+  logic                        up_last_id;
+  logic                        up_fresh;  // no reset from the parent since the core reset
+  logic                        ack_due;
+  logic                        ack_id;
+  logic        [          5:0] pace_count;
+  logic                        parent_reset;
+
+  logic                        up_frame_ok;
+  logic                        up_reset_frame;
+  logic                        credit_ok;
+  logic                        pace_ok;
+  logic                        head_offer;
+  logic                        ack_offer;
+  logic                        body_offer;
+
+  assign up_frame_ok    = up_rx.eof && up_rx.crc_ok;
+  assign up_reset_frame = up_frame_ok && up_rx.dn.kind == DN_KIND_CREDIT_RESET;
+  assign credit_ok      = (up_sent - up_seen) < CREDIT_W'(UP_WINDOW);
+  assign pace_ok        = pace_count >= cfg.glb.reply_pace;
+  assign body_offer     = send_state == SEND_BODY;
+  assign ack_offer      = ack_due && !body_offer;
+  assign head_offer     = send_state == SEND_HEAD && !ack_due && credit_ok && pace_ok;
+
+  always_comb begin
+    upreply.valid         = body_offer || ack_offer || head_offer;
+    upreply.frame.kind    = UP_KIND_IDLE;
+    upreply.frame.payload = '0;
+    if (body_offer) begin
+      upreply.frame.kind    = UP_KIND_REPLY_BODY;
+      upreply.frame.payload = cur_word0[21:0];
+    end else if (ack_offer) begin
+      upreply.frame.kind    = UP_KIND_CREDIT_ACK;
+      upreply.frame.payload = {ack_id, 21'd0};
+    end else if (head_offer) begin
+      upreply.frame.kind = UP_KIND_REPLY_HEAD;
+      upreply.frame.payload = {
+        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[25:22], cur_word0[31:22]
+      };
+    end
+  end
+
+  logic head_taken;
+  logic body_taken;
+  logic ack_taken;
+  assign body_taken = upreply.taken && body_offer;
+  assign ack_taken  = upreply.taken && ack_offer;
+  assign head_taken = upreply.taken && head_offer;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      send_state   <= SEND_IDLE;
+      cur_dom      <= '0;
+      cur_word0    <= '0;
+      cur_word1    <= '0;
+      up_sent      <= '0;
+      up_seen      <= '0;
+      up_seq       <= '0;
+      up_last_id   <= 1'b0;
+      up_fresh     <= 1'b1;
+      ack_due      <= 1'b0;
+      ack_id       <= 1'b0;
+      pace_count   <= '1;
+      parent_reset <= 1'b0;
+    end else begin
+      parent_reset <= 1'b0;
+
+      // Count and reset from the parent
+      if (up_frame_ok) begin
+        up_seen <= up_rx.dn.credit;
+      end
+      if (up_reset_frame) begin
+        ack_due <= 1'b1;
+        ack_id  <= up_rx.dn.payload[36];
+        if (up_rx.dn.payload[36] != up_last_id || up_fresh) begin
+          up_fresh     <= 1'b0;
+          up_last_id   <= up_rx.dn.payload[36];
+          up_sent      <= up_rx.dn.credit + CREDIT_W'(UP_WINDOW);
+          up_seq       <= '0;
+          parent_reset <= 1'b1;
+        end
+      end else if (ack_taken) begin
+        ack_due <= 1'b0;
+      end
+
+      // Pacing in frames between reply starts
+      if (head_taken) begin
+        pace_count <= '0;
+      end else if (ftime.sel && pace_count != '1) begin
+        pace_count <= pace_count + 1'b1;
+      end
+
+      // Reply frames
+      if (head_taken) begin
+        send_state <= SEND_BODY;
+        if (!(up_reset_frame && (up_rx.dn.payload[36] != up_last_id || up_fresh))) begin
+          up_sent <= up_sent + 1'b1;
+          up_seq  <= up_seq + 1'b1;
+        end
+      end else if (body_taken) begin
+        send_state <= SEND_IDLE;
+        if (nxt_valid && !parent_reset) begin
+          send_state <= SEND_HEAD;
+          cur_dom    <= nxt_dom;
+          cur_word0  <= nxt_word0;
+          cur_word1  <= nxt_word1;
+        end
+      end else if (parent_reset && send_state == SEND_HEAD) begin
+        send_state <= SEND_IDLE;
+      end else if (send_state == SEND_IDLE && nxt_valid && !parent_reset) begin
+        send_state <= SEND_HEAD;
+        cur_dom    <= nxt_dom;
+        cur_word0  <= nxt_word0;
+        cur_word1  <= nxt_word1;
+      end
+    end
+  end
+
+  assign nxt_take = (send_state == SEND_IDLE || body_taken) && nxt_valid && !parent_reset;
+
+  assign alloc.parent_reset = parent_reset;
+
+  // ===========================================================================
+  // Lists and reader state
+  // ===========================================================================
+
+  logic [NUM_DOMAINS-1:0] dom_write;
+  logic [NUM_DOMAINS-1:0] dom_read;
+  logic [NUM_DOMAINS-1:0] dom_load;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_list
+    assign dom_write[d] = write_now && 32'(wr_dom) == d;
+    assign dom_read[d]  = rd_issue && 32'(rd_dom) == d;
+    assign dom_load[d]  = rd_pend && 32'(rd_dom) == d;
+
+    logic [CELLS_W-1:0] count_next;
+    assign count_next = list_count[d] + CELLS_W'(dom_write[d]) - CELLS_W'(dom_read[d]);
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        list_head[d]  <= CELL_W'(d);
+        list_tail[d]  <= CELL_W'(d);
+        list_count[d] <= '0;
+        stale[d]      <= '0;
+        deficit[d]    <= '0;
+      end else begin
+        list_count[d] <= count_next;
+        if (dom_write[d]) begin
+          list_tail[d] <= free_cell;
+        end
+        if (dom_load[d]) begin
+          list_head[d] <= rd_next;
+        end
+
+        // Replies written before a reset from the parent are never sent
+        if (parent_reset) begin
+          stale[d] <= count_next + CELLS_W'(nw_valid && !nw_drop && 32'(nw_dom) == d);
+        end else if (dom_load[d] && rd_stale) begin
+          stale[d] <= stale[d] - 1'b1;
+        end
+
+        // Deficit
+        if (list_count[d] == '0 && !(rd_want && 32'(rd_dom) == d)) begin
+          deficit[d] <= '0;
+        end else if (pick_now && dom_pick == DOM_W'(d)) begin
+          deficit[d] <= deficit[d] - REPLY_COST;
+        end else if (refill_now && backlog[d]) begin
+          deficit[d] <= deficit[d] + {1'b0, (cfg.dom[d].weight == '0) ? 4'd1
+                                            : cfg.dom[d].weight, 2'b00};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      rd_want       <= 1'b0;
+      rd_pend       <= 1'b0;
+      rd_stale      <= 1'b0;
+      rd_reset_drop <= 1'b0;
+      rd_dom        <= '0;
+      rd_cell       <= '0;
+      rr_dom        <= DOM_W'(NUM_DOMAINS - 1);
+      nxt_valid     <= 1'b0;
+      nxt_dom       <= '0;
+      nxt_word0     <= '0;
+      nxt_word1     <= '0;
+      free_map      <= free_map_init;
+      free_cell     <= CELL_W'(NUM_DOMAINS);
+    end else begin
+
+      if (pick_now) begin
+        rd_want <= 1'b1;
+        rd_dom  <= dom_pick;
+        rr_dom  <= dom_pick;
+      end else if (rd_issue) begin
+        rd_want <= 1'b0;
+      end
+
+      rd_pend <= rd_issue;
+      if (rd_issue) begin
+        rd_cell       <= list_head[rd_dom];
+        rd_stale      <= stale[rd_dom] != '0 && !parent_reset;
+        rd_reset_drop <= parent_reset;
+      end
+
+      // Load the reply register, unless the reply is stale
+      if (rd_pend && !rd_stale && !rd_reset_drop && !parent_reset) begin
+        nxt_valid <= 1'b1;
+        nxt_dom   <= rd_dom;
+        nxt_word0 <= ram_rdata0;
+        nxt_word1 <= ram_rdata1;
+      end else if (nxt_take || parent_reset) begin
+        nxt_valid <= 1'b0;
+      end
+
+      free_map  <= free_map_next;
+      free_cell <= free_first;
+    end
+  end
+
+  // ===========================================================================
+  // Write stage and accounting
+  // ===========================================================================
+
+  logic [CELLS_W-1:0] min_used[NUM_DOMAINS];
+  logic [CELLS_W-1:0] pool_used[NUM_DOMAINS];
+  logic [CELLS_W-1:0] pool_total;
+
+  // Reservation check against the counts at the start of the cycle
+  logic [CELLS_W-1:0] rsv_min_free;
+  logic [CELLS_W-1:0] rsv_take_min;
+  logic [CELLS_W-1:0] rsv_take_pool;
+  logic [CELLS_W-1:0] pool_free;
+
+  always_comb begin
+    logic [DOM_W-1:0] d;
+    d = DOM_W'(alloc.rsv_domain);
+    rsv_min_free  = (CELLS_W'(cfg.dom[d].min_cells) > CELLS_W'(min_used[d]))
+                    ? CELLS_W'(cfg.dom[d].min_cells) - CELLS_W'(min_used[d]) : '0;
+    rsv_take_min  = (CELLS_W'(alloc.rsv_cells) < rsv_min_free)
+                    ? CELLS_W'(alloc.rsv_cells) : rsv_min_free;
+    rsv_take_pool = CELLS_W'(alloc.rsv_cells) - rsv_take_min;
+    pool_free = (cfg.glb.pool_cells > pool_total) ? cfg.glb.pool_cells - pool_total : '0;
+  end
+
+  assign alloc.rsv_ready = alloc.rsv_valid && 32'(alloc.rsv_domain) < NUM_DOMAINS
+                           && rsv_take_pool <= pool_free;
+
+  logic [CELLS_W-1:0] pool_delta[NUM_DOMAINS];
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_acct
+    logic [CELLS_W-1:0] release_cells;
+    logic [CELLS_W-1:0] release_pool;
+    logic [CELLS_W-1:0] take_min;
+    logic [CELLS_W-1:0] take_pool;
+
+    always_comb begin
+      release_cells = '0;
+      if (wr_valid && 32'(wr_dom) == d) begin
+        release_cells = CELLS_W'(wr_release) + CELLS_W'(wr_drop);
+      end
+      if (dom_load[d]) begin
+        release_cells = release_cells + 1'b1;
+      end
+      release_pool = (release_cells < pool_used[d]) ? release_cells : pool_used[d];
+      take_min     = '0;
+      take_pool    = '0;
+      if (alloc.rsv_ready && 32'(alloc.rsv_domain) == d) begin
+        take_min  = rsv_take_min;
+        take_pool = rsv_take_pool;
+      end
+    end
+
+    assign pool_delta[d] = take_pool - release_pool;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        min_used[d]  <= '0;
+        pool_used[d] <= '0;
+      end else begin
+        min_used[d]  <= min_used[d] + take_min - (release_cells - release_pool);
+        pool_used[d] <= pool_used[d] + take_pool - release_pool;
+      end
+    end
+
+    assign stat.sc_dom_cells[d] = min_used[d] + pool_used[d];
+  end
+
+  logic [CELLS_W-1:0] pool_total_next;
+
+  always_comb begin
+    pool_total_next = pool_total;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      pool_total_next = pool_total_next + pool_delta[d];
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      pool_total <= '0;
+    end else begin
+      pool_total <= pool_total_next;
+    end
+  end
+
+  // Write stage register and select round robin
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      wr_valid   <= 1'b0;
+      wr_drop    <= 1'b0;
+      wr_dom     <= '0;
+      wr_release <= '0;
+      wr_word0   <= '0;
+      wr_meta    <= '0;
+      rr_port    <= PORT_W'(NUM_PORTS - 1);
+    end else begin
+      wr_valid   <= nw_valid;
+      wr_drop    <= nw_drop;
+      wr_dom     <= nw_dom;
+      wr_release <= nw_release;
+      wr_word0   <= nw_word0;
+      wr_meta    <= {nw_tag, nw_gen, nw_status};
+      if (alloc.lookup_valid) begin
+        rr_port <= port_pick;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      stat.sc_stale_reply <= 1'b0;
+      stat.sc_dom_replies <= '0;
+    end else begin
+      stat.sc_stale_reply <= alloc.lookup_valid && !alloc.lookup_hit;
+      stat.sc_dom_replies <= '0;
+      if (head_taken) begin
+        stat.sc_dom_replies[cur_dom] <= 1'b1;
+      end
+    end
+  end
+
+  assign stat.sc_pool_free = pool_free;
+
+  logic unused;
+  assign unused = ^{alloc.complete_domain, alloc.lookup_domain, up_rx.sof, dn_rx.sof, dn_rx.up,
+                    dn_rx.relock, stage_overflow, ram_rdata1[11:0], ram_rdata1[31:22],
+                    cur_word1[21:0], up_rx.dn.fc};
+
 endmodule
-/* verilator lint_on UNUSEDPARAM */
-/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,551 @@
+=============================
+Slow Control and Reply Merge
+=============================
+
+1 Design
+========
+
+Slow control travels hop by hop. A request from the parent is held in the
+hub's request pool, admitted once a reply cell is reserved for it, and sent on
+its downstream port with a link tag and generation of that port. The reply
+comes back on the same port, is staged in the port's receive window, matched
+to its request by tag and generation, written into the shared reply buffer and
+sent upstream in deficit round robin order over the domains. Every request
+ends with exactly one final reply to the parent, either the answer of the far
+end or a status made by the hub itself.
+
+``nsk_sc_fwd`` owns the request pool, admission, the per-port link state,
+timers and generations, and the downstream frames. ``nsk_sc_merge`` owns the
+receive staging, the reply credits in both directions, the reply buffer with
+its accounting, the fair merge and the upstream frames. The two units meet at
+``nsk_sc_alloc_if``.
+
+The build parameters used in this chapter are listed below.
+
+==========================  ===========  ===========
+Parameter                   Large build  Small build
+==========================  ===========  ===========
+Downstream ports            47           11
+Domains                     8            4
+Reply buffer                2048 x 32    512 x 32
+Reply cells (two words)     1024         256
+Staging window per port     8            4
+Upstream reply window       8            8
+Request pool                16           16
+==========================  ===========  ===========
+
+2 Messages
+==========
+
+2.1 Requests
+------------
+
+A request takes three downstream frames of the shared slot, SC_HEAD, then
+SC_BODY with index 0, then SC_BODY with index 1. Frames of other kinds may
+come between them. The payload fields are given below (bit positions of the
+37-bit shared payload).
+
+=========  =========  ==================================================
+Frame      Bits       Field
+=========  =========  ==================================================
+SC_HEAD    [36:31]    Hop 0, the port at the receiving hub, 63 for the hub
+SC_HEAD    [30:25]    Hop 1
+SC_HEAD    [24:22]    Domain
+SC_HEAD    [21:18]    Link tag
+SC_HEAD    [17:16]    Generation
+SC_HEAD    [15:12]    Operation
+SC_HEAD    [11:0]     Address [31:20]
+SC_BODY 0  [36]       Index, 0
+SC_BODY 0  [35:16]    Address [19:0]
+SC_BODY 0  [15:0]     Data [31:16]
+SC_BODY 1  [36]       Index, 1
+SC_BODY 1  [35:20]    Data [15:0]
+=========  =========  ==================================================
+
+Only frames that pass CRC are used. A request is assembled from a head and
+the two bodies in order. A body out of order, or a new head before the
+request is complete, drops the partial request. A lost request is completed
+by the parent's own timer.
+
+The operations are READ, WRITE and READ_BLOCK. READ_BLOCK reads data[3:0] + 1
+words (1 to 16) at incrementing addresses and returns one reply per word. The
+hub forwards every operation unchanged. Requests to the hub itself accept the
+three operations and complete any other with ST_BAD_OP.
+
+2.2 Replies
+-----------
+
+A reply takes two upstream frames, REPLY_HEAD then REPLY_BODY in the frame
+right after it. Nothing may come between them, because a body carries nothing
+that ties it to its head. The payload fields are given below (bit
+positions of the 22-bit upstream payload).
+
+==========  =======  ===============================================
+Frame       Bits     Field
+==========  =======  ===============================================
+REPLY_HEAD  [21:18]  Link tag of the request
+REPLY_HEAD  [17:16]  Generation of the request
+REPLY_HEAD  [15:14]  Sequence number of the reply on this link
+REPLY_HEAD  [13:10]  Status
+REPLY_HEAD  [9:0]    Data [31:22]
+REPLY_BODY  [21:0]   Data [21:0]
+==========  =======  ===============================================
+
+The status codes are listed below. Every status except ST_OK_MORE is final
+and frees the link tag.
+
+=============  =====  ==================================================
+Status         Code   Meaning
+=============  =====  ==================================================
+ST_OK          0      Done, last word of a block read
+ST_OK_MORE     1      Block read word, more follow
+ST_TIMEOUT     2      Made by a hub, the port was silent for sc_timeout
+ST_LINK_DOWN   3      Made by a hub, the port's receive lane was lost
+ST_PORT_DOWN   4      Made by a hub, port disabled, fenced or not locked
+ST_BAD_ROUTE   5      Made by a hub, hop 0 between NUM_PORTS and 62
+ST_ADDR_ERROR  6      Register access error
+ST_BAD_OP      7      Operation not supported by the target
+=============  =====  ==================================================
+
+2.3 Credit messages
+-------------------
+
+The credit field of every downstream frame carries the running count, modulo
+16, of staging entries freed by the sender of the frame. The two resynchron-
+isation messages are given below.
+
+============  ==========  =======  ========================================
+Message       Direction   Bits     Field
+============  ==========  =======  ========================================
+CREDIT_RESET  Downstream  [36]     Reset identifier, toggled per reset
+CREDIT_RESET  Downstream  [35:0]   Zero
+CREDIT_ACK    Upstream    [21]     Identifier of the reset answered
+CREDIT_ACK    Upstream    [20:0]   Zero
+============  ==========  =======  ========================================
+
+3 Requests
+==========
+
+3.1 Pool and admission
+----------------------
+
+A complete request takes a free entry of the 16-entry pool and its index is
+placed in the FIFO of its domain. A request that finds the pool full, or names
+a domain at or above NUM_DOMAINS, is dropped and counted (``sc_reject``). The
+parent never has more than 16 requests outstanding on its link to the hub, so
+the pool is full only when the parent's timeout is shorter than the hub's
+(Section 10).
+
+Admission takes at most one request per cycle, from the heads of the domain
+FIFOs in round robin order. A head is admitted when all of the following hold:
+
+* its domain can reserve the request's reply cells (Section 4.2), one cell,
+  or data[3:0] + 1 cells for READ_BLOCK;
+* for a downstream port, the port is up, not in a credit reset, has fewer
+  outstanding requests than its quota (``port.quota``, 0 counts as 1) and its
+  serializer is idle;
+* for the hub itself, the in-band access path is idle.
+
+A head that cannot be admitted waits and blocks only its own domain.
+
+A request whose hop 0 lies between NUM_PORTS and 62 is completed at once with
+ST_BAD_ROUTE. A request for a port that is disabled, fenced or whose receive
+lane is not up is completed at once with ST_PORT_DOWN. Both still reserve one
+cell, because the completion is a reply like any other.
+
+3.2 Link tags and generations
+-----------------------------
+
+The link tag sent downstream is the index of the request's pool entry. The
+entry records the port, and the port has a 2-bit generation that steps on
+every timeout and every link loss. The request carries the port's current
+generation, and the route (hop 1, 63).
+
+A reply is accepted only when its tag names an entry that is outstanding on
+the port it arrived on, and its generation equals the port's generation. Any
+other reply is stale. It is discarded and counted (``sc_stale_reply``), and
+its staging entry is freed.
+
+3.3 Forwarding
+--------------
+
+Each port has a serializer that holds one admitted request and offers its
+three frames to the arbiter on ``nsk_scdn_if``, one at a time. The arbiter
+places them in the shared slot below commands, the time message and echo
+requests. A port failure (Section 7) stops the serializer, and the far end
+drops the partial request.
+
+3.4 Requests to the hub
+-----------------------
+
+Requests with hop 0 equal to 63 go to ``nsk_regs`` through ``nsk_inband_if``
+after the same admission. The register address is address [11:0]. A block
+read issues one access per word with the address stepped by 4 and writes one
+reply per word. An access error ends the request with ST_ADDR_ERROR.
+
+4 Reply Buffer
+==============
+
+4.1 Cells and lists
+-------------------
+
+The buffer holds cells of two 32-bit words. The large build uses two
+single-port 1024 x 32 RAMs, one per word, accessed together. The small build
+uses one dual-port 512 x 32 RAM, port A for word 0 and port B for word 1 of
+the same cell. The cell layout is given below.
+
+======  ========  ===========================
+Word    Bits      Field
+======  ========  ===========================
+0       [31:0]    Data
+1       [31:28]   Upstream link tag
+1       [27:26]   Upstream generation
+1       [25:22]   Status
+1       [21:12]   Next cell of the list
+1       [11:0]    Zero
+======  ========  ===========================
+
+Each domain has one list with a head, a tail and a count in registers. The
+tail is always an empty cell. A reply is appended with one write that fills
+the tail cell and points it to a free cell, which becomes the new tail. At
+reset, cell d is the tail of domain d and every other cell is free. Free cells
+are kept in a bitmap with one prefetched free cell, so an append never waits.
+
+The upstream tag, generation and domain travel in the request's pool entry,
+which lives until its final reply is written. This keeps block reads to one
+write per word, at the cost of a tag table that holds no cell index.
+
+4.2 Accounting
+--------------
+
+Each domain has ``dom.min_cells`` reserved cells, and all domains share
+``glb.pool_cells`` cells. A reservation of n cells takes what is left of the
+domain's minimum first and the rest from the pool, and it is granted only
+when both parts are available at once. A domain never uses another domain's
+reserved cells. A cell is released when its reply is read for the upstream
+lane, to the pool first while the domain holds pool cells. The unused cells
+of a block read that ends early, and the cell of a discarded completion, are
+released when the final reply is written.
+
+The cell count of a domain (``sc_dom_cells``) is its reservations in use. The
+pool count (``sc_pool_free``) is the shared cells not in use.
+
+4.3 Write and read pipeline
+---------------------------
+
+One reply is written per cycle. In the select cycle a completion by the hub
+has priority, otherwise one port's oldest staged reply is taken in round robin
+order and its tag is looked up. The lookup updates the pool entry in the same
+cycle, so a second word of the same block read in the next cycle sees the
+decremented count. In the next cycle the reply is written into the tail cell
+of its domain.
+
+The reader keeps one reply register and reads one cell at a time, only in
+cycles without a write. When a read waits for a write, the select stage
+skips one cycle so that the read goes next. The cell is freed and its
+reservation released when the data is loaded. No other stall or bypass is
+needed, because the next pointer is written with the reply and a list is
+never read past its count.
+
+5 Reply Receive
+===============
+
+5.1 Staging
+-----------
+
+Each downstream port stages a window of replies (Section 1). A reply head is
+held for one frame. If the next frame is not a body that passes CRC, or the
+lane is lost, the head is discarded. A body without a held head is ignored. A
+staging entry is freed when its reply is written or discarded.
+
+5.2 Credits and sequence numbers
+--------------------------------
+
+The port's freed count, modulo 16, goes into the credit field of every frame
+sent on the port. The far end keeps its own count of replies sent and may
+start a reply only while (sent - credit) mod 16 is below the window, taking
+the credit from the last frame that passed CRC.
+
+The far end numbers its replies modulo 4. The hub expects the next number.
+A head whose number is k ahead shows that k replies were lost to CRC errors,
+and k entries are counted as freed. A discarded head counts as one lost reply.
+
+A lost reply fails the port as a link loss does (Section 7). Without it, the
+words of a block read that follow a lost word would take the wrong places, and
+a late word could match a request that reuses the tag. Four or more replies
+lost in a row are not seen. Their credits stay missing until the requests time
+out, and a block read can then return words in the wrong places. The chance
+is that of four frame errors in a row on one port.
+
+6 Credit Reset
+==============
+
+A port starts a credit reset after its receive lane relocks, after every
+timeout on the port and after a lost reply. During the reset no request is
+admitted for the port.
+
+The hub freezes the count it sends at its value at the start (the base),
+toggles the reset identifier and sends CREDIT_RESET. It repeats the message
+every sc_timeout cycles until the matching CREDIT_ACK arrives. A new cause
+during a reset joins the reset in progress and keeps its identifier.
+
+The far end, on a CREDIT_RESET with a new identifier, discards every request
+it has not answered, sets its sent count to the base plus the window, resets
+its sequence number to 0 and answers CREDIT_ACK after the replies it has
+already started. A repeated identifier is answered with CREDIT_ACK only. The
+sent count of base plus window makes the frozen base grant no credit, so the
+far end waits until the hub has seen the ack.
+
+Replies that arrive before the ack are processed as usual, but neither their
+sequence numbers nor their freed entries are counted. On the ack the hub sets
+its freed count to the base plus the window minus the staging entries still
+occupied, clears the expected sequence number and resumes. The far end then
+holds exactly as many credits as there are free entries.
+
+The far end may keep the identifier of its last reset over a core reset of the
+hub. The first credit reset of each port after a core reset therefore runs
+twice, with identifier 0 and then 1, and the second starts on the first ack
+with the base moved on by the same rule. One of the two is new to the far end
+whatever it holds. In the same way a far end takes the first CREDIT_RESET
+after its own reset as new, whatever its identifier.
+
+7 Timeouts and Link Loss
+========================
+
+Each port has a timer of ``glb.sc_timeout`` core cycles. It restarts on each
+admission for the port and on each accepted reply, and it runs while the port
+has outstanding requests or a credit reset. On expiry with requests
+outstanding every one of them is completed with ST_TIMEOUT, the generation
+steps and a credit reset starts. On expiry in a reset the CREDIT_RESET is
+sent again. A value of 0 stops the timer.
+
+When the receive lane of a port leaves LANE_UP, every outstanding request of
+the port is completed with ST_LINK_DOWN and the generation steps. The credit
+reset starts when the lane relocks. A lost reply (Section 5.2) has the same
+effect, and its credit reset starts at once. A relock also completes any
+request still outstanding on the port with ST_LINK_DOWN, because the credit
+reset makes the far end drop it. After a link loss there is none.
+
+A completion made by the hub for a block read is final and carries the words
+not yet received as released cells. Words already written stay in the list
+ahead of it.
+
+8 Upstream Replies
+==================
+
+8.1 Deficit round robin
+-----------------------
+
+The reader picks the next domain by deficit round robin. A reply costs 16. A
+domain with replies in its list may send one reply per visit when its deficit
+is at least 16. When no domain with replies has enough deficit, every domain
+with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
+one cycle. A domain without replies has its deficit cleared. Over a long busy
+period every domain gets a share of replies in proportion to its weight, and
+one domain can delay another by at most one reply per round.
+
+8.2 Credits and pacing
+----------------------
+
+The hub offers a reply body right after its head was taken, and the upstream
+lane must take it in the next frame (Section 2.2). The hub sends a reply
+upstream only while (sent - credit) mod 16 is below 8, with the credit from
+the last upstream-lane frame that passed CRC. The parent must therefore stage
+8 replies on the port that faces the hub. The sequence
+number is the hub's own count of replies sent, modulo 4. The starts of two
+replies are at least ``glb.reply_pace`` frames apart (0 and 1 do not pace).
+Software sets the pace from the uplink round trip as ceil(loop / 8).
+
+8.3 Credit reset from the parent
+--------------------------------
+
+On a CREDIT_RESET with a new identifier the hub applies Section 6 as the far
+end. Requests not yet answered are marked as orphans. An orphan that has not
+been admitted is dropped, and the final reply of an orphan already sent
+downstream is discarded with its cells released. Replies already in the
+buffer are skipped by the reader without being sent. A reply whose head has
+left is completed with its body, and then CREDIT_ACK is sent.
+
+8.4 Reset
+---------
+
+Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
+domain FIFOs, the staging and the lists, and clears every count, timer and
+generation. The reset identifier of every port is set to 1, so that its next
+reset uses 0 (Section 6). Requests in flight are lost and are completed by the parent's own
+timer. While the reset is asserted no frame is offered downstream or upstream
+and no in-band access is made. The lanes relock after the reset, and each
+relock starts a credit reset, so both ends of every link agree again.
+
+9 Where Requests and Replies Meet
+=================================
+
+The outcome of operations that meet on one tag, cell, port or credit count is
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Reply and timer expiry for one request in one cycle
+     - The reply is accepted. The expiry completes only the requests still outstanding after it.
+   * - Late reply after a timeout, quota 1
+     - Discarded as stale. The tag is not reused until the credit reset ends, and the far end has discarded the old request.
+   * - Reply after a link loss or a lost reply
+     - Discarded as stale, entry freed.
+   * - Second reply for one request
+     - Discarded as stale.
+   * - Replies from two ports in one cycle
+     - Staged on each port, written one per cycle in round robin order. Order between ports is free.
+   * - Replies of one domain
+     - Sent upstream in the order written.
+   * - Replies of different domains
+     - Order set by deficit round robin only.
+   * - Reservation and release for one domain in one cycle
+     - Both apply. The reservation is checked against the counts before the release.
+   * - Completion by the hub and a staged reply in one cycle
+     - The completion is written first.
+   * - Two requests for one port
+     - Admitted one per cycle in domain round robin order. The port sends them in admission order.
+   * - Request and credit reset for one port
+     - The reset is sent first. No request is admitted until the ack.
+   * - CREDIT_RESET from the parent during a reply
+     - The body follows, then CREDIT_ACK.
+
+10 Software Rules
+=================
+
+The settings below must hold for the guarantees of this chapter.
+
+* The sum of ``dom.min_cells`` over the domains plus ``glb.pool_cells`` must
+  not exceed the reply cells less NUM_DOMAINS.
+* The parent's timeout must exceed the hub's ``glb.sc_timeout`` plus the time
+  to drain the reply buffer, so that no request can be reused while the hub
+  still holds it.
+* ``glb.sc_timeout`` must exceed the longest round trip of a request on any
+  port, or CREDIT_RESET is repeated before its ack can arrive. A repeat is
+  harmless but costs a round trip.
+
+11 Protocol Model Checking
+==========================
+
+The protocol was checked with two Murphi models before the RTL was written
+(the models and their limits are described next to them). The message model
+covers one link with two domains, two tags, two requests, a window of two,
+lossy frames, timeouts, link loss and credit resets. The pipeline model covers
+two ports, two domains, two pool entries, five cells, block reads of two words
+and the write and read stages of Section 4.3, cycle by cycle.
+
+The results of the runs are given below.
+
+=====================  ==================  ===================================================
+Model                  States              Result
+=====================  ==================  ===================================================
+Message model          572,961             No error
+Pipeline model         70,295              No error
+=====================  ==================  ===================================================
+
+The models found the faults below, and each was fixed in this chapter before
+the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Decision
+   * - Zeroing both counts on the ack, with one reply staged before the ack, let the far end fill the window on top of it (staging overflow).
+     - The sent count becomes base plus window and the freed count base plus window minus the occupied entries (Section 6).
+   * - A relock during a reset toggled the identifier back, so the far end took the new reset for a repeat and kept its old count.
+     - A new cause joins the reset in progress and keeps its identifier.
+   * - A far end that answers an old request after the ack, with that late reply lost to CRC, left one credit missing with no timeout to restore it.
+     - The far end discards unanswered requests on CREDIT_RESET, and the hub does the same toward its parent (Section 8.3).
+
+The models treat a reply as one message. The unit testbench, with frame
+errors on every link, then found the two faults below in the split into head
+and body, and the rules of Sections 2.2 and 5.2 were changed. The message
+model was run again with a lost reply failing the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Failure in the testbench
+     - Decision
+   * - A head whose body was lost was paired with the body of the next reply (write reply returned read data).
+     - The body follows its head in the next frame, and a head is held for one frame only.
+   * - A block read ended early by a lost word freed its tag, and its remaining words matched the next request on that tag.
+     - A lost reply fails the port, so the generation steps and the far end discards the rest.
+
+12 Verification
+===============
+
+The unit testbench (``dv/unit/sc``) runs both units together against an
+endpoint model per port, a parent model and a register model, all written from
+this chapter, with the bound checkers of both units. Each test is
+self-checking on a fixed seed. The tests are listed below.
+
+==============  ==============================================================
+Test            Checks
+==============  ==============================================================
+basic           Reads and writes on every port and to the hub, backpressure
+block           Block reads of 1 to 16 words, to ports and to the hub
+errors          Bad route, disabled, fenced and unlocked ports, bad operation,
+                register access error
+timeout_late    Quota 1, reply after its timeout, next requests on the tag
+link_loss       Link loss with requests outstanding, requests while down,
+                relock and credit reset
+crc             2 % frame errors on every port in both directions, then
+                clean traffic that must complete without timeouts
+reset           Core reset under traffic with endpoints that keep their state
+                and last identifier 1, relock of every port, parent reset
+reset_first     Requests in the first frames after reset
+relock_reset    Relock during a credit reset (model counterexample 2)
+relock_traffic  Link loss and relock of every port in turn under reply load,
+                replies staged at the ack (model counterexample 1), then clean
+                traffic
+parent_reset    CREDIT_RESET from the parent with replies buffered (model
+                counterexample 3)
+fairness        Weights 1, 3, 5 and 7 repeated, every domain backlogged by
+                block reads, share within 3 % over 20,000 frames
+flood           One domain flooding block reads, 99th-percentile latency of
+                the others within 8 frames of the run without the flood
+==============  ==============================================================
+
+Every test passed in both builds on its seed. The measured figures are given
+below (seed 1, 20,000 frames for fairness, 6,000 frames per flood run).
+
+====================================  ======================  ======================
+Figure                                Small build             Large build
+====================================  ======================  ======================
+Replies upstream in 20,000 frames     9,954                   9,965
+Largest share error over domains      under 0.1 %             0.2 %
+Reply latency p99, alone              19 frames               19 frames
+Reply latency p99, with a flood       25 frames               23 frames
+====================================  ======================  ======================
+
+The fairness and flood tests use a parent that returns credits at once, so the
+credit loop of a long uplink and the pacing of Section 8.2 are not covered by
+them.
+
+13 Formal Check
+===============
+
+``formal/sc/nsk_sc.sby`` checks ``nsk_sc_merge`` at 4 ports, 2 domains and 8
+cells, with every lane input free and the forwarder replaced by its contract
+(it completes or looks up at most the cells it reserved). The configuration is
+free but fixed, with the minimums and the pool within the cells. The
+properties are that every cell is free, a tail, in a list or being read,
+exactly once, that an append always finds a free cell, that the reservations
+cover every reply held, that no domain holds more than its minimum outside the
+pool, and that the pool is never exceeded.
+
+The bounded check (task ``bmc``, smtbmc with bitwuzla) found no counterexample
+in 9 steps from reset, which took three minutes in the last run. Deeper
+steps take much longer and were not completed. The unbounded task ``prove``
+(abc pdr) did not finish in 15 minutes. An earlier version of the harness,
+with the forwarder included, found the fault in the release count of a block
+read completed at once by the hub (Section 3.1), which is fixed and covered by
+the ``errors`` test.

@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build and run the slow-control unit testbench
+# =============================================================================
+set -u
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/unit_sc
+mkdir -p "$out"
+cd "$root"
+
+sources=(
+  rtl/nsk_pkg.sv
+  rtl/lib/nsk_ram_sp.sv
+  rtl/lib/nsk_ram_dp.sv
+  rtl/if/nsk_cfg_if.sv
+  rtl/if/nsk_stat_if.sv
+  rtl/if/nsk_lane_rx_if.sv
+  rtl/if/nsk_dn_rx_if.sv
+  rtl/if/nsk_time_if.sv
+  rtl/if/nsk_member_if.sv
+  rtl/if/nsk_scdn_if.sv
+  rtl/if/nsk_sc_alloc_if.sv
+  rtl/if/nsk_inband_if.sv
+  rtl/if/nsk_upreply_if.sv
+  rtl/if/nsk_credit_if.sv
+  rtl/units/nsk_sc_fwd.sv
+  rtl/units/nsk_sc_merge.sv
+  rtl/chk/nsk_sc_fwd_chk.sv
+  rtl/chk/nsk_sc_merge_chk.sv
+  dv/unit/sc/nsk_sc_tb.sv
+)
+
+# Test name and seed, small build unless marked large
+tests=(
+  "small basic 1"
+  "small basic 2"
+  "small block 1"
+  "small errors 1"
+  "small timeout_late 1"
+  "small link_loss 1"
+  "small crc 1"
+  "small crc 2"
+  "small reset 1"
+  "small reset_first 1"
+  "small relock_reset 1"
+  "small relock_traffic 1"
+  "small parent_reset 1"
+  "small fairness 1"
+  "small flood 1"
+  "large basic 1"
+  "large block 1"
+  "large crc 3"
+  "large fairness 1"
+  "large flood 1"
+)
+
+passed=0
+failed=0
+
+for build in small large; do
+  dir=$out/$build
+  defines=()
+  [ "$build" = small ] && defines=(+define+NSK_SMALL_BUILD)
+  mkdir -p "$dir"
+  # Random initial state: nothing may rely on initial values
+  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 -Mdir "$dir" \
+       --x-assign unique --x-initial unique \
+       "${defines[@]}" +incdir+dv/unit/sc --top-module nsk_sc_tb -o sim "${sources[@]}" \
+       > "$dir/build.log" 2>&1; then
+    echo "sc: $build build FAILED (see $dir/build.log)"
+    failed=$((failed + 1))
+    continue
+  fi
+  for entry in "${tests[@]}"; do
+    set -- $entry
+    [ "$1" = "$build" ] || continue
+    log=$dir/$2_$3.log
+    timeout 600 "$dir/sim" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
+      > "$log" 2>&1
+    if [ $? -eq 0 ] && grep -q "^PASS $2" "$log" && ! grep -qi "assertion failed" "$log"; then
+      echo "PASS sc $build $2 seed $3"
+      passed=$((passed + 1))
+    else
+      echo "FAIL sc $build $2 seed $3 (see $log)"
+      failed=$((failed + 1))
+    fi
+  done
+done
+
+echo "sc: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]

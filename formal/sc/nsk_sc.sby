@@ -1,0 +1,33 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 9
+prove: mode prove
+multiclock off
+
+[engines]
+bmc: smtbmc bitwuzla
+prove: abc pdr
+
+[script]
+read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
+prep -top nsk_sc_formal
+
+[files]
+../../rtl/nsk_pkg.sv
+../../rtl/if/nsk_cfg_if.sv
+../../rtl/if/nsk_stat_if.sv
+../../rtl/if/nsk_lane_rx_if.sv
+../../rtl/if/nsk_dn_rx_if.sv
+../../rtl/if/nsk_time_if.sv
+../../rtl/if/nsk_sc_alloc_if.sv
+../../rtl/if/nsk_upreply_if.sv
+../../rtl/if/nsk_credit_if.sv
+../../rtl/lib/nsk_ram_sp.sv
+../../rtl/lib/nsk_ram_dp.sv
+../../rtl/units/nsk_sc_merge.sv
+nsk_sc_merge_fv.sv
+nsk_sc_formal.sv

@@ -1,0 +1,436 @@
+-- =============================================================================
+-- nsk_sc_pipe.m : reply buffer pipeline, cycle by cycle
+-- =============================================================================
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+const
+  NUM_PORTS   : 2;
+  NUM_DOMAINS : 2;
+  NUM_ENTRIES : 2;       -- request pool
+  NUM_CELLS   : 5;       -- one dummy tail per domain, then MIN_CELLS each and the pool
+  MIN_CELLS   : 1;
+  POOL_CELLS  : 1;
+  MAX_WORDS   : 2;       -- block read length
+  MAX_REQS    : 2;
+
+type
+  port_t  : 0 .. NUM_PORTS - 1;
+  dom_t   : 0 .. NUM_DOMAINS - 1;
+  ent_t   : 0 .. NUM_ENTRIES - 1;
+  cell_t  : 0 .. NUM_CELLS - 1;
+  req_t   : 1 .. MAX_REQS;
+  reqn_t  : 0 .. MAX_REQS;
+  word_t  : 0 .. MAX_WORDS;
+  small_t : 0 .. 7;
+
+  estate_t : enum { E_FREE, E_WAIT, E_SENT, E_FAIL };
+
+  entry_t : record
+    state  : estate_t;
+    req    : req_t;
+    dom    : dom_t;
+    port   : port_t;
+    words  : word_t;     -- replies still expected
+  end;
+
+  -- Contents of a cell: which reply of which request
+  reply_t : record
+    req    : req_t;
+    word   : word_t;
+    last   : boolean;
+  end;
+
+  cell_rec_t : record
+    reply  : reply_t;
+    next   : cell_t;
+  end;
+
+  list_t : record
+    head   : cell_t;
+    tail   : cell_t;
+    count  : 0 .. NUM_CELLS;
+  end;
+
+  -- Write stage register
+  wstage_t : record
+    valid   : boolean;
+    dom     : dom_t;
+    reply   : reply_t;
+    release : word_t;    -- reserved cells no longer needed
+  end;
+
+  stage_t : record
+    valid  : boolean;
+    ent    : ent_t;
+    reply  : reply_t;
+  end;
+
+var
+  ent        : array [ent_t] of entry_t;
+  issued     : reqn_t;
+  next_word  : array [req_t] of word_t;   -- endpoint: next word to answer
+  seen_word  : array [req_t] of word_t;   -- upstream: words delivered
+  req_words  : array [req_t] of word_t;
+  min_used   : array [dom_t] of 0 .. MIN_CELLS;
+  pool_used  : array [dom_t] of 0 .. POOL_CELLS;
+  outstand   : array [port_t] of boolean; -- quota 1
+  staging    : array [port_t] of stage_t;
+  wst        : wstage_t;
+  mem        : array [cell_t] of cell_rec_t;
+  free_map   : array [cell_t] of boolean;
+  free_cell  : cell_t;
+  free_ok    : boolean;
+  list       : array [dom_t] of list_t;
+  rd_valid   : boolean;   -- read issued last cycle
+  rd_dom     : dom_t;
+  rd_cell    : cell_t;
+  held       : boolean;   -- reply register toward the upstream lane
+  held_reply : reply_t;
+  rr_dom     : dom_t;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+function pool_total() : small_t;
+var c : small_t;
+begin
+  c := 0;
+  for d : dom_t do c := c + pool_used[d]; endfor;
+  return c;
+end;
+
+function can_reserve(d : dom_t; n : word_t) : boolean;
+begin
+  return (MIN_CELLS - min_used[d]) + (POOL_CELLS - pool_total()) >= n;
+end;
+
+procedure reserve(d : dom_t; n : word_t);
+begin
+  for i : 1 .. MAX_WORDS do
+    if i <= n then
+      if min_used[d] < MIN_CELLS then
+        min_used[d] := min_used[d] + 1;
+      else
+        pool_used[d] := pool_used[d] + 1;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- Pool cells go back first
+procedure release(d : dom_t; n : word_t);
+begin
+  for i : 1 .. MAX_WORDS do
+    if i <= n then
+      if pool_used[d] > 0 then
+        pool_used[d] := pool_used[d] - 1;
+      else
+        assert min_used[d] > 0 "release without a reservation";
+        min_used[d] := min_used[d] - 1;
+      endif;
+    endif;
+  endfor;
+end;
+
+-- Lowest free cell, as the priority encoder does
+function first_free() : cell_t;
+begin
+  for c : cell_t do
+    if free_map[c] then return c; endif;
+  endfor;
+  return 0;
+end;
+
+function any_free() : boolean;
+begin
+  return exists c : cell_t do free_map[c] endexists;
+end;
+
+-- =============================================================================
+-- Environment
+-- =============================================================================
+
+ruleset p : port_t; d : dom_t; n : 1 .. MAX_WORDS do
+  rule "request arrives"
+    issued < MAX_REQS & exists e : ent_t do ent[e].state = E_FREE endexists
+  ==>
+  var e : ent_t; found : boolean;
+  begin
+    found := false;
+    for i : ent_t do
+      if !found & ent[i].state = E_FREE then e := i; found := true; endif;
+    endfor;
+    issued := issued + 1;
+    ent[e].state := E_WAIT;
+    ent[e].req   := issued;
+    ent[e].dom   := d;
+    ent[e].port  := p;
+    ent[e].words := n;
+    req_words[issued] := n;
+    next_word[issued] := 0;
+    seen_word[issued] := 0;
+  end;
+endruleset;
+
+-- Admission reserves every reply of the request at once
+ruleset e : ent_t do
+  rule "admission"
+    ent[e].state = E_WAIT & !outstand[ent[e].port] & can_reserve(ent[e].dom, ent[e].words)
+  ==>
+  begin
+    reserve(ent[e].dom, ent[e].words);
+    outstand[ent[e].port] := true;
+    ent[e].state := E_SENT;
+  end;
+
+  -- The port's timer or a link loss: the entry completes through the write stage
+  rule "port fails"
+    ent[e].state = E_SENT
+  ==>
+  begin
+    ent[e].state := E_FAIL;
+    outstand[ent[e].port] := false;
+  end;
+endruleset;
+
+-- Endpoint reply into the port's staging entry. Replies of a failed request
+-- still arrive and are discarded at lookup.
+ruleset p : port_t; r : req_t do
+  rule "reply staged"
+    !staging[p].valid & r <= issued & next_word[r] < req_words[r]
+    & exists e : ent_t do
+        (ent[e].state = E_SENT | ent[e].state = E_FAIL) & ent[e].req = r & ent[e].port = p
+      endexists
+  ==>
+  var e : ent_t;
+  begin
+    for i : ent_t do
+      if (ent[i].state = E_SENT | ent[i].state = E_FAIL) & ent[i].req = r then e := i; endif;
+    endfor;
+    staging[p].valid := true;
+    staging[p].ent   := e;
+    staging[p].reply.req  := r;
+    staging[p].reply.word := next_word[r];
+    staging[p].reply.last := next_word[r] + 1 = req_words[r];
+    next_word[r] := next_word[r] + 1;
+  end;
+endruleset;
+
+-- =============================================================================
+-- One core cycle of the pipeline
+-- =============================================================================
+
+ruleset sel_port : port_t; taken : boolean do
+  rule "cycle"
+    true
+  ==>
+  var
+    nw        : wstage_t;
+    fail_e    : ent_t;
+    have_fail : boolean;
+    e         : ent_t;
+    r         : reply_t;
+    alloc     : boolean;
+    rd_issue  : boolean;
+    pick      : dom_t;
+    picked    : boolean;
+    old_head  : cell_t;
+    word_left : word_t;
+  begin
+    undefine nw;
+    nw.valid := false;
+
+    -- Stage A: a completion by the hub first, else one staged reply with
+    -- its tag lookup, which updates the entry in this same cycle
+    have_fail := false;
+    for i : ent_t do
+      if !have_fail & ent[i].state = E_FAIL then fail_e := i; have_fail := true; endif;
+    endfor;
+    if have_fail then
+      nw.valid      := true;
+      nw.dom        := ent[fail_e].dom;
+      nw.reply.req  := ent[fail_e].req;
+      nw.reply.word := req_words[ent[fail_e].req] - ent[fail_e].words;
+      nw.reply.last := true;
+      nw.release    := ent[fail_e].words - 1;
+      undefine ent[fail_e];
+      ent[fail_e].state := E_FREE;
+    elsif staging[sel_port].valid then
+      e := staging[sel_port].ent;
+      r := staging[sel_port].reply;
+      if ent[e].state = E_SENT & ent[e].req = r.req & ent[e].port = sel_port then
+        assert req_words[r.req] - ent[e].words = r.word "reply word out of order";
+        nw.valid   := true;
+        nw.dom     := ent[e].dom;
+        nw.reply   := r;
+        nw.release := 0;
+        if r.last then
+          outstand[sel_port] := false;
+          undefine ent[e];
+          ent[e].state := E_FREE;
+        else
+          ent[e].words := ent[e].words - 1;
+        endif;
+      endif;
+      undefine staging[sel_port];
+      staging[sel_port].valid := false;
+    endif;
+
+    -- Stage B: one write into the domain's empty tail cell, new tail from
+    -- the prefetched free cell
+    alloc := false;
+    if wst.valid then
+      assert free_ok "no free cell for a reserved reply";
+      mem[list[wst.dom].tail].reply := wst.reply;
+      mem[list[wst.dom].tail].next  := free_cell;
+      list[wst.dom].tail  := free_cell;
+      list[wst.dom].count := list[wst.dom].count + 1;
+      free_map[free_cell] := false;
+      alloc := true;
+      release(wst.dom, wst.release);
+    endif;
+
+    -- Reader: load the cell read last cycle, free it, release its reservation
+    if rd_valid then
+      assert !held "reply register overwritten";
+      held       := true;
+      held_reply := mem[rd_cell].reply;
+      old_head   := rd_cell;
+      list[rd_dom].head := mem[rd_cell].next;
+      free_map[old_head] := true;
+      undefine mem[old_head];
+      release(rd_dom, 1);
+    endif;
+
+    -- Upstream lane takes the held reply
+    if held & taken & !rd_valid then
+      assert held_reply.word = seen_word[held_reply.req] "reply lost, duplicated or out of order";
+      seen_word[held_reply.req] := seen_word[held_reply.req] + 1;
+      held := false;
+      undefine held_reply;
+    endif;
+
+    -- Reader: one read at a time, only in a cycle without a write
+    rd_issue := false;
+    picked := false;
+    for k : dom_t do
+      if !picked & list[(rr_dom + 1 + k) % NUM_DOMAINS].count > 0 then
+        pick := (rr_dom + 1 + k) % NUM_DOMAINS;
+        picked := true;
+      endif;
+    endfor;
+    if picked & !held & !rd_valid & !wst.valid then
+      rd_issue := true;
+      rd_dom   := pick;
+      rd_cell  := list[pick].head;
+      list[pick].count := list[pick].count - 1;
+      rr_dom   := pick;
+    endif;
+    rd_valid := rd_issue;
+    if !rd_issue then undefine rd_dom; undefine rd_cell; endif;
+
+    -- Free-cell prefetch from the updated map
+    free_ok := any_free();
+    if free_ok then free_cell := first_free(); else undefine free_cell; endif;
+
+    wst := nw;
+  end;
+endruleset;
+
+-- =============================================================================
+-- End of a run
+-- =============================================================================
+
+rule "all requests done"
+  issued = MAX_REQS
+  & forall r : req_t do seen_word[r] = req_words[r] endforall
+==>
+begin
+end;
+
+-- =============================================================================
+-- Start state
+-- =============================================================================
+
+startstate
+begin
+  undefine ent;
+  undefine mem;
+  undefine staging;
+  undefine wst;
+  undefine next_word;
+  undefine seen_word;
+  undefine req_words;
+  undefine held_reply;
+  undefine rd_dom;
+  undefine rd_cell;
+  for e : ent_t do ent[e].state := E_FREE; endfor;
+  for p : port_t do staging[p].valid := false; outstand[p] := false; endfor;
+  for d : dom_t do
+    min_used[d]  := 0;
+    pool_used[d] := 0;
+    list[d].head  := d;
+    list[d].tail  := d;
+    list[d].count := 0;
+  endfor;
+  for c : cell_t do free_map[c] := c >= NUM_DOMAINS; endfor;
+  free_cell := NUM_DOMAINS;
+  free_ok   := true;
+  wst.valid := false;
+  issued    := 0;
+  rd_valid  := false;
+  held      := false;
+  rr_dom    := NUM_DOMAINS - 1;
+end;
+
+-- =============================================================================
+-- Properties
+-- =============================================================================
+
+function in_list(c : cell_t) : small_t;
+var n : small_t; x : cell_t;
+begin
+  n := 0;
+  for d : dom_t do
+    x := list[d].head;
+    for i : 0 .. NUM_CELLS do
+      if i < list[d].count + (rd_valid & rd_dom = d ? 1 : 0) then
+        if x = c then n := n + 1; endif;
+        x := mem[x].next;
+      endif;
+    endfor;
+    if list[d].tail = c then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+invariant "every cell is free, a tail or in exactly one list"
+  forall c : cell_t do
+    (free_map[c] ? 1 : 0) + in_list(c) = 1
+  endforall;
+
+invariant "reserved minimum and pool within bounds"
+  pool_total() <= POOL_CELLS
+  & forall d : dom_t do min_used[d] <= MIN_CELLS endforall;
+
+function reserved(d : dom_t) : small_t;
+var n : small_t;
+begin
+  n := list[d].count + (rd_valid & rd_dom = d ? 1 : 0);
+  if wst.valid & wst.dom = d then n := n + 1 + wst.release; endif;
+  for e : ent_t do
+    if ent[e].state != E_FREE & ent[e].state != E_WAIT & ent[e].dom = d then
+      n := n + ent[e].words;
+    endif;
+  endfor;
+  return n;
+end;
+
+invariant "reservations cover every reply held or expected"
+  forall d : dom_t do
+    min_used[d] + pool_used[d] = reserved(d)
+  endforall;

@@ -1,0 +1,91 @@
+// =============================================================================
+// nsk_sc_fwd_chk.sv : bound assertions of the request forwarder
+// =============================================================================
+
+module nsk_sc_fwd_chk
+  import nsk_pkg::*;
+#(
+    parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
+) (
+    input logic                     clk_core,
+    input logic                     rst_core_n,
+    input logic     [NUM_PORTS-1:0] scdn_valid,
+    input logic     [NUM_PORTS-1:0] scdn_taken,
+    input logic     [NUM_PORTS-1:0] port_fail,
+    input logic     [NUM_PORTS-1:0] reset_busy,
+    input logic     [NUM_PORTS-1:0] ser_busy,
+    input logic     [          4:0] port_out      [NUM_PORTS],
+    input logic                     inband_valid,
+    input logic                     inband_ready,
+    input reg_req_t                 inband_req,
+    input logic                     complete_valid,
+    input logic                     complete_ready,
+    input logic                     lookup_valid,
+    input logic                     lookup_hit,
+    input logic                     admit_valid,
+    input logic     [          5:0] admit_port,
+    input logic                     admit_forward
+);
+
+  default clocking cb @(posedge clk_core);
+  endclocking
+
+  default disable iff (!rst_core_n);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_taken_valid :
+    assert property (scdn_taken[p] |-> scdn_valid[p]);
+    a_offer_held :
+    assert property (scdn_valid[p] && !scdn_taken[p] && !port_fail[p] |=> scdn_valid[p]);
+    a_out_range :
+    assert property (port_out[p] <= 5'd16);
+  end
+
+  a_inband_held :
+  assert property (inband_valid && !inband_ready |=> inband_valid && $stable(inband_req));
+  a_complete_held :
+  assert property (complete_valid && !complete_ready |=> complete_valid);
+  a_hit_valid :
+  assert property (lookup_hit |-> lookup_valid);
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+
+  logic [$clog2(NUM_PORTS)-1:0] port;
+  assign port = $bits(port)'(admit_port);
+
+  a_admit_port_idle :
+  assert property (admit_valid && admit_forward |-> !reset_busy[port] && !ser_busy[port]);
+
+  logic unused_port;
+  assign unused_port = ^admit_port;
+
+endmodule
+
+bind nsk_sc_fwd nsk_sc_fwd_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_chk (
+    .clk_core      (clk_core),
+    .rst_core_n    (rst_core_n),
+    .scdn_valid    (scdn.valid),
+    .scdn_taken    (scdn.taken),
+    .port_fail     (port_fail),
+    .reset_busy    (alloc.reset_busy),
+    .ser_busy      (ser_busy),
+    .port_out      (port_out),
+    .inband_valid  (inband.req_valid),
+    .inband_ready  (inband.req_ready),
+    .inband_req    (inband.req),
+    .complete_valid(alloc.complete_valid),
+    .complete_ready(alloc.complete_ready),
+    .lookup_valid  (alloc.lookup_valid),
+    .lookup_hit    (alloc.lookup_hit),
+    .admit_valid   (action_go),
+    .admit_port    (head_port),
+    .admit_forward (action == ACT_FORWARD && !head_orphan)
+);
