@@ -3,3 +3,11 @@
 // Build constants of both builds and frame-layout constants live in one
 // package; each build uses only part of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/nsk_pkg.sv"
+
+// The unpack functions take the whole frame for readability at the call
+// sites and ignore its header and CRC bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/nsk_pkg.sv" -match "*'frame'*"
+
+// Scheduled updates carry the full 48-bit frame count for software and
+// status; each transmit lane keeps only the low LANE_COUNT_W bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_eq_if.sv" -match "*'frame'*"

@@ -184,7 +184,7 @@ module nsk_top
 
     // Frame contents
     assign tx.valid       = slot.valid;
-    assign tx.frame_count = slot.frame_count[LANE_COUNT_W-1:0];
+    assign tx.frame_count = slot.frame_count;
     assign tx.fc          = slot.fc[p];
     assign tx.shared      = slot.shared[p];
     assign tx.credit      = credit.count[p];

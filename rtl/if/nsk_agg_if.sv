@@ -13,10 +13,9 @@ interface nsk_agg_if #(
 
   // Pipelined, at most two frames behind
   logic [7:0]             max_fill  [NUM_DOMAINS];
-  logic [5:0]             throttled [NUM_DOMAINS];
   logic                   reduce_valid;
 
-  modport agg  (output almost_full, error, max_fill, throttled, reduce_valid);
-  modport user (input  almost_full, error, max_fill, throttled, reduce_valid);
+  modport agg  (output almost_full, error, max_fill, reduce_valid);
+  modport user (input  almost_full, error, max_fill, reduce_valid);
 
 endinterface

@@ -9,9 +9,8 @@ interface nsk_member_if #(
 
   logic [NUM_PORTS-1:0] active;          // enabled, unfenced
   nsk_pkg::dmask_t      dmask [NUM_PORTS]; // domain mask, zero when not active
-  logic [NUM_PORTS-1:0] fenced;          // fenced by software or by errors
 
-  modport dom  (output active, dmask, fenced);
-  modport user (input  active, dmask, fenced);
+  modport dom  (output active, dmask);
+  modport user (input  active, dmask);
 
 endinterface

@@ -9,7 +9,7 @@ interface nsk_slot_if #(
 
   // One frame per valid pulse, the cycle after the selector's sel cycle
   logic                     valid;
-  logic [FRAME_COUNT_W-1:0] frame_count;
+  logic [LANE_COUNT_W-1:0]  frame_count;   // low bits of the frame count
   cmd_t                     fc     [NUM_PORTS];
   dn_shared_t               shared [NUM_PORTS];
 

@@ -13,7 +13,6 @@ interface nsk_time_if ();
   // selector registers its decision for the frame numbered frame_count
   logic                       sel;
   logic [FRAME_COUNT_W-1:0]   frame_count;
-  logic                       count_valid;
 
   // Time message due in the frame at the selector stage
   logic                       msg_valid;
@@ -26,19 +25,19 @@ interface nsk_time_if ();
   logic                       timed_late;     // from the arbiter, with timed_taken
 
   modport time_src (
-    output phase, sel, frame_count, count_valid, msg_valid, msg,
+    output phase, sel, frame_count, msg_valid, msg,
     output timed_valid, timed_cmd,
     input  timed_taken, timed_late
   );
 
   modport arb (
-    input  phase, sel, frame_count, count_valid, msg_valid, msg,
+    input  phase, sel, frame_count, msg_valid, msg,
     input  timed_valid, timed_cmd,
     output timed_taken, timed_late
   );
 
   modport user (
-    input  phase, sel, frame_count, count_valid, msg_valid, msg,
+    input  phase, sel, frame_count, msg_valid, msg,
     input  timed_valid, timed_cmd, timed_taken, timed_late
   );
 

@@ -175,7 +175,6 @@ module nsk_agg
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_out
     assign agg.max_fill[d]       = max_fill[d];
-    assign agg.throttled[d]      = thr_sum_q[d];
     assign stat.agg_max_fill[d]  = max_fill[d];
     assign stat.agg_throttled[d] = thr_sum_q[d];
   end

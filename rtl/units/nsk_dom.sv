@@ -100,7 +100,6 @@ module nsk_dom
   end
 
   assign member.active = active_q;
-  assign member.fenced = fenced_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_member
     assign member.dmask[p] = dmask_q[p];

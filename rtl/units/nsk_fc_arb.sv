@@ -198,7 +198,7 @@ module nsk_fc_arb
   // ===========================================================================
 
   logic                           slot_valid_q;
-  logic       [FRAME_COUNT_W-1:0] slot_count_q;
+  logic       [ LANE_COUNT_W-1:0] slot_count_q;
   cmd_t                           slot_fc_q    [NUM_PORTS];
   dn_shared_t                     slot_shared_q[NUM_PORTS];
 
@@ -213,7 +213,7 @@ module nsk_fc_arb
     end else begin
       slot_valid_q <= sel;
       if (sel) begin
-        slot_count_q <= ftime.frame_count;
+        slot_count_q <= ftime.frame_count[LANE_COUNT_W-1:0];
         for (int p = 0; p < NUM_PORTS; p++) begin
           slot_fc_q[p]     <= port_cmd[p][POS_FC_SLOT];
           slot_shared_q[p] <= port_shared[p];

@@ -237,7 +237,6 @@ module nsk_time
   assign ftime.phase        = phase_q;
   assign ftime.sel          = sel;
   assign ftime.frame_count  = count_q;
-  assign ftime.count_valid  = (state_q == TIME_LOCKED);
   assign ftime.msg_valid    = loaded_q && (count_q[TIME_MSG_LSB-1:0] == '0);
   assign ftime.msg          = count_q[FRAME_COUNT_W-1:TIME_MSG_LSB];
 

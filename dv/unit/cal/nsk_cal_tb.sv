@@ -230,7 +230,6 @@ module nsk_cal_tb;
     // Frame phase and selector cycle
     ftime.sel         <= cycle[0];
     ftime.phase       <= cycle[0];
-    ftime.count_valid <= 1'b1;
     ftime.frame_count <= FRAME_COUNT_W'(frame);
 
     // Scheduled updates, applied in the selector cycle of their frame
@@ -558,7 +557,6 @@ module nsk_cal_tb;
     cfg.eq_fine           = '0;
     cfg.cap_reselect      = '0;
     member.active         = '1;
-    member.fenced         = '0;
     for (int p = 0; p < NUM_PORTS; p++) member.dmask[p] = 8'h01;
     dn_rx.up      = '1;
     dn_rx.crc_err = '0;

@@ -562,8 +562,8 @@ task automatic t_autofence();
     dn_rx.crc_err[4] = 1'b0;
   end
   tick(4);
-  if (member.active[0] || !member.fenced[0] || !stat.port_fenced[0]) fail("port 0 not fenced");
-  if (!member.active[4] || member.fenced[4]) fail("port 4 fenced early");
+  if (member.active[0] || !stat.port_fenced[0]) fail("port 0 not fenced");
+  if (!member.active[4] || stat.port_fenced[4]) fail("port 4 fenced early");
   port_on[0] = 1'b0;
 
   n = parent_count + 3;
@@ -579,7 +579,7 @@ task automatic t_autofence();
   tick(4);
   cfg.port[0].enable = 1'b1;
   tick(4);
-  if (!member.active[0] || member.fenced[0]) fail("fence not cleared by disable");
+  if (!member.active[0] || stat.port_fenced[0]) fail("fence not cleared by disable");
   port_on[0] = 1'b1;
   tick(10);
 endtask
@@ -618,8 +618,8 @@ task automatic t_aggregate();
     end
     if (agg.max_fill[d] != want_fill[d])
       fail($sformatf("domain %0d max fill %0d, want %0d", d, agg.max_fill[d], want_fill[d]));
-    if (int'(agg.throttled[d]) != want_thr[d])
-      fail($sformatf("domain %0d throttled %0d, want %0d", d, agg.throttled[d], want_thr[d]));
+    if (int'(stat.agg_throttled[d]) != want_thr[d])
+      fail($sformatf("domain %0d throttled %0d, want %0d", d, stat.agg_throttled[d], want_thr[d]));
   end
 
   // The upstream frame names each domain in turn with its fill

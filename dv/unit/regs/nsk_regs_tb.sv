@@ -527,7 +527,6 @@ module nsk_regs_tb;
     ftime.phase = 1'b0;
     ftime.sel = 1'b0;
     ftime.frame_count = '0;
-    ftime.count_valid = 1'b0;
     ftime.msg_valid = 1'b0;
     ftime.msg = '0;
     ftime.timed_valid = 1'b0;
