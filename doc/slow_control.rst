@@ -67,7 +67,8 @@ the two bodies in order. A body out of order, or a new head before the
 request is complete, drops the partial request. A lost request is completed
 by the parent's own timer.
 
-The operations are READ, WRITE and READ_BLOCK. READ_BLOCK reads data[3:0] + 1
+The operations are READ (code 1), WRITE (code 2) and READ_BLOCK (code 3).
+Code 0 and codes 4 to 15 are not defined. READ_BLOCK reads data[3:0] + 1
 words (1 to 16) at incrementing addresses and returns one reply per word. The
 hub forwards every operation unchanged. Requests to the hub itself accept the
 three operations and complete any other with ST_BAD_OP.
