@@ -1,0 +1,115 @@
+# =============================================================================
+# nsk.sdc : clocks, port delays and clock crossings of the hub
+# =============================================================================
+
+# =============================================================================
+# Clocks
+# =============================================================================
+
+set core_period   12.5
+set helper_period 12.5523
+set port_count    [llength [get_ports {dn_rx_clk[*]}]]
+set word_width    [expr {[llength [get_ports {dn_rx_word[*]}]] / $port_count}]
+
+create_clock -name clk_core   -period $core_period   [get_ports clk_core]
+create_clock -name clk_helper -period $helper_period [get_ports clk_helper]
+create_clock -name up_rx_clk  -period $core_period   [get_ports up_rx_clk]
+for {set p 0} {$p < $port_count} {incr p} {
+  create_clock -name dn_rx_clk_$p -period $core_period [get_ports "dn_rx_clk\[$p\]"]
+}
+
+set_clock_uncertainty -setup 0.25 [all_clocks]
+set_clock_uncertainty -hold  0.05 [all_clocks]
+
+# =============================================================================
+# Port delays
+# =============================================================================
+
+set in_max   3.75
+set in_min   0.50
+set out_max  3.75
+set out_min -0.20
+
+proc port_delays {clock ports} {
+  global in_max in_min out_max out_min
+  set inputs  [get_ports $ports -filter "direction == input"]
+  set outputs [get_ports $ports -filter "direction == output"]
+  if {[llength $inputs] > 0} {
+    set_input_delay  -clock $clock -max $in_max  $inputs
+    set_input_delay  -clock $clock -min $in_min  $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max $out_max $outputs
+    set_output_delay -clock $clock -min $out_min $outputs
+  }
+}
+
+# Core domain
+port_delays clk_core {
+  rst_core_n PSEL PENABLE PWRITE PADDR[*] PWDATA[*] PSTRB[*] PPROT[*]
+  PRDATA[*] PREADY PSLVERR irq
+  up_tx_word[*] up_tx_fine[*] dn_tx_word[*] dn_tx_fine[*]
+}
+
+# Helper domain
+port_delays clk_helper {rst_helper_n}
+
+# Receive domains
+port_delays up_rx_clk {up_rx_word[*] up_rx_lock up_rx_bitslip}
+for {set p 0} {$p < $port_count} {incr p} {
+  set lsb [expr {$p * $word_width}]
+  set msb [expr {$lsb + $word_width - 1}]
+  set ports [list "dn_rx_lock\[$p\]" "dn_rx_bitslip\[$p\]"]
+  for {set b $lsb} {$b <= $msb} {incr b} {
+    lappend ports "dn_rx_word\[$b\]"
+  }
+  port_delays dn_rx_clk_$p $ports
+}
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs]
+set_load 0.02 [all_outputs]
+
+# =============================================================================
+# Receive crossings
+# =============================================================================
+
+set rx_clocks [get_clocks {up_rx_clk dn_rx_clk_*}]
+
+# The capture path of each lane is chosen from its measured phase so that the
+# core edge comes at least T/4 (3.125 ns) after the launch. The launch-to-capture
+# data delay is therefore held to 2.5 ns, clock insertion excluded because the
+# phase detector measures it, and the word cannot race into the previous capture.
+set_max_delay 2.5 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+set_min_delay 0.0 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+
+# =============================================================================
+# Synchronizer wrappers
+# =============================================================================
+
+# The patterns follow the register names of the wrappers as Yosys writes them
+# (stage, hold_data, dst_data). Only the first stage of nsk_sync_bit, the
+# asynchronous reset of nsk_sync_reset and the held word of nsk_sync_handshake
+# see an asynchronous launch, and every other crossing stays timed.
+set sync_first [get_cells -hierarchical -quiet {*.stage[0]$_SDFF_*}]
+set sync_reset [get_pins  -hierarchical -quiet {*.stage[*]$_DFF_PN0_/RESET_B}]
+set hold_word  [get_cells -hierarchical -quiet {*.hold_data[*]$_*}]
+set dst_word   [get_cells -hierarchical -quiet {*.dst_data[*]$_*}]
+
+if {[llength $sync_first] > 0} {
+  set_false_path -to $sync_first
+}
+if {[llength $sync_reset] > 0} {
+  set_false_path -to $sync_reset
+}
+if {[llength $hold_word] > 0 && [llength $dst_word] > 0} {
+  set_false_path -from $hold_word -to $dst_word
+}
+
+# =============================================================================
+# Resets before placement
+# =============================================================================
+
+# The reset nets are buffered only after placement, so their paths are left out
+# until then. syn/time_resets.tcl removes this exception before clock tree
+# synthesis.
+set_false_path -from [get_ports {rst_core_n rst_helper_n}]
