@@ -48,7 +48,6 @@ module nsk_sc_merge
   // Receive staging, credits and sequence numbers per port
   // ===========================================================================
 
-  staged_t                 stage_mem      [NUM_PORTS] [REPLY_WINDOW];
   logic    [  STAGE_W-1:0] stage_rd       [NUM_PORTS];
   logic    [  STAGE_W-1:0] stage_wr       [NUM_PORTS];
   logic    [    OCC_W-1:0] stage_occ      [NUM_PORTS];
@@ -66,6 +65,9 @@ module nsk_sc_merge
   logic    [NUM_PORTS-1:0] stage_overflow;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
+    // One small store per port, so no memory spans the ports
+    staged_t stage_mem [REPLY_WINDOW];
+
     up_frame_t                frame;
     logic                     frame_ok;
     logic                     is_head;
@@ -96,7 +98,7 @@ module nsk_sc_merge
     assign head_drop = head_held[p] && ((dn_rx.eof[p] && !push) || dn_rx.lost[p]);
     assign gap = frame.payload[15:14] - expect_seq[p];
     assign stage_overflow[p] = push && stage_occ[p] == OCC_W'(REPLY_WINDOW);
-    assign stage_head[p] = stage_mem[p][stage_rd[p]];
+    assign stage_head[p] = stage_mem[stage_rd[p]];
     // A reply lost to CRC shows as a sequence gap or a head without a body
     assign alloc.reply_lost[p] = !resetting[p] && ((is_head && gap != '0) || head_drop);
     assign occ_next = stage_occ[p] + OCC_W'(push && !stage_overflow[p]) - OCC_W'(stage_pop[p]);
@@ -176,7 +178,7 @@ module nsk_sc_merge
     // Entry storage needs no reset, an entry is read only after it is written
     always_ff @(posedge clk_core) begin
       if (push && !stage_overflow[p]) begin
-        stage_mem[p][stage_wr[p]] <= '{
+        stage_mem[stage_wr[p]] <= '{
             tag: head_reply[p].tag,
             gen: head_reply[p].gen,
             status: head_reply[p].status,
