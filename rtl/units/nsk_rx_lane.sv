@@ -566,8 +566,12 @@ module nsk_rx_lane
             probe_retry <= probing;
           end
         end
-      end else if (probing && picking) begin
-        bad_count <= bad_count + 1'b1;
+      end else if (picking) begin
+        // The avoided parity is skipped for one word only. Word 1 of an idle
+        // frame never shows the header, so a longer block would leave a lane
+        // whose failed frame had the right parity with no word to pick.
+        if (avoid_valid && word_phase == avoid_phase) avoid_valid <= 1'b0;
+        if (probing) bad_count <= bad_count + 1'b1;
       end
     end
   end

@@ -575,6 +575,21 @@ module nsk_rx_lane_tb #(
     repeat_frames = 1'b0;
     report("header_in_both_words", e0);
 
+    // Repeated idle frames with sparse errors. Word 1 never shows the header,
+    // so a frame lost in CHECK must not leave the lane without a candidate.
+    e0                 = errors;
+    repeat_fields      = '0;
+    repeat_fields.kind = DN_KIND_IDLE;
+    repeat_frames      = 1'b1;
+    set_fiber($urandom_range(0, 999));
+    core_reset();
+    error_permille = 40;
+    for (int k = 0; k < 24; k++) relock($urandom_range(0, FRAME_W - 1), 6);
+    error_permille = 0;
+    repeat_frames  = 1'b0;
+    core_cycles(40);
+    report("idle_frames_with_errors", e0);
+
     // Sparse bad headers and CRC errors while up
     e0 = errors;
     set_fiber($urandom_range(0, 999));
