@@ -72,7 +72,11 @@ def apply(path, number, old_text, out_path):
     with open(path) as handle:
         lines = handle.readlines()
     if number > len(lines) or lines[number - 1].rstrip("\n") != old_text:
-        sys.exit(f"mutate: {path}:{number} no longer holds the table's text")
+        # A line that moved is still the table's line; one that changed is gone
+        matches = [i + 1 for i, line in enumerate(lines) if line.rstrip("\n") == old_text]
+        if len(matches) != 1:
+            sys.exit(f"mutate: {path}:{number} no longer holds the table's text")
+        number = matches[0]
     new = mutated_line(lines[number - 1])
     lines[number - 1] = new
     with open(out_path, "w") as handle:
