@@ -329,7 +329,8 @@ Payload bit numbers are relative to the 37-bit payload.
      - Slow-control request body (``doc/slow_control.rst``)
    * - 6
      - ``CREDIT_RESET``
-     - Zero. Credit resynchronisation request
+     - [36] reset identifier, rest zero. Credit resynchronisation request
+       (``doc/slow_control.rst``)
    * - 7
      - reserved
      - Frames of this kind are ignored
@@ -425,7 +426,7 @@ them (``doc/slow_control.rst``).
      - Slow-control reply body (``doc/slow_control.rst``)
    * - 4
      - ``CREDIT_ACK``
-     - Zero. Acknowledge of ``CREDIT_RESET``
+     - [21] identifier of the ``CREDIT_RESET`` acknowledged, rest zero
    * - 5 to 7
      - reserved
      - Frames of these kinds are ignored

@@ -69,7 +69,8 @@ by the parent's own timer.
 
 The operations are READ (code 1), WRITE (code 2) and READ_BLOCK (code 3).
 Code 0 and codes 4 to 15 are not defined. READ_BLOCK reads data[3:0] + 1
-words (1 to 16) at incrementing addresses and returns one reply per word. The
+words (1 to 16) at byte addresses that increase by 4 per word and returns one
+reply per word. The
 hub forwards every operation unchanged. Requests to the hub itself accept the
 three operations and complete any other with ST_BAD_OP.
 

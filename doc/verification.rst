@@ -228,8 +228,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Requirement 4
      - Weights 1 to ``NUM_DOMAINS``, every domain backlogged with 16-word
        block reads, reply share per domain over 20,000 frames. With
-       ``+flood=1`` the 99th-percentile reply latency of domain 1 is
-       measured alone and beside domain 0 flooding
+       ``+flood=1`` and ``REPLY_PACE`` set from the uplink credit loop, the
+       99th-percentile reply latency of domain 1, counted from the frame in
+       which its request reaches the hub, is measured alone and beside
+       domain 0 flooding
 
 Every test checks the invariants of Section 3 in addition to the checks
 named above. The reference model has its own self-test, ``dv/ref/run.sh``,
@@ -346,18 +348,28 @@ stood while this plan was written. The results are listed below.
    * - ``top_cal``, and with ``+helper_jitter_ps=20``
      - pass
      - ``arrival_spread`` 41.2 ps and 34.2 ps
-   * - ``top_sc``, ``top_fair``
-     - fail
-     - No request is forwarded and no reply reaches the upstream port
+   * - ``top_sc``
+     - pass
+     - 300 requests, 577 replies matched
+   * - ``top_fair``
+     - pass
+     - 667, 1333, 2000 and 2666 replies for weights 1 to 4 over 20,000
+       frames
+   * - ``top_fair`` with ``+flood=1``, seeds 2 and 5
+     - pass
+     - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
+       and 47 to 50 frames (20.9 m uplink, pace 2). Seed 2 is at the limit
+       of 8
 
 8 Not Yet Written
 =================
 
 The following parts of the plan do not exist yet:
 
-* the slow-control tests with bit errors, relocks, timeouts and late
-  replies (DR-3, DR-4, R-2), with 1 m and 100 m uplinks (DR-6, R-6), and a
-  reply pace other than the reset value;
+* the description of the calibration, reset and slow-control error tests
+  in ``dv/tests/top_cal`` and ``dv/tests/top_sc`` (DR-3, DR-4, DR-6, R-2 and
+  R-6), which use the same model and bench and are listed in
+  ``dv/tests.list``;
 * covergroups, so the cover points are the event checks of Section 5 only;
 * make targets that collect the figures. They are read from the test logs;
 * the 200-relock latency run, which belongs to ``top_latency`` in

@@ -55,6 +55,16 @@ class nsk_ref_sc;
     outstanding[k] = request;
   endfunction
 
+  // Latency counts from the frame in which the request reached the hub,
+  // so that queueing in the sender is left out
+  function void request_arrived(int tag, int generation, longint frame);
+    int k;
+    k = key(tag, generation);
+    if (!outstanding.exists(k) || outstanding[k].arrived) return;
+    outstanding[k].issued  = frame;
+    outstanding[k].arrived = 1'b1;
+  endfunction
+
   // A reply must belong to exactly one outstanding request
   function void observe_reply(int tag, int generation, int status, logic [31:0] data, longint frame);
     nsk_ref_sc_request request;

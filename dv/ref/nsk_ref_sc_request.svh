@@ -9,6 +9,7 @@ class nsk_ref_sc_request;
   int          tag;
   int          generation;
   longint      issued;
+  bit          arrived;
   int          status[$];
   logic [31:0] data[$];
   bit          data_valid[$];
@@ -20,6 +21,7 @@ class nsk_ref_sc_request;
     tag        = request_tag;
     generation = request_generation;
     issued     = issue_frame;
+    arrived    = 1'b0;
   endfunction
 
   function void add_reply(int reply_status, logic [31:0] reply_data, bit check_data);

@@ -116,9 +116,12 @@ class nsk_tb_endpoint;
   logic [3:0]     credit_freed;
   logic [3:0]     replies_sent;
   logic [1:0]     reply_seq;
-  bit             credits_valid;
+  bit             reset_id;
   bit             ack_pending;
   bit             ack_sent;
+  longint         credit_resets;
+  longint         requests_discarded;
+  bit             trace;
   bit             body_pending;
   tb_sc_reply_t   body_reply;
   longint         requests_seen;
@@ -163,9 +166,12 @@ class nsk_tb_endpoint;
     credit_freed     = '0;
     replies_sent     = '0;
     reply_seq        = '0;
-    credits_valid    = 1;
+    reset_id         = 0;
     ack_pending      = 0;
     ack_sent         = 0;
+    credit_resets    = 0;
+    requests_discarded = 0;
+    trace            = $test$plusargs("sc_trace");
     body_pending     = 0;
     requests_seen    = 0;
   endfunction
@@ -256,12 +262,7 @@ class nsk_tb_endpoint;
     last_frame = fields;
     last_word0 = t_word0;
 
-    if (credits_valid) begin
-      credit_freed = fields.credit;
-    end else if (ack_sent && fields.credit == 4'd0) begin
-      credits_valid = 1;
-      credit_freed  = '0;
-    end
+    credit_freed = fields.credit;
 
     for (int position = 0; position < 3; position++) begin
       command = dn_command(fields, position);
@@ -307,6 +308,9 @@ class nsk_tb_endpoint;
           request.data[15:0]   = fields.payload[35:20];
           request_part         = 0;
           requests_seen++;
+          if (trace)
+            $display("[%0.3f us] endpoint %0d: request tag %0d generation %0d operation %0d, credit %0d",
+                     $realtime / 1.0e6, port, request.tag, request.gen, request.op, fields.credit);
           if (mode != EP_SILENT) begin
             executing.push_back(request);
             execute_at.push_back(frame_index + reply_delay);
@@ -315,12 +319,7 @@ class nsk_tb_endpoint;
           request_part = 0;
         end
       end
-      DN_CREDIT_RESET: begin
-        replies_sent  = '0;
-        credits_valid = 0;
-        ack_pending   = 1;
-        ack_sent      = 0;
-      end
+      DN_CREDIT_RESET: credit_reset(fields.payload[36], fields.credit);
       default: ;
     endcase
 
@@ -328,6 +327,27 @@ class nsk_tb_endpoint;
       execute(executing.pop_front());
       void'(execute_at.pop_front());
     end
+  endfunction
+
+  // A new identifier drops every request not yet started and sets the sent
+  // count to base plus window, so the frozen base grants nothing until the
+  // hub has seen the ack. A reply already started keeps its body.
+  function void credit_reset(bit id, logic [3:0] base);
+    if (id != reset_id) begin
+      reset_id           = id;
+      requests_discarded += executing.size() + (request_part != 0);
+      executing.delete();
+      execute_at.delete();
+      replies.delete();
+      request_part       = 0;
+      replies_sent       = base + 4'(window);
+      reply_seq          = '0;
+      credit_resets++;
+    end
+    if (trace)
+      $display("[%0.3f us] endpoint %0d: CREDIT_RESET %0d, base %0d, sent %0d", $realtime / 1.0e6, port, id,
+               base, replies_sent);
+    ack_pending = 1;
   endfunction
 
   function void act_on(tb_cmd_t command);
@@ -396,7 +416,7 @@ class nsk_tb_endpoint;
   endfunction
 
   function bit credit_available();
-    return credits_valid && 4'(replies_sent - credit_freed) < 4'(window);
+    return 4'(replies_sent - credit_freed) < 4'(window);
   endfunction
 
   function logic [79:0] build_frame(realtime edge_time);
@@ -433,18 +453,21 @@ class nsk_tb_endpoint;
     fields.error       = force_error;
     if (mode == EP_FULL) fields.almost_full = 8'hFF;
 
-    // Shared slot: echo first, then reply body, acknowledge, reply head
-    if (echo_pending && frame_index >= echo_due) begin
+    // Shared slot
+    // A body must follow its head in the next frame, so it goes ahead of a
+    // due echo reply, which then leaves one frame late with its true time.
+    if (body_pending) begin
+      fields.kind    = 3'(UP_REPLY_BODY);
+      fields.payload = body_reply.data[21:0];
+      body_pending   = 0;
+    end else if (echo_pending && frame_index >= echo_due) begin
       turnaround     = edge_time + tx_phase - echo_t_request;
       fields.kind    = 3'(UP_ECHO_REPLY);
       fields.payload = {echo_id, 18'($rtoi(turnaround / T_STEP + 0.5))};
       echo_pending   = 0;
-    end else if (body_pending) begin
-      fields.kind    = 3'(UP_REPLY_BODY);
-      fields.payload = body_reply.data[21:0];
-      body_pending   = 0;
     end else if (ack_pending) begin
       fields.kind    = 3'(UP_CREDIT_ACK);
+      fields.payload = {reset_id, 21'd0};
       ack_pending    = 0;
       ack_sent       = 1;
     end else if (mode == EP_UNSOLICITED) begin
@@ -460,6 +483,10 @@ class nsk_tb_endpoint;
         fields.kind    = 3'(UP_REPLY_HEAD);
         fields.payload = {body_reply.tag, body_reply.gen, reply_seq, body_reply.status,
                           body_reply.data[31:22]};
+        if (trace)
+          $display("[%0.3f us] endpoint %0d: reply tag %0d sequence %0d status %0d, sent %0d, credit %0d",
+                   $realtime / 1.0e6, port, body_reply.tag, reply_seq, body_reply.status, replies_sent,
+                   credit_freed);
         reply_seq++;
         replies_sent++;
         body_pending   = 1;

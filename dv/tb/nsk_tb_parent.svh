@@ -66,6 +66,23 @@ class nsk_tb_parent;
   longint         replies;
   longint         unmatched_replies;
   longint         acks;
+  longint         split_replies;
+  longint         lost_replies;
+  logic [1:0]     expect_seq;
+
+  // Credit reset toward the hub
+  bit             reset_id;
+  bit             counting;
+  logic [3:0]     base;
+  longint         reset_sent_at;
+  int             reset_repeat;
+  bit             reset_on_loss;
+  bit             reset_on_relock;
+  longint         credit_resets;
+  int             orphan_owner[16];
+  longint         orphans;
+  longint         orphan_replies;
+  bit             trace;
 
   // Reply staging with a programmable window
   int             window;
@@ -101,6 +118,21 @@ class nsk_tb_parent;
     replies            = 0;
     unmatched_replies  = 0;
     acks               = 0;
+    split_replies      = 0;
+    lost_replies       = 0;
+    expect_seq         = '0;
+    reset_id           = 0;
+    counting           = 1;
+    base               = '0;
+    reset_sent_at      = 0;
+    reset_repeat       = 256;
+    reset_on_loss      = 1;
+    reset_on_relock    = 1;
+    credit_resets      = 0;
+    foreach (orphan_owner[index]) orphan_owner[index] = -1;
+    orphans            = 0;
+    orphan_replies     = 0;
+    trace              = $test$plusargs("sc_trace");
     window             = 8;
     free_delay         = 2;
     freed              = '0;
@@ -153,11 +185,15 @@ class nsk_tb_parent;
     release_staging();
     if (raw_queue.size() > 0) begin
       fields        = raw_queue.pop_front();
-      fields.credit = freed;
+      fields.credit = credit_count();
       return fields;
     end
     fields        = dn_idle();
-    fields.credit = freed;
+    fields.credit = credit_count();
+
+    // Resend an unanswered reset
+    if (!counting && !credit_reset_pending && frame_count - reset_sent_at >= reset_repeat)
+      credit_reset_pending = 1;
 
     if (fc_queue.size() > 0) begin
       fields.fc = fc_queue.pop_front();
@@ -181,13 +217,67 @@ class nsk_tb_parent;
       echoes.push_back('{echo_next_id, real'(0), real'(0), '0, 0});
       echo_next_id++;
     end else if (credit_reset_pending) begin
+      if (counting) start_credit_reset();
       fields.kind          = 3'(DN_CREDIT_RESET);
+      fields.payload       = {reset_id, 36'd0};
+      fields.credit        = base;
       credit_reset_pending = 0;
-    end else if (sc_frames.size() > 0) begin
+      reset_sent_at        = frame_count;
+    end else if (sc_frames.size() > 0 && counting) begin
+      // Requests wait for the ack, since the hub drops every request that
+      // is open when a repeated CREDIT_RESET reaches it first
       fields.kind    = sc_kinds.pop_front();
       fields.payload = sc_frames.pop_front();
     end
     return fields;
+  endfunction
+
+  // ===========================================================================
+  // Credits toward the hub
+  // ===========================================================================
+
+  function logic [3:0] credit_count();
+    return counting ? freed : base;
+  endfunction
+
+  // The hub drops every request it has not answered, so the parent gives
+  // them up here. Their tags stay held as orphans until the ack, because a
+  // reply whose head has already left still arrives before it.
+  function void start_credit_reset();
+    base     = freed;
+    counting = 0;
+    reset_id = !reset_id;
+    credit_resets++;
+    if (trace) $display("[%0.3f us] parent: CREDIT_RESET %0d, base %0d", $realtime / 1.0e6, reset_id, base);
+    foreach (tag_owner[index]) begin
+      if (tag_owner[index] >= 0) begin
+        orphan_owner[index] = tag_owner[index];
+        tag_owner[index]    = -1;
+        orphans++;
+      end
+    end
+    generation++;
+    sc_frames.delete();
+    sc_kinds.delete();
+  endfunction
+
+  function void credit_ack(bit id);
+    acks++;
+    if (trace) $display("[%0.3f us] parent: CREDIT_ACK %0d, counting %0d", $realtime / 1.0e6, id, counting);
+    if (counting || id != reset_id) return;
+    counting   = 1;
+    freed      = base + 4'(window) - 4'(staged_free_at.size());
+    expect_seq = '0;
+    foreach (orphan_owner[index]) orphan_owner[index] = -1;
+  endfunction
+
+  // A lost reply fails the link toward the hub
+  function void reply_lost(int count);
+    if (!counting || count == 0) return;
+    if (trace) $display("[%0.3f us] parent: %0d replies lost", $realtime / 1.0e6, count);
+    lost_replies += count;
+    freed += 4'(count);
+    if (reset_on_loss) credit_reset_pending = 1;
   endfunction
 
   // ===========================================================================
@@ -200,7 +290,7 @@ class nsk_tb_parent;
     int         free_tag;
     free_tag = -1;
     foreach (tag_owner[index]) begin
-      if (free_tag < 0 && tag_owner[index] < 0) free_tag = index;
+      if (free_tag < 0 && tag_owner[index] < 0 && orphan_owner[index] < 0) free_tag = index;
     end
     if (free_tag < 0) return -1;
     request            = '{hop0, hop1, domain, 4'(free_tag), generation, op, addr, data};
@@ -238,12 +328,14 @@ class nsk_tb_parent;
             frame_received(up_decode(frame), prev_edge);
           end else begin
             crc_errors++;
+            frame_failed();
             if (++bad_frames >= 4) aligned = 0;
           end
         end
       end else if (frame_ok(frame)) begin
         aligned = 1;
         word1   = 1;
+        if (reset_on_relock) credit_reset_pending = 1;
         frame_received(up_decode(frame), prev_edge);
       end
       expect_word1 = aligned && !word1;
@@ -252,10 +344,26 @@ class nsk_tb_parent;
     end
   endtask
 
+  // A held head whose next frame fails CRC is discarded
+  function void frame_failed();
+    if (!head_valid) return;
+    split_replies++;
+    head_valid = 0;
+    reply_lost(1);
+  endfunction
+
   function void frame_received(tb_up_t fields, realtime t_word0);
     frames_ok++;
     last_status      = fields;
     last_status_time = t_word0;
+
+    // A head without its body in the next frame is one lost reply
+    if (head_valid && int'(fields.kind) != UP_REPLY_BODY) begin
+      split_replies++;
+      head_valid = 0;
+      reply_lost(1);
+    end
+
     case (int'(fields.kind))
       UP_ECHO_REPLY: begin
         foreach (echoes[index]) begin
@@ -268,6 +376,10 @@ class nsk_tb_parent;
         end
       end
       UP_REPLY_HEAD: begin
+        if (counting) begin
+          reply_lost(int'(2'(fields.payload[15:14] - expect_seq)));
+          expect_seq = fields.payload[15:14] + 2'd1;
+        end
         head.tag    = fields.payload[21:18];
         head.gen    = fields.payload[17:16];
         head.status = fields.payload[13:10];
@@ -281,7 +393,7 @@ class nsk_tb_parent;
         end
         head_valid = 0;
       end
-      UP_CREDIT_ACK: acks++;
+      UP_CREDIT_ACK: credit_ack(fields.payload[21]);
       default: ;
     endcase
   endfunction
@@ -291,6 +403,11 @@ class nsk_tb_parent;
     replies++;
     staged_free_at.push_back(frame_count + free_delay);
     if (staged_free_at.size() > window) window_overruns++;
+    if (orphan_owner[reply.tag] >= 0 &&
+        requests[orphan_owner[reply.tag]].request.gen == reply.gen) begin
+      orphan_replies++;
+      return;
+    end
     owner = tag_owner[reply.tag];
     if (owner < 0 || requests[owner].request.gen != reply.gen) begin
       unmatched_replies++;

@@ -127,4 +127,8 @@ package nsk_tb_pkg;
   `include "nsk_top_tests.svh"
 `endif
 
+`ifdef NSK_TOP_CAL_TESTS
+`include "nsk_top_cal_tests.svh"
+`endif
+
 endpackage

@@ -66,7 +66,7 @@ module nsk_tb_serdes_rx (
     lock_countdown = $urandom_range(state.lock_delay_max, state.lock_delay_min);
     forever begin
       last_bit = bit_index + 39;
-      fetch(last_bit / 40 + 1);
+      fetch(bit_index / 40 + 1);
       edge_time = stream[last_bit/40-stream_base].t_start + real'(last_bit % 40 + 1) * T_UI + D_DES;
       if (state.jitter > 0.0) begin
         edge_time += (real'($urandom_range(2000, 0)) / 1000.0 - 1.0) * state.jitter;

@@ -181,6 +181,9 @@ module nsk_tb_top;
       default: begin
 `ifdef NSK_TOP_TESTS
         test = make_top_test(test_name, env);
+`ifdef NSK_TOP_CAL_TESTS
+        if (test == null) test = make_top_cal_test(test_name, env);
+`endif
 `endif
         if (test == null) begin
           void'(check(0, $sformatf("no test named %s", test_name)));

@@ -16,6 +16,15 @@ seed=${2:-1}
 shift $(( $# >= 2 ? 2 : 1 ))
 
 build=${BUILD_DIR:-$root/build}/tb_$size
+cov_flags=""
+cov_run=""
+# A separate coverage model, with one data file per run
+if [ "${COVERAGE:-0}" = 1 ]; then
+  build=${build}_cov
+  cov_flags="--coverage-line --coverage-user"
+  mkdir -p "${BUILD_DIR:-$root/build}/cov"
+  cov_run="+verilator+coverage+file+${BUILD_DIR:-$root/build}/cov/${test}_${seed}.dat"
+fi
 binary=$build/Vnsk_tb_top
 mkdir -p "$build"
 cd "$root"
@@ -28,8 +37,9 @@ checkers=""
 extra=""
 [ -f dv/ref/nsk_ref_pkg.sv ] && extra="+incdir+dv/ref dv/ref/nsk_ref_pkg.sv"
 [ -f dv/tests/top/nsk_top_tests.svh ] && extra="$extra +incdir+dv/tests/top +define+NSK_TOP_TESTS"
+[ -f dv/tests/top_cal/nsk_top_cal_tests.svh ] && extra="$extra +incdir+dv/tests/top_cal +incdir+dv/tests/top_sc +define+NSK_TOP_CAL_TESTS"
 
-sources="rtl/nsk_$size.f dv/tb/*.sv dv/tb/*.svh dv/tb/tests/*.svh $(ls dv/ref/* dv/tests/top/* 2>/dev/null)"
+sources="rtl/nsk_$size.f dv/tb/*.sv dv/tb/*.svh dv/tb/tests/*.svh $(ls dv/ref/* dv/tests/top/* dv/tests/top_cal/* dv/tests/top_sc/* 2>/dev/null)"
 
 # Build once per size, again only when a source is newer than the binary.
 # Runs started together wait on one lock so that only one of them builds.
@@ -46,7 +56,7 @@ fi
 
 if [ $stale -eq 1 ]; then
   echo "run.sh: building the $size testbench in $build"
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style $cov_flags \
       --x-initial unique --x-assign unique --timescale 1ps/1fs \
       -Mdir "$build" -o Vnsk_tb_top --top-module nsk_tb_top +incdir+dv/tb -y rtl/units -y rtl/lib \
       -f "rtl/nsk_$size.f" $checkers $extra \
@@ -63,7 +73,7 @@ flock -u 9
 
 log=$build/$test.$seed.log
 "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-  +verilator+error+limit+1000 "$@" 2>&1 | tee "$log"
+  +verilator+error+limit+1000 $cov_run "$@" 2>&1 | tee "$log"
 
 # Failed assertions count as failures; the run goes on after them
 summary=$(grep -E "^checks of $test: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)

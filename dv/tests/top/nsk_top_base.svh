@@ -210,8 +210,7 @@ class nsk_top_base extends nsk_tb_test;
       env.wait_cycles(6);
       port = $urandom_range(env.num_ports - 1, 0);
       if (!ports[port]) continue;
-      void'(env.parent.send_request(6'(port), 6'd63, 3'(port % env.num_domains), 4'(OP_READ),
-                                    32'($urandom), 32'h0));
+      void'(sc_request(port, 63, port % env.num_domains, OP_READ, 32'($urandom), 32'h0));
     end
   endtask
 

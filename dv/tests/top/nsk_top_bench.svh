@@ -268,7 +268,10 @@ class nsk_top_bench extends nsk_tb_listener;
       seen = up_pending.pop_front();
       up_by_capture[capture] = seen.down;
       up_frames++;
-      if (int'(seen.down.kind) == DN_SC_HEAD) up_requests++;
+      if (int'(seen.down.kind) == DN_SC_HEAD) begin
+        up_requests++;
+        sc.request_arrived(int'(seen.down.payload[21:18]), int'(seen.down.payload[17:16]), capture / 2);
+      end
       if (seen.down.fc.code >= CMD_GENERIC) begin
         code_ambiguous[int'(seen.down.fc.code)] = capture_of_code.exists(int'(seen.down.fc.code)) &&
             capture - capture_of_code[int'(seen.down.fc.code)] < 128;

@@ -95,6 +95,22 @@ class nsk_top_fair extends nsk_top_base;
                                                   flooded - alone)));
   endtask
 
+  // Reply pace from the uplink credit loop, ceil(loop / 8), as software
+  // must set it: both fiber directions, SerDes, the parent's staging delay
+  // and a few frames of processing on each side
+  task set_pace();
+    real loop_ps;
+    int  loop;
+    int  pace;
+    loop_ps = rx_fiber[env.up_lane].delay + tx_fiber[env.up_lane].delay +
+              2.0 * (D_SER + D_DES + 40.0 * T_UI);
+    loop    = int'($ceil(loop_ps / (2.0 * T_CORE))) + env.parent.free_delay + 4;
+    pace    = (loop + 7) / 8;
+    note($sformatf("%s: uplink %0.1f m, credit loop about %0d frames, REPLY_PACE %0d", name,
+                   rx_fiber[env.up_lane].meters, loop, pace));
+    write_reg(12'h090, 32'(pace));
+  endtask
+
   virtual task run();
     bit ok;
     int frames;
@@ -111,7 +127,10 @@ class nsk_top_fair extends nsk_top_base;
       write_reg(domain_addr(d, TOP_DOM_CTRL), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
     end
 
-    if (plusarg_int("flood", 0) != 0) flood(plusarg_int("flood_frames", 3000));
+    if (plusarg_int("flood", 0) != 0) begin
+      set_pace();
+      flood(plusarg_int("flood_frames", 3000));
+    end
     else share(frames);
     finish_checks();
   endtask

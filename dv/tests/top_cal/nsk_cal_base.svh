@@ -270,9 +270,10 @@ class nsk_cal_base extends nsk_tb_test;
   task write_asymmetry();
     logic [31:0] value;
     for (int p = 0; p < env.num_ports; p++) begin
-      write_reg(port_reg(p, CAL_PORT_ASYM), {16'h0, 16'(asymmetry[p])});
+      // PORT_ASYM is in T/4096 units, sixteen per interpolator step
+      write_reg(port_reg(p, CAL_PORT_ASYM), {16'h0, 16'(16 * asymmetry[p])});
       read_reg(port_reg(p, CAL_PORT_ASYM), value);
-      void'(check(value == {16'h0, 16'(asymmetry[p])},
+      void'(check(value == {16'h0, 16'(16 * asymmetry[p])},
                   $sformatf("port %0d PORT_ASYM reads %08h, written %0d", p, value, asymmetry[p])));
     end
   endtask

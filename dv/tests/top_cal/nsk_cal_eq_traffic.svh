@@ -68,7 +68,7 @@ class nsk_cal_eq_traffic extends nsk_top_base;
 
   task check_eq(int port, int depth, int fine, string when);
     logic [31:0] setting;
-    read_reg(port_addr(port, TOP_PORT_EQ), setting);
+    read_reg(port_addr(port, CAL_PORT_EQ), setting);
     void'(check(setting[5:0] == 6'(depth) && setting[8] == 1'b0 && setting[23:16] == 8'(fine),
                 $sformatf("%s: port %0d PORT_EQ %08h, expected depth %0d fine %0d", when, port,
                           setting, depth, fine)));
@@ -78,16 +78,16 @@ class nsk_cal_eq_traffic extends nsk_top_base;
 
   task check_irq(int bit_index, bit expected, string what);
     logic [31:0] status;
-    read_irq(status);
+    read_reg(CAL_REG_IRQ_STATUS, status);
     void'(check(status[bit_index] == expected, $sformatf("%s: IRQ_STATUS %08h", what, status)));
-    write_reg(TOP_IRQ_STATUS, 32'(1) << bit_index);
+    write_reg(CAL_REG_IRQ_STATUS, 32'(1) << bit_index);
   endtask
 
   // A decrease by several frames with the port's domain quiet around the
   // drop window, so the update is applied
   task quiet_decrease(logic [7:0] ports, int depth[8], int fine[8]);
-    longint at_frame;
-    int     largest;
+    longint     at_frame;
+    int         largest;
     logic [7:0] domains;
     domains = '0;
     largest = 0;
@@ -122,7 +122,7 @@ class nsk_cal_eq_traffic extends nsk_top_base;
 
     // Every update moves the port's arrival constant
     bench.check_endpoint_time = 0;
-    write_reg(TOP_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_reg(CAL_REG_IRQ_STATUS, 32'hFFFF_FFFF);
     traffic_on = 1;
     fork
       commands();
@@ -138,8 +138,8 @@ class nsk_cal_eq_traffic extends nsk_top_base;
     check_eq(0, 5, 30, "increase");
     check_eq(1, 9, 200, "increase");
     check_eq(2, 4, 0, "increase");
-    check_irq(TOP_IRQ_EQ_DONE, 1, "EQ_DONE after the increases");
-    check_irq(TOP_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL after the increases");
+    check_irq(CAL_IRQ_EQ_DONE, 1, "EQ_DONE after the increases");
+    check_irq(CAL_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL after the increases");
 
     // Decrease over commands to the port's domain: cancelled and reported
     at_frame = bench.hub.count + 100;
@@ -149,22 +149,20 @@ class nsk_cal_eq_traffic extends nsk_top_base;
     wait_frame(at_frame + 40);
     env.parent.tag_frames = 0;
     check_eq(2, 4, 0, "cancelled decrease");
-    check_irq(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after a decrease over commands");
+    check_irq(CAL_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after a decrease over commands");
 
     // Decreases with the domains quiet: port 0 back to the bypass, port 1 by
     // eight frames, while requests go on to both
-    depth      = '{default: 0};
-    fine       = '{default: 0};
-    depth[0]   = 0;
-    fine[0]    = 0;
-    depth[1]   = 1;
-    fine[1]    = 13;
+    depth    = '{default: 0};
+    fine     = '{default: 0};
+    depth[1] = 1;
+    fine[1]  = 13;
     sent_before = requests_to[0] + requests_to[1];
     quiet_decrease(8'b0000_0011, depth, fine);
     check_eq(0, 0, 0, "decrease");
     check_eq(1, 1, 13, "decrease");
-    check_irq(TOP_IRQ_EQ_DONE, 1, "EQ_DONE after the decreases");
-    check_irq(TOP_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL after the quiet decreases");
+    check_irq(CAL_IRQ_EQ_DONE, 1, "EQ_DONE after the decreases");
+    check_irq(CAL_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL after the quiet decreases");
     void'(check(requests_to[0] + requests_to[1] > sent_before,
                 "requests to the decreased ports during the update"));
 

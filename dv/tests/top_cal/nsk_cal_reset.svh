@@ -86,7 +86,7 @@ class nsk_cal_reset extends nsk_top_base;
     int          down_cycles;
     lane_reg_read(port, RESET_PORT_RELOCKS, relocks_before);
     lane_reg_read(port, RESET_PORT_LOSTS, losts_before);
-    write_reg(TOP_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_reg(CAL_REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
     // Errors from the far end of a lane held in reset must not reach upstream
     serdes[port].drop_lock();
@@ -123,7 +123,7 @@ class nsk_cal_reset extends nsk_top_base;
     lane_reg_read(port, RESET_PORT_LOSTS, value);
     void'(check(value[15:0] == losts_before[15:0] + 16'd1,
                 $sformatf("port %0d PORT_LOSTS %0d, %0d before", port, value[15:0], losts_before[15:0])));
-    read_irq(value);
+    read_reg(CAL_REG_IRQ_STATUS, value);
     void'(check(value[RESET_IRQ_LANE], $sformatf("LANE_LOST raised, IRQ_STATUS %08h", value)));
     note($sformatf("lock of port %0d alone (%0d cycles low) done", port, down_cycles));
   endtask

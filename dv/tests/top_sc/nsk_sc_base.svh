@@ -51,6 +51,7 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
   longint      heads;
   longint      orphan_bodies;
   longint      lost_heads;
+  longint      split_replies;
 
   function new(int lanes);
     up_lane         = lanes - 1;
@@ -60,12 +61,16 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
     heads           = 0;
     orphan_bodies   = 0;
     lost_heads      = 0;
+    split_replies   = 0;
   endfunction
 
   virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
     tb_up_t fields;
     if (lane != up_lane) return;
     fields = up_decode(frame);
+
+    // The body must be in the frame right after its head
+    if (head_valid && int'(fields.kind) != UP_REPLY_BODY) split_replies++;
     case (int'(fields.kind))
       UP_REPLY_HEAD: begin
         if (head_valid) lost_heads++;
@@ -369,9 +374,9 @@ class nsk_sc_base extends nsk_tb_test;
     void'(check(missing == 0, $sformatf("%0d requests short of replies", missing)));
     void'(check(unmatched == 0 && wrong == 0,
                 $sformatf("%0d replies matched no request, %0d were wrong", unmatched, wrong)));
-    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0,
-                $sformatf("%0d reply bodies without a head, %0d heads without a body",
-                          replies.orphan_bodies, replies.lost_heads)));
+    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0 && replies.split_replies == 0,
+                $sformatf("%0d reply bodies without a head, %0d heads without a body, %0d split",
+                          replies.orphan_bodies, replies.lost_heads, replies.split_replies)));
     void'(check(env.parent.unmatched_replies == 0,
                 $sformatf("parent: %0d replies matched no request", env.parent.unmatched_replies)));
     void'(check(env.parent.window_overruns == 0,

@@ -303,9 +303,9 @@ class nsk_sc_errors extends nsk_sc_base;
   function void final_report_errors();
     void'(check(unmatched == 0 && wrong == 0,
                 $sformatf("%0d replies matched no request, %0d were wrong", unmatched, wrong)));
-    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0,
-                $sformatf("%0d reply bodies without a head, %0d heads without a body",
-                          replies.orphan_bodies, replies.lost_heads)));
+    void'(check(replies.orphan_bodies == 0 && replies.lost_heads == 0 && replies.split_replies == 0,
+                $sformatf("%0d reply bodies without a head, %0d heads without a body, %0d split",
+                          replies.orphan_bodies, replies.lost_heads, replies.split_replies)));
     void'(check(env.parent.window_overruns == 0,
                 $sformatf("parent: %0d replies beyond its window", env.parent.window_overruns)));
     $display("%s: %0d requests, %0d replies matched", name, all_requests.size(), matched);

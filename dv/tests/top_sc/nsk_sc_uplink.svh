@@ -26,13 +26,28 @@ class nsk_sc_uplink extends nsk_top_fair;
     return (loop_frames + 7) / 8;
   endfunction
 
+  // Upstream lane state and SerDes history, when forwarding never starts
+  task note_upstream();
+    int  path;
+    int  state;
+    real phase_ps;
+    bit  valid;
+    env.read_lane(env.up_lane, path, state, phase_ps, valid);
+    note($sformatf("%s: upstream lane state %0d, phase %0.1f ps (valid %0d), %0d locks, %0d slips, %0d since lock",
+                   name, state, phase_ps, valid, serdes[env.up_lane].relocks, serdes[env.up_lane].slips,
+                   serdes[env.up_lane].slips_since_lock));
+  endtask
+
   virtual task run();
     bit ok;
     int pace;
     rx_fiber[env.up_lane].set_length(meters, 0.0);
     tx_fiber[env.up_lane].set_length(meters, 0.0);
     bring_up(ok);
-    if (!ok) return;
+    if (!ok) begin
+      note_upstream();
+      return;
+    end
     bench.expect_commands = 0;
     bench.read_paths();
     pace = pace_frames();
@@ -41,7 +56,7 @@ class nsk_sc_uplink extends nsk_top_fair;
     for (int d = 0; d < env.num_domains; d++) begin
       weight[d]    = d + 1;
       next_port[d] = 0;
-      write_reg(domain_addr(d, TOP_DOM_CTRL), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
+      write_reg(domain_addr(d, 'h00), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
     end
     flood(plusarg_int("flood_frames", 3000));
     finish_checks();
