@@ -9,7 +9,8 @@ The architecture was reviewed against the requirements before design work,
 and a second review of the plan added the cases R-1 to R-6. Each finding below
 was shown by a concrete case. The table gives the failing case, its severity,
 the fix that is now part of the specification, and the test or run that
-covers it. A test named as "not yet written" does not exist yet.
+covers it. Which of these tests pass is recorded in ``doc/known_issues.rst``
+and ``dv/known_failures.txt``.
 
 2 Findings
 ==========
@@ -32,75 +33,75 @@ The findings of the first review are listed in the table below.
      - High
      - Upstream commands are never queued and keep their positions and the
        fixed latency. Local commands use the free positions
-     - not yet written
+     - ``top_dr1``, ``cmd_unit``
    * - DR-2
      - Three domains with distinct codes on a trunk port pushed one domain's
        command to the next frame on that port only
      - High
      - One hub-wide selector per frame, three positions, merging of equal
        codes, per-port masking, and a limit on positions the hub fills
-     - not yet written
+     - ``top_dr2``, ``cmd_unit``
    * - DR-3
      - One-bit credits lost with any discarded frame, and after two losses
        replies stopped for good
      - High
      - Four-bit running credit count after the equalization buffer, applied
        only from frames that pass CRC, with sequence numbers for lost replies
-     - not yet written
+     - ``top_sc_errors`` (bit errors on every downstream link for 50,000 frames), ``sc_unit``
    * - DR-4
      - A reply arriving after its request timed out matched the next request
        on the same tag and returned wrong data
      - High
      - Two-bit generation per port in link tags, stepped on timeout and link
        loss. Replies of an old generation are discarded
-     - not yet written
+     - ``top_sc_timeout`` (late reply after a timeout with quota 1), ``sc_unit``
    * - DR-5
      - The upstream status did not fit in word 1, so almost-full left a frame
        late on about half the ports
      - High
      - Almost-full and error in word 1, the rest in word 0, CRC as the XOR of
        per-word parts
-     - not yet written
+     - ``top_reaction`` on both round-trip parities, ``cmd_unit``
    * - DR-6
      - Two reply credits could not cover the credit loop of a 100 m uplink,
        so a flooding domain delayed others by 22 to 42 frames
      - High
      - Reply window of 8 (large build) and 4 (small build)
-     - not yet written
+     - ``top_sc_uplink_short``, ``top_sc_uplink_long``, ``top_fair`` with ``+flood=1``
    * - DR-7
      - The local throttle path counted 9 to 10 cycles against the 8-cycle
        limit
      - High
      - CRC check and OR in one stage, controller straight to the selector,
        padding ahead of the selector, buffer bypassed at depth zero
-     - not yet written
+     - ``top_reaction``, ``cmd_unit``, reaction-chain assertions in the bound checkers of ``nsk_agg``, ``nsk_dom`` and ``nsk_fc_arb``
    * - DR-8
      - Jitter-free DDMTD samples repeat, so averaging removed nothing and two
        ports could differ by 101 ps
      - High
      - Sixteen echo measurements per port with the fine code stepped, known
        codes subtracted, results averaged
-     - not yet written
+     - ``top_cal``, ``top_cal_jitter``, ``top_cal_spread``, ``cal_unit``
    * - DR-9
      - The small build came to 40,000 to 45,000 cells
      - Medium
      - Triplicate only lock state machines and traffic-steering
        configuration, keep large tables in RAM, read the cell count at every
        landing
-     - not yet written
+     - ``syn/synth.sh small`` reports the cell count. The budget is missed (``doc/known_issues.rst``)
    * - DR-10
      - One single-port 512 x 32 reply RAM could not serve the accesses of a
        reply in four cycles
      - Medium
      - Dual-port macro in the small build, two-word cells accessed together
        in the large build
-     - not yet written
+     - ``top_fair`` at full reply load on the small build, ``sc_unit``
    * - DR-11
      - A 32-word equalization buffer covered 400 ns, but fibers of 1 m to
        100 m differ by about 485 ns
      - High
      - 64 frames in a 64 x 64 RAM per lane, with word parity and fine code
-     - not yet written
+     - ``top_cal_spread`` (fibers of 1 m to 100 m on one hub), ``cal_unit``
 
 The cases of the second review are listed in the table below.
 
@@ -121,7 +122,7 @@ The cases of the second review are listed in the table below.
      - The frame phase follows the upstream capture parity. A relock that
        finds the other parity moves the phase one word, raises an interrupt
        and makes downstream receivers realign
-     - not yet written
+     - ``top_r1``, ``cmd_unit``
    * - R-2
      - With an incremental credit count a relock on one side only left the
        far end with 13 credits for 8 entries, and a burst that spoiled all
@@ -130,14 +131,14 @@ The cases of the second review are listed in the table below.
      - Absolute running count compared with the sender's own count of
        replies sent, and a credit reset and acknowledge after a receiver
        relock or a reply timeout
-     - not yet written
+     - ``top_sc_timeout`` (credit reset after a relock), ``sc_unit``, ``model/nsk_sc_msg.m``
    * - R-3
      - A reload of the frame counter past the head's fire frame blocked the
        timed queue until the 48-bit counter wrapped
      - High
      - The head is checked every frame and removed as late when its frame
        has passed. Updates whose frame was skipped are cancelled
-     - not yet written
+     - ``top_timed``, ``cmd_unit`` (stale head after a reload)
    * - R-4
      - Throttle-off, FIFO clear and throttle-on of three domains in one
        frame with a limit of one position delayed throttle-on to c+9 to
@@ -146,18 +147,18 @@ The cases of the second review are listed in the table below.
      - Position 2 is reserved for throttle-on throughout the tree, merged
        outside the limit, and a waiting throttle-off of the domain is
        withdrawn
-     - not yet written
+     - ``top_r4``, ``cmd_unit``
    * - R-5
      - Requests take three frames and replies two, so replies never back up
        and domain weights have no effect
      - High
      - Block reads of up to 16 words, one reply per word, so replies can
        need more upstream bandwidth than requests
-     - not yet written
+     - ``top_fair`` (block reads, all domains backlogged), ``sc_unit``
    * - R-6
      - Eight credits on a 100 m uplink are used in a burst, so another
        domain's reply waits about 17 frames for the next credit
      - Medium
      - Upstream replies paced at least ``REPLY_PACE`` frames apart, set from
        the uplink round trip
-     - not yet written
+     - ``top_sc_uplink_long``, ``top_fair`` with ``+flood=1``
