@@ -625,6 +625,15 @@ module nsk_tx_lane_tb #(
     if (tx.applied_fine !== 8'd51) fail("fine code of the replacing update not applied");
     report("update_replaced", e0);
 
+    // A decrease scheduled far ahead raises the drop window only in the
+    // frames just before A, never on the way there
+    e0 = errors;
+    schedule(600, 1, 0, 52, 1'b0);
+    cycles(2 * 600);
+    wait_plan();
+    if (!UPLINK && tx.applied_depth !== 6'd1) fail("far decrease not applied");
+    report("far_decrease_window", e0);
+
     // Core reset in mid-traffic, first slot right after the release
     e0 = errors;
     schedule(70, 7, 1, 12, 1'b0);
