@@ -46,6 +46,13 @@ the best figure measured and the command that measured it.
      - The last run failed on a 21,504-bit inferred memory of the reply
        staging. Each port now has its own store of at most 336 bits, but
        synthesis has not been run again.
+   * - A flooding domain raises another domain's 99th-percentile reply
+       latency by at most 8 frames
+     - 16 frames on a 100 m uplink (``top_sc_uplink_long``)
+     - Met with 8 frames on a 73.5 m uplink and 3 frames on a 20.9 m uplink
+       (``top_fair +flood=1``) and 5 frames on a 1 m uplink
+       (``top_sc_uplink_short``), with ``REPLY_PACE`` set from the uplink
+       loop. The pacing of a 100 m uplink is not yet enough.
    * - Coverage of 90% of lines and branches
      - See ``make coverage``
      - The coverage run joined CI in this landing. Its figure is printed by
@@ -94,12 +101,20 @@ The limitations below are known in the design as it stands.
        admission. A reply cell is taken from a free map when the reply is
        written, against the reservation made at admission. The architecture
        describes a per-port slot table and a pre-write.
-   * - Counts of ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS``
-     - The counters rise once per event, while ``doc/registers.rst`` says they
-       count completed requests (``top_sc_timeout``).
-   * - Requests lost after bit errors
+   * - Silent port and its counters
+     - Reads of a silent port get no timeout reply within 12,000 cycles, and
+       ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` rise once per event, while
+       ``doc/registers.rst`` says they count completed requests
+       (``top_sc_timeout``).
+   * - Requests without a final reply
      - In ``top_sc_errors`` nine of 2,617 requests got no final reply after the
-       bit-error phase. The cause has not been found.
+       bit-error phase, and in ``top_sc_writes`` some endpoint writes got
+       none. The causes have not been found. A request that never completes
+       holds its tag and reply reservation.
+   * - Reads around an equalization update
+     - In ``top_eq_traffic`` reads to a port whose equalization is being
+       updated are answered with ``ST_PORT_DOWN``. Every command around the
+       updates matches the reference model. The cause has not been analysed.
    * - Relock time
      - A relock takes about 93 us, because the lock sequence waits for two new
        averaged phases.
