@@ -53,11 +53,6 @@ the best figure measured and the command that measured it.
        (``top_fair +flood=1``) and 5 frames on a 1 m uplink
        (``top_sc_uplink_short``), with ``REPLY_PACE`` set from the uplink
        loop. The pacing of a 100 m uplink is not yet enough.
-   * - Coverage of 90% of lines and branches
-     - See ``make coverage``
-     - The coverage run joined CI in this landing. Its figure is printed by
-       ``make coverage``. Covergroups are not written yet, so the cover points
-       are the event checks inside the tests.
 
 1.2 Proofs
 ----------
@@ -137,6 +132,10 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
+   * - Cover points
+     - Covergroups are not written yet, so the cover points of
+       ``doc/verification.rst`` are event checks inside the tests. Line and
+       branch coverage is measured by ``make coverage``.
    * - Flooding figure at its limit
      - ``top_fair +flood=1`` seed 2 raises the other domain's 99th-percentile
        reply latency by exactly 8 frames, the limit. Only two seeds were run.
