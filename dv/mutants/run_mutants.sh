@@ -20,6 +20,9 @@ fi
 
 # In CI only the units listed in ci_units.txt, whose own tests pass
 selected() {
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    case " $MUTANT_IDS " in *" $2 "*) ;; *) return 1 ;; esac
+  fi
   [ "$mode" = all ] && return 0
   grep -v '^\s*#' dv/mutants/ci_units.txt | awk '{print $1}' | grep -qx "$1"
 }
@@ -38,8 +41,20 @@ run_one() {
   local cmd
   cmd=$(grep -v '^\s*#' "$ROOT/dv/tests.list" | awk -v t="$test" '$1 == t {$1=""; print substr($0, 2)}')
   if [ -z "$cmd" ]; then echo "$id notest"; return; fi
-  (cd "$work" && BUILD_DIR="$work/build" timeout "${MUTANT_TIMEOUT:-900}" bash -c "$cmd") >"$work/test.log" 2>&1
-  local rc=$?
+  # The first failing check kills the mutant, so the rest of the test is cut
+  (cd "$work" && BUILD_DIR="$work/build" exec setsid timeout "${MUTANT_TIMEOUT:-900}" bash -c "$cmd") >"$work/test.log" 2>&1 &
+  local pid=$! rc
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE '^(\[[^]]*\] )?FAIL|Assertion failed|%Fatal' "$work/test.log"; then
+      kill -- -"$pid" 2>/dev/null
+      wait "$pid" 2>/dev/null
+      echo "$id killed"
+      return
+    fi
+    sleep 2
+  done
+  wait "$pid"
+  rc=$?
   if [ $rc -eq 124 ]; then echo "$id timeout"
   elif [ $rc -ne 0 ]; then echo "$id killed"
   else echo "$id survived"
@@ -49,7 +64,7 @@ export -f run_one
 export ROOT=$root BUILD=$build
 
 results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
-  selected "$unit" || continue
+  selected "$unit" "$id" || continue
   printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$test"
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' | sort)
 
