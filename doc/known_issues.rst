@@ -132,6 +132,12 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
+   * - Mutants of ``nsk_rx_lane`` and ``nsk_cal`` outside CI
+     - Their own tests pass, but M26, M28 and M30 (receive-lane reset values
+       whose effect ends before any frame is checked) and M29 (a calibration
+       port whose echo was lost stays selected) survive. Each needs a new test
+       or an equivalence proof, and the two allowed waivers are taken by M01
+       and M12. Until then these units' rows run only in ``make mutants``.
    * - Cover points
      - Covergroups are not written yet, so the cover points of
        ``doc/verification.rst`` are event checks inside the tests. Line and
