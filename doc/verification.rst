@@ -369,9 +369,8 @@ The following parts of the plan do not exist yet:
 * the description of the calibration, reset and slow-control error tests
   in ``dv/tests/top_cal`` and ``dv/tests/top_sc`` (DR-3, DR-4, DR-6, R-2 and
   R-6), which use the same model and bench and are listed in
-  ``dv/tests.list``;
+  ``dv/tests.list``. Those that fail are listed in ``doc/known_issues.rst``;
 * covergroups, so the cover points are the event checks of Section 5 only;
-* make targets that collect the figures. They are read from the test logs;
-* the 200-relock latency run, which belongs to ``top_latency`` in
-  ``dv/tb``;
+* make targets that collect every figure. ``make latency`` and
+  ``make cal_spread`` print theirs, the others are read from the test logs;
 * tests of the large build, which runs only the harness smoke test.
