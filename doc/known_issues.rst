@@ -101,11 +101,6 @@ The limitations below are known in the design as it stands.
        ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` rise once per event, while
        ``doc/registers.rst`` says they count completed requests
        (``top_sc_timeout``).
-   * - Requests without a final reply
-     - In ``top_sc_errors`` nine of 2,617 requests got no final reply after the
-       bit-error phase, and in ``top_sc_writes`` some endpoint writes got
-       none. The causes have not been found. A request that never completes
-       holds its tag and reply reservation.
    * - Reads around an equalization update
      - In ``top_eq_traffic`` reads to a port whose equalization is being
        updated are answered with ``ST_PORT_DOWN``. Every command around the
