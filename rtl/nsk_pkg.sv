@@ -46,6 +46,11 @@ package nsk_pkg;
   localparam int PHASE_FRAC_W       = 8;
   localparam int PHASE_W            = DDMTD_COUNT_W + PHASE_FRAC_W;
 
+  // Phase (T/239 counts with PHASE_FRAC_W fraction bits) to T/256 units:
+  // multiply by ceil(2^24 / 239), then shift by 24; floor, exact below 2^16
+  localparam logic [16:0] PHASE_SUB_MULT  = 17'd70198;
+  localparam int          PHASE_SUB_SHIFT = 24;
+
   // Sub-cycle time in T/256 units, as used by calibration
   localparam int SUBCYCLE_W         = 8;
   localparam int RTT_W              = 24;   // round trip in T/256 units

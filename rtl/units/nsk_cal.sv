@@ -49,8 +49,8 @@ module nsk_cal
   // Phase (T/239 counts, PHASE_FRAC_W fraction bits) to T/256 units with
   // FRAC_W fraction bits: multiply by round(2^24 / 239), then shift by 20
   // verilog_format: off
-  localparam int                 SCALE_SHIFT = 20;
-  localparam logic [16:0]        SCALE       = 17'd70198;
+  localparam int                 SCALE_SHIFT = PHASE_SUB_SHIFT - FRAC_W;
+  localparam logic [16:0]        SCALE       = PHASE_SUB_MULT;
   localparam int                 PRODUCT_W   = PHASE_W + 17;
   localparam longint             ROUND_HALF  = 1 << (SCALE_SHIFT - 1);
   localparam int                 LATE_FX     = FINE_STEPS << FRAC_W;

@@ -30,8 +30,6 @@ module nsk_ddmtd_avg
   localparam int REF_SHIFT    = PHASE_FRAC_W - 1;
   localparam int SUM_SHIFT    = PHASE_FRAC_W - 1 - BLOCK_LOG2;
   localparam int PHASE_PERIOD = DDMTD_N << PHASE_FRAC_W;
-  localparam int SUB_SHIFT    = 24;
-  localparam logic [16:0] SUB_MULT = 17'd70198;
   // verilog_format: on
 
   // ===========================================================================
@@ -188,9 +186,8 @@ module nsk_ddmtd_avg
   logic [PHASE_W+1:0] shifted;
   logic [SUBCYCLE_W-1:0] sub_next;
 
-  // floor(phase / 239) gives T/256 units, by a multiply with ceil(2^24 / 239),
-  // exact for every phase below 2^16
-  assign sub_next = SUBCYCLE_W'((32'(shifted[PHASE_W-1:0]) * 32'(SUB_MULT)) >> SUB_SHIFT);
+  // floor(phase / 239) gives T/256 units
+  assign sub_next = SUBCYCLE_W'((32'(shifted[PHASE_W-1:0]) * 32'(PHASE_SUB_MULT)) >> PHASE_SUB_SHIFT);
 
   always_comb begin
     shifted = (PHASE_W + 2)'(c_mean) + (PHASE_W + 2)'(offset);
