@@ -247,10 +247,12 @@ module nsk_agg
   // A reply body must follow its head in the next frame, so a head waits
   // when an echo reply is due in that frame
   logic head_blocked;
+  logic reply_take;
 
   assign head_blocked  = (upreply.frame.kind == UP_KIND_REPLY_HEAD)
                       && echo_pad_q[PAD_FRAMES-2].valid;
-  assign upreply.taken = sel && upreply.valid && !echo_due.valid && !head_blocked;
+  assign reply_take    = upreply.valid && !echo_due.valid && !head_blocked;
+  assign upreply.taken = sel && reply_take;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
@@ -270,7 +272,7 @@ module nsk_agg
         tx_fill_dom_q  <= fill_ptr_q;
         fill_ptr_q     <= (fill_ptr_q == DOM_PTR_W'(NUM_DOMAINS - 1)) ? '0 : fill_ptr_q + 1'b1;
         if (echo_due.valid) tx_shared_q <= echo_reply;
-        else if (upreply.valid && !head_blocked) tx_shared_q <= upreply.frame;
+        else if (reply_take) tx_shared_q <= upreply.frame;
         else tx_shared_q <= '{kind: UP_KIND_IDLE, payload: '0};
       end
     end
