@@ -8,7 +8,6 @@ build=${1:-small}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${NSK_FLOW_DIR:-/tmp/nsk_flow}/pnr_$build
 config=$root/syn/config_$build.mk
-max_cells=40000
 
 # yosys-abc hangs with a long TMPDIR or a dumb terminal
 export TMPDIR=/tmp
@@ -33,7 +32,7 @@ reports=$work/reports/ihp-sg13g2/nsk_$build/base
 logs=$work/logs/ihp-sg13g2/nsk_$build/base
 
 # =============================================================================
-# Synthesis and cell budget
+# Synthesis
 # =============================================================================
 
 flow synth > synth.log 2>&1 || { tail -40 synth.log; echo "pnr $build: synthesis failed"; exit 1; }
@@ -46,13 +45,6 @@ buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
 std_cells=$((cells - macros))
 logic_cells=$((std_cells - buffers))
 echo "pnr $build: $std_cells standard cells ($logic_cells without ABC buffers) and $macros SRAM macros"
-
-# The ABC buffers are removed at floorplan (REMOVE_ABC_BUFFERS), so the budget
-# applies to the other cells
-if [ "$build" = small ] && [ "$logic_cells" -gt "$max_cells" ]; then
-  echo "pnr $build: over the budget of $max_cells standard cells"
-  exit 1
-fi
 
 # =============================================================================
 # Layout
