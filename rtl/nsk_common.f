@@ -23,6 +23,9 @@ rtl/if/nsk_credit_if.sv
 rtl/if/nsk_upreply_if.sv
 rtl/if/nsk_inband_if.sv
 rtl/if/nsk_sc_alloc_if.sv
+rtl/units/nsk_rx_search.sv
+rtl/units/nsk_rx_cross.sv
+rtl/units/nsk_rx_lock.sv
 rtl/units/nsk_rx_lane.sv
 rtl/units/nsk_tx_lane.sv
 rtl/units/nsk_ddmtd_det.sv

@@ -27,17 +27,21 @@ interface nsk_lane_rx_if ();
   logic             relock;       // entered LANE_UP
   logic             lost;         // left LANE_UP
   logic             cap_switch;   // capture path changed on low margin
+  logic             upset;        // one voted copy repaired
+  logic             upset_fatal;  // vote could not repair
 
   modport lane (
     output state, up, sof, eof, crc_ok, dn, up_fields,
     output cap_offset, cap_fall, cap_late,
-    output crc_err, hdr_err, relock, lost, cap_switch
+    output crc_err, hdr_err, relock, lost, cap_switch,
+    output upset, upset_fatal
   );
 
   modport core (
     input  state, up, sof, eof, crc_ok, dn, up_fields,
     input  cap_offset, cap_fall, cap_late,
-    input  crc_err, hdr_err, relock, lost, cap_switch
+    input  crc_err, hdr_err, relock, lost, cap_switch,
+    input  upset, upset_fatal
   );
 
 endinterface

@@ -507,6 +507,41 @@ module nsk_rx_lane_tb #(
   endtask
 
   // ===========================================================================
+  // Upsets of one voted copy
+  // ===========================================================================
+
+  localparam int SEARCH_W = 10;
+  localparam int LOCK_W = 28;
+
+  logic [SEARCH_W-1:0] search_upset_value;
+  logic [  LOCK_W-1:0] lock_upset_value;
+  int                  upsets_seen = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && rx.upset) upsets_seen++;
+    if (rst_core_n && rx.upset_fatal) fail("uncorrectable upset reported for a single copy");
+  end
+
+  // An upset inverts one copy right after an edge. The force is released at
+  // once, so the copy keeps the inverted value until the next edge reloads
+  // it, as a flipped flop would.
+  task automatic upset_search();
+    @(posedge rx_clk);
+    #1;
+    search_upset_value = ~dut.u_search.u_search.copy_a;
+    force dut.u_search.u_search.copy_a = search_upset_value;
+    release dut.u_search.u_search.copy_a;
+  endtask
+
+  task automatic upset_lock();
+    @(posedge clk_core);
+    #1;
+    lock_upset_value = ~dut.u_lock.u_lock.copy_b;
+    force dut.u_lock.u_lock.copy_b = lock_upset_value;
+    release dut.u_lock.u_lock.copy_b;
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -728,6 +763,48 @@ module nsk_rx_lane_tb #(
     if (!ok) fail("no lock after core reset");
     core_cycles(2 * 20);
     report("core_reset_mid_traffic", e0);
+
+    // One copy upset in mid-search, in the probe and while up: the lane
+    // locks at the same latency and stays up, and every upset is reported
+    e0 = errors;
+    begin
+      int expected_upsets;
+      int wait_cycles;
+      expected_upsets = upsets_seen;
+      for (int k = 0; k < 6; k++) begin
+        lost_allowed = 1'b1;
+        rx_lock      = 1'b0;
+        core_cycles(8 + $urandom_range(0, 16));
+        lock_offset = $urandom_range(0, FRAME_W - 1);
+        rx_lock     = 1'b1;
+        core_cycles(4);
+        lost_allowed = 1'b0;
+        wait_cycles  = 0;
+        while (dut.search_state != ((k % 2 == 0) ? 2'd1 : 2'd2) && wait_cycles < 20000) begin
+          @(posedge rx_clk);
+          wait_cycles++;
+        end
+        if (wait_cycles == 20000) fail("search never reached the upset point");
+        upset_search();
+        expected_upsets++;
+        wait_cycles = 0;
+        while (dut.state != LANE_ALIGN && wait_cycles < 20000) begin
+          @(posedge clk_core);
+          wait_cycles++;
+        end
+        upset_lock();
+        expected_upsets++;
+        wait_up(20000, ok);
+        if (!ok) fail("no lock after an upset in mid-search");
+        core_cycles(2 * 10 + $urandom_range(0, 1));
+        upset_lock();
+        expected_upsets++;
+        core_cycles(2 * 20);
+      end
+      if (upsets_seen != expected_upsets)
+        fail($sformatf("%0d upsets reported, %0d made", upsets_seen, expected_upsets));
+    end
+    report("single_copy_upsets", e0);
 
     e0 = errors;
     if (frames_seen < 1000) fail($sformatf("only %0d frames checked", frames_seen));

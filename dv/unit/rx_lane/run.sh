@@ -16,6 +16,9 @@ sources=(
   rtl/if/nsk_cfg_if.sv
   rtl/if/nsk_phase_if.sv
   rtl/if/nsk_lane_rx_if.sv
+  rtl/units/nsk_rx_search.sv
+  rtl/units/nsk_rx_cross.sv
+  rtl/units/nsk_rx_lock.sv
   rtl/units/nsk_rx_lane.sv
   rtl/chk/nsk_rx_lane_chk.sv
   dv/unit/rx_lane/nsk_rx_lane_tb.sv

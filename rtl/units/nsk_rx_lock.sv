@@ -1,0 +1,289 @@
+// =============================================================================
+// nsk_rx_lock.sv : receive lane framing, CRC and lock state machine
+// =============================================================================
+
+module nsk_rx_lock
+  import nsk_pkg::*;
+(
+  input logic clk_core,
+  input logic rst_core_n,
+
+  // Crossing and capture path
+  input logic [WORD_W-1:0] cap_word,
+  input logic              cap_live,
+  input logic              rx_active,
+  input logic              search_ack_core,
+  input logic              phase_ready,
+  input logic              path_valid,
+  input logic              cap_late,
+  input logic              cap_late_q,
+  input logic [       7:0] lock_good,
+  input logic [       7:0] loss_bad,
+
+  // Lock and frames
+  output lane_state_e               state,
+  output logic                      search_req,
+  output logic                      lane_up,
+  output logic                      frame_start,
+  output logic                      frame_end,
+  output logic                      crc_ok,
+  output logic        [FRAME_W-1:0] frame,
+  output logic                      hdr_err_q,
+  output logic                      crc_err_q,
+  output logic                      relock_q,
+  output logic                      lost_q,
+  output logic                      upset,
+  output logic                      upset_fatal
+);
+
+  localparam int PROBE_FRAMES = 2;
+  localparam logic [7:0] PROBE_LIMIT = 8'd7;
+
+  localparam int HDR_MSB = WORD_W - 1;
+  localparam int HDR_LSB = WORD_W - HEADER_W;
+  localparam int LOCK_CNT_W = 8;
+
+  typedef struct packed {
+    lane_state_e           state;
+    logic                  search_req;
+    logic                  probing;
+    logic                  probe_retry;
+    logic                  in_word1;
+    logic                  parity_set;
+    logic                  word_phase;
+    logic                  pick_phase;
+    logic                  avoid_valid;
+    logic                  avoid_phase;
+    logic [LOCK_CNT_W-1:0] good_count;
+    logic [LOCK_CNT_W-1:0] bad_count;
+  } lock_t;
+
+  localparam int LOCK_W = $bits(lock_t);
+
+  // verilog_format: off
+  localparam lock_t LOCK_RESET = '{
+    state       : LANE_DOWN,
+    search_req  : 1'b0,
+    probing     : 1'b0,
+    probe_retry : 1'b0,
+    in_word1    : 1'b0,
+    parity_set  : 1'b0,
+    word_phase  : 1'b0,
+    pick_phase  : 1'b0,
+    avoid_valid : 1'b0,
+    avoid_phase : 1'b0,
+    good_count  : '0,
+    bad_count   : '0
+  };
+  // verilog_format: on
+
+  // ===========================================================================
+  // Word alignment and CRC
+  // ===========================================================================
+
+  logic              hdr_hit;
+  logic [WORD_W-1:0] word0_q;
+  logic [ CRC_W-1:0] crc0_q;
+  logic              hdr0_q;
+  logic              live0_q;
+  logic              crc_match;
+  logic              frame_good;
+
+  assign hdr_hit = cap_live && (cap_word[HDR_MSB:HDR_LSB] == FRAME_HEADER);
+
+  // Word-0 CRC part registered alongside the held word 0
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      word0_q <= '0;
+      crc0_q  <= '0;
+      hdr0_q  <= 1'b0;
+      live0_q <= 1'b0;
+    end else begin
+      word0_q <= cap_word;
+      crc0_q  <= crc16_word0(cap_word);
+      hdr0_q  <= hdr_hit;
+      live0_q <= cap_live;
+    end
+  end
+
+  assign frame      = {word0_q, cap_word};
+  assign crc_match  = (crc0_q ^ crc16_word1(cap_word[WORD_W-1:CRC_W])) == cap_word[CRC_W-1:0];
+  assign frame_good = hdr0_q && live0_q && cap_live && crc_match;
+
+  // ===========================================================================
+  // Lock state machine
+  // ===========================================================================
+
+  lock_t       lock;
+  lock_t       lock_next;
+  lane_state_e state_next;
+  logic        pick_ok;
+  logic        picking;
+  logic        keep_parity;
+  logic        good_done;
+  logic        bad_done;
+  logic        eof_slot;
+  logic        late_moved;
+  logic        probe_done;
+  logic        frame_drop;
+
+  assign state = lock.state;
+  assign search_req = lock.search_req;
+  assign picking = (state == LANE_CHECK || lock.probing) && !lock.parity_set;
+  assign pick_ok = hdr_hit && !(lock.avoid_valid && (lock.word_phase == lock.avoid_phase));
+  assign keep_parity = (state_next == LANE_UP) ||
+                       (state == LANE_ALIGN && state_next == LANE_PHASE) ||
+                       (state == LANE_PHASE && state_next == LANE_CHECK);
+  assign probe_done = lock.good_count == LOCK_CNT_W'(PROBE_FRAMES - 1);
+  assign eof_slot = lock.in_word1 && lock.parity_set;
+  assign late_moved = cap_late != cap_late_q;
+  assign frame_drop = (state == LANE_CHECK || state == LANE_UP) && !cap_live;
+  assign good_done = ({1'b0, lock.good_count} + 1'b1) >= {1'b0, lock_good};
+  assign bad_done = ({1'b0, lock.bad_count} + 1'b1) >= {1'b0, loss_bad};
+
+  always_comb begin
+    state_next = state;
+    if (!rx_active || frame_drop) begin
+      state_next = LANE_DOWN;
+    end else begin
+      case (state)
+        LANE_DOWN: state_next = LANE_ALIGN;
+        LANE_ALIGN: begin
+          if (lock.probing && eof_slot && frame_good && probe_done) state_next = LANE_PHASE;
+        end
+        LANE_PHASE: begin
+          if (phase_ready && path_valid) state_next = LANE_CHECK;
+        end
+        LANE_CHECK: begin
+          if (!path_valid) begin
+            state_next = LANE_PHASE;
+          end else if (!late_moved && eof_slot) begin
+            if (frame_good && good_done) begin
+              state_next = LANE_UP;
+            end else if (!frame_good && bad_done) begin
+              state_next = LANE_ALIGN;
+            end
+          end
+        end
+        LANE_UP: begin
+          if (late_moved) begin
+            state_next = LANE_CHECK;
+          end else if (eof_slot && !frame_good && bad_done) begin
+            state_next = LANE_ALIGN;
+          end
+        end
+        default:   state_next = LANE_DOWN;
+      endcase
+    end
+  end
+
+  // Frame position and lock counters
+  always_comb begin
+    lock_next            = lock;
+    lock_next.state      = state_next;
+    lock_next.search_req = (state == LANE_ALIGN) && !search_ack_core && !lock.probing;
+    lock_next.word_phase = !lock.word_phase;
+
+    // Probe of a found boundary: PROBE_FRAMES frames with good CRC on the
+    // path at hand, or a new search at once. A false boundary in repeated
+    // frames would otherwise cost a whole phase wait.
+    if (state != LANE_ALIGN) begin
+      lock_next.probing = 1'b0;
+    end else if (!lock.probing) begin
+      lock_next.probing = lock.search_req && search_ack_core;
+    end else if ((eof_slot && !frame_good && lock.probe_retry) ||
+                 (picking && lock.bad_count == PROBE_LIMIT)) begin
+      lock_next.probing = 1'b0;
+    end
+
+    if (picking) begin
+      lock_next.in_word1   = pick_ok;
+      lock_next.parity_set = pick_ok;
+      if (pick_ok) lock_next.pick_phase = lock.word_phase;
+    end else begin
+      lock_next.in_word1 = !lock.in_word1;
+    end
+
+    // The word parity is kept from the probe to LANE_UP. A frame that
+    // fails moves the next pick to the other parity, because both words
+    // of a repeated frame can show the header pattern.
+    if (state_next != state) begin
+      lock_next.parity_set  = keep_parity;
+      lock_next.avoid_valid = 1'b0;
+      lock_next.probe_retry = 1'b0;
+      lock_next.good_count  = '0;
+      lock_next.bad_count   = '0;
+    end else if (state == LANE_CHECK && late_moved) begin
+      lock_next.parity_set  = 1'b0;
+      lock_next.avoid_valid = 1'b0;
+      lock_next.good_count  = '0;
+    end else if (state == LANE_ALIGN && !lock.probing) begin
+      lock_next.parity_set  = 1'b0;
+      lock_next.avoid_valid = 1'b0;
+      lock_next.probe_retry = 1'b0;
+      lock_next.good_count  = '0;
+      lock_next.bad_count   = '0;
+    end else if (eof_slot && (lock.probing || state == LANE_CHECK || state == LANE_UP)) begin
+      if (frame_good) begin
+        lock_next.avoid_valid = 1'b0;
+        lock_next.good_count  = lock.good_count + 1'b1;
+        lock_next.bad_count   = lock.probing ? lock.bad_count : '0;
+      end else begin
+        lock_next.good_count = '0;
+        lock_next.bad_count  = lock.probing ? '0 : lock.bad_count + 1'b1;
+        if (state != LANE_UP) begin
+          lock_next.parity_set  = 1'b0;
+          lock_next.avoid_valid = 1'b1;
+          lock_next.avoid_phase = lock.pick_phase;
+          lock_next.probe_retry = lock.probing;
+        end
+      end
+    end else if (picking) begin
+      // The avoided parity is skipped for one word only. Word 1 of an idle
+      // frame never shows the header, so a longer block would leave a lane
+      // whose failed frame had the right parity with no word to pick.
+      if (lock.avoid_valid && lock.word_phase == lock.avoid_phase) lock_next.avoid_valid = 1'b0;
+      if (lock.probing) lock_next.bad_count = lock.bad_count + 1'b1;
+    end
+  end
+
+  // State, frame position and counters are voted together, so an upset of
+  // one copy moves neither the lock nor the word parity
+  assign upset_fatal = 1'b0;
+
+  nsk_tmr_reg #(
+    .WIDTH      (LOCK_W),
+    .RESET_VALUE(LOCK_RESET)
+  ) u_lock (
+    .clk     (clk_core),
+    .rst_n   (rst_core_n),
+    .load    (1'b1),
+    .d       (lock_next),
+    .q       (lock),
+    .mismatch(upset)
+  );
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign lane_up     = state == LANE_UP;
+  assign frame_start = lane_up && !lock.in_word1 && cap_live;
+  assign frame_end   = lane_up && lock.in_word1 && cap_live && live0_q;
+  assign crc_ok      = frame_end && frame_good;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      hdr_err_q <= 1'b0;
+      crc_err_q <= 1'b0;
+      relock_q  <= 1'b0;
+      lost_q    <= 1'b0;
+    end else begin
+      hdr_err_q <= frame_end && !hdr0_q;
+      crc_err_q <= frame_end && hdr0_q && !crc_match;
+      relock_q  <= (state_next == LANE_UP) && !lane_up;
+      lost_q    <= lane_up && (state_next != LANE_UP);
+    end
+  end
+
+endmodule
