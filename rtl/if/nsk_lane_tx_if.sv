@@ -42,13 +42,16 @@ interface nsk_lane_tx_if ();
   logic                     eq_done;      // pulse
   logic                     eq_cancel;    // pulse
   logic                     parity_error; // pulse
+  logic                     upset;        // pulse: one voted copy repaired
+  logic                     upset_fatal;  // pulse: vote could not repair
 
   modport core (
     output valid, frame_count, fc, shared, credit, dmask,
     output throttled, fill, fill_dom, up_shared, almost_full, error,
     output eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
     input  drop_window, launch, launch_fine, applied_depth, applied_parity,
-    input  applied_fine, eq_pending, eq_done, eq_cancel, parity_error
+    input  applied_fine, eq_pending, eq_done, eq_cancel, parity_error,
+    input  upset, upset_fatal
   );
 
   modport lane (
@@ -56,7 +59,8 @@ interface nsk_lane_tx_if ();
     input  throttled, fill, fill_dom, up_shared, almost_full, error,
     input  eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
     output drop_window, launch, launch_fine, applied_depth, applied_parity,
-    output applied_fine, eq_pending, eq_done, eq_cancel, parity_error
+    output applied_fine, eq_pending, eq_done, eq_cancel, parity_error,
+    output upset, upset_fatal
   );
 
 endinterface

@@ -68,39 +68,55 @@ module nsk_tx_lane
   logic                    rel_near;
   logic                    sel_rel_near;
 
-  logic                    pend;
-  logic [LANE_COUNT_W-1:0] pend_frame;
-  logic [  EQ_DEPTH_W-1:0] pend_depth;
-  logic                    pend_parity;
-  logic [      FINE_W-1:0] pend_fine;
-  logic                    pend_inc;
-  logic                    pend_dec;
-  logic [  EQ_DEPTH_W-1:0] pend_drop;
-  logic                    pend_seen;
-  logic                    in_flight;
+  typedef struct packed {
+    logic                    valid;
+    logic [LANE_COUNT_W-1:0] frame;
+    logic [EQ_DEPTH_W-1:0]   depth;
+    logic                    parity;
+    logic [FINE_W-1:0]       fine;
+    logic                    inc;
+    logic                    dec;
+    logic [EQ_DEPTH_W-1:0]   drop;
+    logic                    seen;
+  } pending_t;
 
-  logic [  EQ_DEPTH_W-1:0] sched_depth;
-  logic                    sched_parity;
-  logic [      FINE_W-1:0] sched_fine;
+  pending_t                    pending;
+  pending_t                    pending_next;
+  logic                        pend;
+  logic     [LANE_COUNT_W-1:0] pend_frame;
+  logic     [  EQ_DEPTH_W-1:0] pend_depth;
+  logic                        pend_parity;
+  logic     [      FINE_W-1:0] pend_fine;
+  logic                        pend_inc;
+  logic                        pend_dec;
+  logic     [  EQ_DEPTH_W-1:0] pend_drop;
+  logic                        pend_seen;
+  logic                        in_flight;
+  logic                        upset;
+  logic                        upset_fatal;
 
-  logic [  EQ_DEPTH_W-1:0] push_depth;
-  logic                    push_parity;
-  logic                    push_ok;
-  logic                    do_switch;
-  logic                    do_gap;
-  logic                    take_switch;
-  logic                    take_gap;
-  logic                    cancel_jump;
-  logic                    past_switch;
-  logic                    past_frame;
-  logic                    cancel_cmd;
-  logic                    in_window;
-  logic                    has_cmd;
-  logic                    cancel_q;
-  logic                    done_q;
-  logic [  EQ_DEPTH_W-1:0] use_depth;
-  logic [  EQ_DEPTH_W-1:0] base_depth;
-  logic                    use_parity;
+  logic     [  EQ_DEPTH_W-1:0] sched_depth;
+  logic                        sched_parity;
+  logic     [      FINE_W-1:0] sched_fine;
+
+  logic     [  EQ_DEPTH_W-1:0] push_depth;
+  logic                        push_parity;
+  logic                        push_ok;
+  logic                        do_switch;
+  logic                        do_gap;
+  logic                        take_switch;
+  logic                        take_gap;
+  logic                        cancel_jump;
+  logic                        past_switch;
+  logic                        past_frame;
+  logic                        cancel_cmd;
+  logic                        in_window;
+  logic                        has_cmd;
+  logic                        cancel_q;
+  logic                        done_q;
+  logic     [  EQ_DEPTH_W-1:0] use_depth;
+  logic     [  EQ_DEPTH_W-1:0] base_depth;
+  logic                        use_parity;
 
   // The upstream lane has no buffer and takes only the fine code
   assign push_depth = UPLINK ? '0 : tx.eq_depth;
@@ -148,18 +164,19 @@ module nsk_tx_lane
   assign use_parity = take_switch ? pend_parity : sched_parity;
   assign base_depth = (assemble && take_switch) ? pend_depth : sched_depth;
 
+  assign pend = pending.valid;
+  assign pend_frame = pending.frame;
+  assign pend_depth = pending.depth;
+  assign pend_parity = pending.parity;
+  assign pend_fine = pending.fine;
+  assign pend_inc = pending.inc;
+  assign pend_dec = pending.dec;
+  assign pend_drop = pending.drop;
+  assign pend_seen = pending.seen;
+
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       asm_count    <= '0;
-      pend         <= 1'b0;
-      pend_frame   <= '0;
-      pend_depth   <= '0;
-      pend_parity  <= 1'b0;
-      pend_fine    <= '0;
-      pend_inc     <= 1'b0;
-      pend_dec     <= 1'b0;
-      pend_drop    <= '0;
-      pend_seen    <= 1'b0;
       sched_depth  <= '0;
       sched_parity <= 1'b0;
       sched_fine   <= '0;
@@ -171,37 +188,62 @@ module nsk_tx_lane
       if (assemble) begin
         asm_count <= next_count;
         if (cancel_jump || cancel_cmd) begin
-          pend     <= 1'b0;
           cancel_q <= 1'b1;
         end else if (take_switch) begin
-          pend         <= 1'b0;
           sched_depth  <= pend_depth;
           sched_parity <= pend_parity;
           sched_fine   <= pend_fine;
-        end else if (pend && rel_near && (rel == '0)) begin
-          pend_seen <= 1'b1;
         end
       end
 
-      // New request, after the frame step so that it replaces a pending one
-      // even in the cycle that one is applied or cancelled
-      if (tx.eq_push) begin
-        if (!push_ok) begin
-          cancel_q <= 1'b1;
-        end else begin
-          pend        <= 1'b1;
-          pend_frame  <= tx.eq_frame;
-          pend_depth  <= push_depth;
-          pend_parity <= push_parity;
-          pend_fine   <= tx.eq_fine;
-          pend_inc    <= !UPLINK && (tx.eq_depth > base_depth);
-          pend_dec    <= !UPLINK && (tx.eq_depth < base_depth);
-          pend_drop   <= base_depth - push_depth;
-          pend_seen   <= 1'b0;
-        end
+      if (tx.eq_push && !push_ok) begin
+        cancel_q <= 1'b1;
       end
     end
   end
+
+  always_comb begin
+    pending_next = pending;
+
+    // Once per frame
+    if (assemble) begin
+      if (cancel_jump || cancel_cmd || take_switch) begin
+        pending_next.valid = 1'b0;
+      end else if (pend && rel_near && (rel == '0)) begin
+        pending_next.seen = 1'b1;
+      end
+    end
+
+    // New request, after the frame step so that it replaces a pending one
+    // even in the cycle that one is applied or cancelled
+    if (tx.eq_push && push_ok) begin
+      pending_next.valid  = 1'b1;
+      pending_next.frame  = tx.eq_frame;
+      pending_next.depth  = push_depth;
+      pending_next.parity = push_parity;
+      pending_next.fine   = tx.eq_fine;
+      pending_next.inc    = !UPLINK && (tx.eq_depth > base_depth);
+      pending_next.dec    = !UPLINK && (tx.eq_depth < base_depth);
+      pending_next.drop   = base_depth - push_depth;
+      pending_next.seen   = 1'b0;
+    end
+  end
+
+  // The pending update is voted, so an upset of one copy can neither move
+  // the switch frame nor change the settings it applies
+  assign upset_fatal = 1'b0;
+
+  nsk_tmr_reg #(
+    .WIDTH      ($bits(pending_t)),
+    .RESET_VALUE('0)
+  ) u_pending (
+    .clk     (clk_core),
+    .rst_n   (rst_core_n),
+    .load    (1'b1),
+    .d       (pending_next),
+    .q       (pending),
+    .mismatch(upset)
+  );
 
   // ===========================================================================
   // Payload register and equalization buffer
@@ -457,5 +499,7 @@ module nsk_tx_lane
   assign tx.eq_done = done_q;
   assign tx.eq_cancel = cancel_q;
   assign tx.parity_error = perr_q;
+  assign tx.upset = upset;
+  assign tx.upset_fatal = upset_fatal;
 
 endmodule

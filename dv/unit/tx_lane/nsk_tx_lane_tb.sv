@@ -521,6 +521,44 @@ module nsk_tx_lane_tb #(
   endfunction
 
   // ===========================================================================
+  // Upsets of one voted copy
+  // ===========================================================================
+
+  localparam int PENDING_W = 1 + LANE_COUNT_W + EQ_DEPTH_W + 1 + FINE_W + 1 + 1 + EQ_DEPTH_W + 1;
+
+  logic [PENDING_W-1:0] pending_upset_value;
+  int                   upsets_seen = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && tx.upset) upsets_seen++;
+    if (rst_core_n && tx.upset_fatal) fail("uncorrectable upset reported for a single copy");
+  end
+
+  // The force is released at once, so the copy keeps the inverted value
+  // until the next edge reloads it, as a flipped flop would
+  task automatic upset_pending(input int copy);
+    @(posedge clk_core);
+    #1;
+    case (copy)
+      0: begin
+        pending_upset_value = ~dut.u_pending.copy_a;
+        force dut.u_pending.copy_a = pending_upset_value;
+        release dut.u_pending.copy_a;
+      end
+      1: begin
+        pending_upset_value = ~dut.u_pending.copy_b;
+        force dut.u_pending.copy_b = pending_upset_value;
+        release dut.u_pending.copy_b;
+      end
+      default: begin
+        pending_upset_value = ~dut.u_pending.copy_c;
+        force dut.u_pending.copy_c = pending_upset_value;
+        release dut.u_pending.copy_c;
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
   // Tests
   // ===========================================================================
 
@@ -651,6 +689,40 @@ module nsk_tx_lane_tb #(
     rst_core_n = 1'b1;
     cycles(2 * 100);
     report("core_reset_mid_traffic", e0);
+
+    // One copy of the pending update upset while it waits and in the
+    // frame it is applied: the update lands at its frame with its settings
+    e0 = errors;
+    begin
+      int upsets_before;
+      int wait_cycles;
+      bit flipped;
+      upsets_before = upsets_seen;
+      schedule(120, 11, 1, 93, 1'b0);
+      cycles(2 * 20);
+      upset_pending(0);
+      cycles(2 * 30);
+      upset_pending(1);
+      wait_cycles = 0;
+      flipped     = 1'b0;
+      while (!tx.eq_done && wait_cycles < 4000) begin
+        @(posedge clk_core);
+        wait_cycles++;
+        if (dut.take_switch && !flipped) begin
+          upset_pending(2);
+          flipped = 1'b1;
+        end
+      end
+      if (!flipped) fail("switch frame of the upset update not seen");
+      wait_plan();
+      if (!UPLINK && (tx.applied_depth !== 6'd11 || tx.applied_parity !== 1'b1))
+        fail("update upset while pending not applied");
+      if (tx.applied_fine !== 8'd93) fail("fine code upset while pending not applied");
+      cycles(4);
+      if (upsets_seen - upsets_before != 3)
+        fail($sformatf("%0d upsets reported, 3 made", upsets_seen - upsets_before));
+    end
+    report("pending_update_upsets", e0);
 
     e0 = errors;
     if (!UPLINK && launches_seen == 0) fail("no echo launch seen");

@@ -11,6 +11,7 @@ cd "$root"
 sources=(
   rtl/nsk_pkg.sv
   rtl/lib/nsk_ram_sp.sv
+  rtl/lib/nsk_tmr_reg.sv
   rtl/if/nsk_time_if.sv
   rtl/if/nsk_lane_tx_if.sv
   rtl/units/nsk_tx_lane.sv
