@@ -79,19 +79,23 @@ module nsk_cal
   cal_state_e               state;
   logic       [CYCLE_W-1:0] cycle;
   logic       [TIMER_W-1:0] timer;
+  logic       [TIMER_W-1:0] timer_next;
   logic                     state_change;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       cycle <= '0;
-      timer <= '0;
     end else begin
       cycle <= cycle + CYCLE_W'(1);
-      if (state_change) begin
-        timer <= '0;
-      end else if (timer != '1) begin
-        timer <= timer + TIMER_W'(1);
-      end
+    end
+  end
+
+  always_comb begin
+    timer_next = timer;
+    if (state_change) begin
+      timer_next = '0;
+    end else if (timer != '1) begin
+      timer_next = timer + TIMER_W'(1);
     end
   end
 
@@ -338,53 +342,96 @@ module nsk_cal
   end
 
   // Port pointer and step
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      state <= CAL_IDLE;
-      port  <= '0;
-      step  <= '0;
-    end else begin
-      state <= state_next;
+  logic [   PORT_W-1:0] port_next;
+  logic [STEP_LOG2-1:0] step_next;
 
-      unique case (state)
-        CAL_IDLE: begin
-          port <= '0;
-          step <= '0;
+  always_comb begin
+    port_next = port;
+    step_next = step;
+
+    unique case (state)
+      CAL_IDLE: begin
+        port_next = '0;
+        step_next = '0;
+      end
+      CAL_PUSH: begin
+        if (push_go || !selected[port]) begin
+          port_next = last_port ? '0 : port + PORT_W'(1);
         end
-        CAL_PUSH: begin
-          if (push_go || !selected[port]) begin
-            port <= last_port ? '0 : port + PORT_W'(1);
-          end
-        end
-        CAL_REQUEST: begin
-          if (!selected[port]) begin
-            port <= last_port ? '0 : port + PORT_W'(1);
-            if (last_port) begin
-              step <= step + STEP_LOG2'(1);
-            end
-          end
-        end
-        CAL_ACCUM: begin
-          port <= last_port ? '0 : port + PORT_W'(1);
+      end
+      CAL_REQUEST: begin
+        if (!selected[port]) begin
+          port_next = last_port ? '0 : port + PORT_W'(1);
           if (last_port) begin
-            step <= step + STEP_LOG2'(1);
+            step_next = step + STEP_LOG2'(1);
           end
         end
-        CAL_FINISH_CALC: begin
-          if (!selected[port]) begin
-            port <= last_port ? '0 : port + PORT_W'(1);
-          end
+      end
+      CAL_ACCUM: begin
+        port_next = last_port ? '0 : port + PORT_W'(1);
+        if (last_port) begin
+          step_next = step + STEP_LOG2'(1);
         end
-        CAL_FINISH_PUSH: begin
-          if (push_go || !delay_ok) begin
-            port <= last_port ? '0 : port + PORT_W'(1);
-          end
+      end
+      CAL_FINISH_CALC: begin
+        if (!selected[port]) begin
+          port_next = last_port ? '0 : port + PORT_W'(1);
         end
-        default: begin
+      end
+      CAL_FINISH_PUSH: begin
+        if (push_go || !delay_ok) begin
+          port_next = last_port ? '0 : port + PORT_W'(1);
         end
-      endcase
-    end
+      end
+      default: begin
+      end
+    endcase
   end
+
+  // ===========================================================================
+  // Voted sequencer state
+  // ===========================================================================
+
+  typedef struct packed {
+    cal_state_e           state;
+    logic [PORT_W-1:0]    port;
+    logic [STEP_LOG2-1:0] step;
+    logic [TIMER_W-1:0]   timer;
+  } sequencer_t;
+
+  localparam sequencer_t SEQUENCER_RESET = '{state: CAL_IDLE, port: '0, step: '0, timer: '0};
+
+  sequencer_t sequencer;
+  sequencer_t sequencer_next;
+  logic       upset;
+  logic       upset_fatal;
+
+  assign sequencer_next = '{
+      state: state_next,
+      port: port_next,
+      step: step_next,
+      timer: timer_next
+    };
+  assign state = sequencer.state;
+  assign port = sequencer.port;
+  assign step = sequencer.step;
+  assign timer = sequencer.timer;
+
+  // State, port, step and step timer are voted together, so an upset of one
+  // copy neither skips a port nor ends a step early
+  assign upset_fatal = 1'b0;
+
+  nsk_tmr_reg #(
+    .WIDTH      ($bits(sequencer_t)),
+    .RESET_VALUE(SEQUENCER_RESET)
+  ) u_sequencer (
+    .clk     (clk_core),
+    .rst_n   (rst_core_n),
+    .load    (1'b1),
+    .d       (sequencer_next),
+    .q       (sequencer),
+    .mismatch(upset)
+  );
 
   // ===========================================================================
   // Echo request and measurement registers

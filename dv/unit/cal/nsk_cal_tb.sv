@@ -400,6 +400,43 @@ module nsk_cal_tb;
   end
 
   // ===========================================================================
+  // Upsets of one voted copy
+  // ===========================================================================
+
+  localparam int SEQUENCER_W = 4 + $clog2(NUM_PORTS) + 4 + 16;
+
+  logic [SEQUENCER_W-1:0] sequencer_upset_value;
+  int                     upsets_seen = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && dut.upset) upsets_seen++;
+  end
+
+  // The force is released at once, so the copy keeps the inverted value
+  // until the next edge reloads it, as a flipped flop would
+  task automatic upset_sequencer(input int copy);
+    @(posedge clk_core);
+    #1;
+    case (copy)
+      0: begin
+        sequencer_upset_value = ~dut.u_sequencer.copy_a;
+        force dut.u_sequencer.copy_a = sequencer_upset_value;
+        release dut.u_sequencer.copy_a;
+      end
+      1: begin
+        sequencer_upset_value = ~dut.u_sequencer.copy_b;
+        force dut.u_sequencer.copy_b = sequencer_upset_value;
+        release dut.u_sequencer.copy_b;
+      end
+      default: begin
+        sequencer_upset_value = ~dut.u_sequencer.copy_c;
+        force dut.u_sequencer.copy_c = sequencer_upset_value;
+        release dut.u_sequencer.copy_c;
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
   // Test steps
   // ===========================================================================
 
@@ -640,7 +677,59 @@ module nsk_cal_tb;
     start_cal(11'b111_1111_1111);
     wait_done();
     check_results('1, 11'b000_0000_1000);
+
+    // The silent port leaves the calibration at its first lost echo: one
+    // step-0 push, one echo, one error pulse and no final settings
+    if (echoes[3] != 1 || pushes[3] != 1 || cal_errors[3] != 1) begin
+      $display("ERROR: lost port 3 had %0d echoes, %0d pushes and %0d errors", echoes[3],
+               pushes[3], cal_errors[3]);
+      errors++;
+    end
     close_case("echo_lost");
+
+    // One copy of the sequencer upset in every state it passes through on
+    // the way: the calibration ends with the same results
+    setup_links(1'b0);
+    begin
+      int         upsets_before;
+      int         made;
+      int         changes;
+      int         guard;
+      logic [3:0] last_state;
+      bit         hit        [16];
+      upsets_before = upsets_seen;
+      made          = 0;
+      changes       = 0;
+      guard         = 0;
+      last_state    = 4'd0;
+      hit           = '{default: 1'b0};
+      start_cal('1);
+      while (done_pulses == 0 && guard < 400_000) begin
+        @(posedge clk_core);
+        guard++;
+        if (4'(dut.state) != last_state) begin
+          last_state = 4'(dut.state);
+          changes++;
+          if (!hit[last_state] || changes % 97 == 0) begin
+            hit[last_state] = 1'b1;
+            upset_sequencer(made % 3);
+            made++;
+          end
+        end
+      end
+      if (done_pulses == 0) begin
+        $display("ERROR: calibration with upsets did not finish");
+        errors++;
+      end
+      repeat (2) @(negedge clk_core);
+      check_results('1, '0);
+      if (made < 12 || upsets_seen - upsets_before != made) begin
+        $display("ERROR: %0d sequencer upsets reported, %0d made", upsets_seen - upsets_before,
+                 made);
+        errors++;
+      end
+    end
+    close_case("sequencer_upsets");
 
     // Target shorter than the longest one-way delay
     setup_links(1'b1);

@@ -11,6 +11,7 @@ sources=(
   rtl/nsk_pkg.sv
   rtl/lib/nsk_sync_bit.sv
   rtl/lib/nsk_sync_handshake.sv
+  rtl/lib/nsk_tmr_reg.sv
   rtl/if/nsk_cfg_if.sv
   rtl/if/nsk_stat_if.sv
   rtl/if/nsk_phase_if.sv
