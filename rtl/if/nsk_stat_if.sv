@@ -78,31 +78,55 @@ interface nsk_stat_if #(
   logic [11:0]                sc_dom_cells  [NUM_DOMAINS];
   logic [NUM_DOMAINS-1:0]     sc_dom_replies;  // pulse: reply sent upstream
 
+  // ===========================================================================
+  // Upsets of triplicated state, one-cycle pulses
+  // ===========================================================================
+
+  // Receive and transmit lane state of lane p (index NUM_PORTS is upstream)
+  logic [NUM_LANES-1:0]       lane_upset;
+  logic [NUM_LANES-1:0]       lane_upset_fatal;
+  logic [NUM_PORTS-1:0]       sc_fwd_upset;
+  logic [NUM_PORTS-1:0]       sc_fwd_upset_fatal;
+  logic [NUM_PORTS-1:0]       sc_merge_upset;
+  logic [NUM_PORTS-1:0]       sc_merge_upset_fatal;
+  logic                       time_upset;
+  logic                       time_upset_fatal;
+  logic                       cal_upset;
+  logic                       cal_upset_fatal;
+  logic                       dom_upset;
+  logic                       dom_upset_fatal;
+
   modport lanes  (
     output lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
-    output lane_relock, lane_lost, lane_cap_switch
+    output lane_relock, lane_lost, lane_cap_switch,
+    output lane_upset, lane_upset_fatal
   );
   modport time_src (
     output time_state, time_count, time_mismatch, tq_fill, tq_reject, tq_late,
-    output tq_fired, phase_moved
+    output tq_fired, phase_moved,
+    output time_upset, time_upset_fatal
   );
   modport dom (
-    output dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced
+    output dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced,
+    output dom_upset, dom_upset_fatal
   );
   modport agg (
     output agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop
   );
   modport cal (
-    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error
+    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    output cal_upset, cal_upset_fatal
   );
   modport eq (
     output eq_done, eq_cancel, eq_pending, eq_parity_error
   );
   modport sc_fwd (
-    output sc_timeout, sc_link_down, sc_reject
+    output sc_timeout, sc_link_down, sc_reject,
+    output sc_fwd_upset, sc_fwd_upset_fatal
   );
   modport sc_merge (
-    output sc_stale_reply, sc_pool_free, sc_dom_cells, sc_dom_replies
+    output sc_stale_reply, sc_pool_free, sc_dom_cells, sc_dom_replies,
+    output sc_merge_upset, sc_merge_upset_fatal
   );
   modport regs (
     input  lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
@@ -114,7 +138,10 @@ interface nsk_stat_if #(
     input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
     input  eq_done, eq_cancel, eq_pending, eq_parity_error,
     input  sc_timeout, sc_link_down, sc_reject, sc_stale_reply, sc_pool_free,
-    input  sc_dom_cells, sc_dom_replies
+    input  sc_dom_cells, sc_dom_replies,
+    input  lane_upset, lane_upset_fatal, sc_fwd_upset, sc_fwd_upset_fatal,
+    input  sc_merge_upset, sc_merge_upset_fatal, time_upset, time_upset_fatal,
+    input  cal_upset, cal_upset_fatal, dom_upset, dom_upset_fatal
   );
 
 endinterface

@@ -59,22 +59,26 @@ module nsk_dom
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
   logic autofence_upset;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic autofence_upset_fatal;
 
   nsk_tmr_reg #(
       .WIDTH(NUM_PORTS)
   ) u_autofence (
-      .clk     (clk_core),
-      .rst_n   (rst_core_n),
-      .load    (1'b1),
-      .d       (autofence_d),
-      .q       (autofence_q),
-      .mismatch(autofence_upset)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (autofence_d),
+      .q            (autofence_q),
+      .mismatch     (autofence_upset),
+      .uncorrectable(autofence_upset_fatal)
   );
 
-  assign autofence_rise = autofence_d & ~autofence_q;
+  // Upset pulses
+  assign stat.dom_upset       = autofence_upset;
+  assign stat.dom_upset_fatal = autofence_upset_fatal;
+
+  assign autofence_rise       = autofence_d & ~autofence_q;
 
   // ===========================================================================
   // Port membership

@@ -79,6 +79,11 @@ module nsk_regs_dom
   logic        bcast_mismatch;
   logic        thresh_mismatch;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        bcast_fatal;
+  logic        thresh_fatal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign ctrl_word    = {6'd0, min_cells_q, 8'd0, weight_q, 3'd0, bcast_q};
   assign ctrl_next    = (ctrl_word & ~wmask) | (wdata & wmask);
   assign thresh_next  = ({8'd0, thresh_q} & ~wmask) | (wdata & wmask);
@@ -89,24 +94,26 @@ module nsk_regs_dom
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
   ) u_bcast (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (wr && index == R_CTRL),
-      .d       (ctrl_next[0]),
-      .q       (bcast_q),
-      .mismatch(bcast_mismatch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_CTRL),
+      .d            (ctrl_next[0]),
+      .q            (bcast_q),
+      .mismatch     (bcast_mismatch),
+      .uncorrectable(bcast_fatal)
   );
 
   nsk_tmr_reg #(
       .WIDTH      (24),
       .RESET_VALUE(THRESH_RESET)
   ) u_thresh (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (wr && index == R_THRESH),
-      .d       (thresh_next[23:0]),
-      .q       (thresh_q),
-      .mismatch(thresh_mismatch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_THRESH),
+      .d            (thresh_next[23:0]),
+      .q            (thresh_q),
+      .mismatch     (thresh_mismatch),
+      .uncorrectable(thresh_fatal)
   );
 
   assign vote_mismatch = bcast_mismatch || thresh_mismatch;

@@ -116,7 +116,13 @@ module nsk_regs_glb
   logic               pos_limit_mismatch;
   logic               fence_mismatch;
 
-  assign vote_any = vote_repair || pos_limit_mismatch || fence_mismatch;
+  logic               unit_upset;
+
+  assign unit_upset = |{stat.lane_upset, stat.lane_upset_fatal, stat.sc_fwd_upset,
+                        stat.sc_fwd_upset_fatal, stat.sc_merge_upset, stat.sc_merge_upset_fatal,
+                        stat.time_upset, stat.time_upset_fatal, stat.cal_upset,
+                        stat.cal_upset_fatal, stat.dom_upset, stat.dom_upset_fatal};
+  assign vote_any = vote_repair || pos_limit_mismatch || fence_mismatch || unit_upset;
   assign irq_event = {
     vote_any,
     |stat.eq_done,
@@ -158,28 +164,35 @@ module nsk_regs_glb
   logic [ 1:0] pos_limit_q;
   logic [15:0] fence_thresh_q;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        pos_limit_fatal;
+  logic        fence_fatal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   nsk_tmr_reg #(
       .WIDTH      (2),
       .RESET_VALUE(POS_LIMIT_RESET)
   ) u_pos_limit (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (wr && index == R_FC_CTRL),
-      .d       (wr_value[1:0]),
-      .q       (pos_limit_q),
-      .mismatch(pos_limit_mismatch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_FC_CTRL),
+      .d            (wr_value[1:0]),
+      .q            (pos_limit_q),
+      .mismatch     (pos_limit_mismatch),
+      .uncorrectable(pos_limit_fatal)
   );
 
   nsk_tmr_reg #(
       .WIDTH      (16),
       .RESET_VALUE(FENCE_RESET)
   ) u_fence_thresh (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (wr && index == R_FENCE_THRESH),
-      .d       (wr_value[15:0]),
-      .q       (fence_thresh_q),
-      .mismatch(fence_mismatch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_FENCE_THRESH),
+      .d            (wr_value[15:0]),
+      .q            (fence_thresh_q),
+      .mismatch     (fence_mismatch),
+      .uncorrectable(fence_fatal)
   );
 
   // ===========================================================================

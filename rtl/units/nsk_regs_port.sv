@@ -109,16 +109,21 @@ module nsk_regs_port
   assign steer_d = {ctrl_next[0], ctrl_next[1], ctrl_next[15:8] & DMASK_VALID};
 
   // Voted steering bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic steer_fatal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   nsk_tmr_reg #(
       .WIDTH      (STEER_W),
       .RESET_VALUE({~UPLINK, 1'b0, UPLINK ? 8'h00 : RESET_DMASK & DMASK_VALID})
   ) u_steer (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (steer_load),
-      .d       (steer_d),
-      .q       (steer_q),
-      .mismatch(vote_mismatch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (steer_load),
+      .d            (steer_d),
+      .q            (steer_q),
+      .mismatch     (vote_mismatch),
+      .uncorrectable(steer_fatal)
   );
 
   always_ff @(posedge clk) begin

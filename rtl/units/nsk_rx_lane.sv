@@ -422,6 +422,7 @@ module nsk_rx_lane
   // reported, to keep the status block small
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         state_mismatch;
+  logic                         state_uncorrectable;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [LOCK_CNT_W-1:0] good_count;
   logic        [LOCK_CNT_W-1:0] bad_count;
@@ -491,7 +492,8 @@ module nsk_rx_lane
     .load    (1'b1),
     .d       (state_next),
     .q       (state_voted),
-    .mismatch(state_mismatch)
+    .mismatch     (state_mismatch),
+    .uncorrectable(state_uncorrectable)
   );
 
   // Frame position and lock counters

@@ -153,24 +153,27 @@ module nsk_time
     end
   end
 
-  // The vote repairs a single upset on the next edge, and the flag is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic state_upset;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic state_upset_fatal;
 
   nsk_tmr_reg #(
       .WIDTH      (2),
       .RESET_VALUE(TIME_IDLE)
   ) u_state (
-      .clk     (clk_core),
-      .rst_n   (rst_core_n),
-      .load    (1'b1),
-      .d       (state_d),
-      .q       (state_vote),
-      .mismatch(state_upset)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (state_d),
+      .q            (state_vote),
+      .mismatch     (state_upset),
+      .uncorrectable(state_upset_fatal)
   );
 
-  assign state_q = time_state_e'(state_vote);
+  // Upset pulses
+  assign stat.time_upset       = state_upset;
+  assign stat.time_upset_fatal = state_upset_fatal;
+
+  assign state_q               = time_state_e'(state_vote);
 
   // ===========================================================================
   // Frame counter
