@@ -419,18 +419,17 @@ module nsk_cal
 
   // State, port, step and step timer are voted together, so an upset of one
   // copy neither skips a port nor ends a step early
-  assign upset_fatal = 1'b0;
-
   nsk_tmr_reg #(
     .WIDTH      ($bits(sequencer_t)),
     .RESET_VALUE(SEQUENCER_RESET)
   ) u_sequencer (
-    .clk     (clk_core),
-    .rst_n   (rst_core_n),
-    .load    (1'b1),
-    .d       (sequencer_next),
-    .q       (sequencer),
-    .mismatch(upset)
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .load         (1'b1),
+    .d            (sequencer_next),
+    .q            (sequencer),
+    .mismatch     (upset),
+    .uncorrectable(upset_fatal)
   );
 
   // ===========================================================================
@@ -602,11 +601,15 @@ module nsk_cal
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      stat.cal_busy <= 1'b0;
-      stat.cal_done <= 1'b0;
+      stat.cal_busy        <= 1'b0;
+      stat.cal_done        <= 1'b0;
+      stat.cal_upset       <= 1'b0;
+      stat.cal_upset_fatal <= 1'b0;
     end else begin
-      stat.cal_busy <= state_next != CAL_IDLE;
-      stat.cal_done <= state == CAL_DONE;
+      stat.cal_busy        <= state_next != CAL_IDLE;
+      stat.cal_done        <= state == CAL_DONE;
+      stat.cal_upset       <= upset;
+      stat.cal_upset_fatal <= upset_fatal;
     end
   end
 

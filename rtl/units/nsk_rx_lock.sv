@@ -249,18 +249,17 @@ module nsk_rx_lock
 
   // State, frame position and counters are voted together, so an upset of
   // one copy moves neither the lock nor the word parity
-  assign upset_fatal = 1'b0;
-
   nsk_tmr_reg #(
     .WIDTH      (LOCK_W),
     .RESET_VALUE(LOCK_RESET)
   ) u_lock (
-    .clk     (clk_core),
-    .rst_n   (rst_core_n),
-    .load    (1'b1),
-    .d       (lock_next),
-    .q       (lock),
-    .mismatch(upset)
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .load         (1'b1),
+    .d            (lock_next),
+    .q            (lock),
+    .mismatch     (upset),
+    .uncorrectable(upset_fatal)
   );
 
   // ===========================================================================

@@ -162,18 +162,17 @@ module nsk_rx_search
 
   // The whole search state is voted, bitslip included, so an upset of one
   // copy can neither slip the word nor move the search
-  assign upset_fatal = 1'b0;
-
   nsk_tmr_reg #(
     .WIDTH      (SEARCH_W),
     .RESET_VALUE(SEARCH_RESET)
   ) u_search (
-    .clk     (rx_clk),
-    .rst_n   (rx_rst_n),
-    .load    (1'b1),
-    .d       (search_next),
-    .q       (search),
-    .mismatch(upset)
+    .clk          (rx_clk),
+    .rst_n        (rx_rst_n),
+    .load         (1'b1),
+    .d            (search_next),
+    .q            (search),
+    .mismatch     (upset),
+    .uncorrectable(upset_fatal)
   );
 
   // Upsets leave the domain as toggles, so the core sees every one

@@ -231,18 +231,17 @@ module nsk_tx_lane
 
   // The pending update is voted, so an upset of one copy can neither move
   // the switch frame nor change the settings it applies
-  assign upset_fatal = 1'b0;
-
   nsk_tmr_reg #(
     .WIDTH      ($bits(pending_t)),
     .RESET_VALUE('0)
   ) u_pending (
-    .clk     (clk_core),
-    .rst_n   (rst_core_n),
-    .load    (1'b1),
-    .d       (pending_next),
-    .q       (pending),
-    .mismatch(upset)
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .load         (1'b1),
+    .d            (pending_next),
+    .q            (pending),
+    .mismatch     (upset),
+    .uncorrectable(upset_fatal)
   );
 
   // ===========================================================================
