@@ -45,21 +45,47 @@ run_one() {
   (cd "$work" && BUILD_DIR="$work/build" exec setsid timeout "${MUTANT_TIMEOUT:-900}" bash -c "$cmd") >"$work/test.log" 2>&1 &
   local pid=$! rc
   while kill -0 "$pid" 2>/dev/null; do
-    if grep -qE '^(\[[^]]*\] )?FAIL|Assertion failed|%Fatal' "$work/test.log"; then
+    if grep -qE "$KILL_PATTERN" "$work/test.log"; then
       kill -- -"$pid" 2>/dev/null
       wait "$pid" 2>/dev/null
-      echo "$id killed"
-      return
+      break
     fi
     sleep 2
   done
-  wait "$pid"
+  wait "$pid" 2>/dev/null
   rc=$?
-  if [ $rc -eq 124 ]; then echo "$id timeout"
-  elif [ $rc -ne 0 ]; then echo "$id killed"
-  else echo "$id survived"
+  verdict "$work" "$rc"
+}
+
+# A mutant is killed only by a failing check seen in the logs: a test case
+# reported as failed, a testbench error line (the cycle watchdogs print one),
+# or a failed assertion. A build error, a crash, a time-out or a non-zero
+# exit with no failing check gives no verdict. A fatal watchdog aborts the
+# simulator after its error line, so a failing check outranks a crash.
+KILL_PATTERN='^(\[[^]]*\] )?(FAIL |ERROR[ :])|Assertion failed'
+BUILD_PATTERN='build failed|^(\[[^]]*\] )?FAIL .*(\(build\)| build)$'
+CRASH_PATTERN='Segmentation fault|core dumped|Aborted|terminate called|Bus error|Floating point exception|Internal Error|%Error: .*[Ii]nternal'
+
+verdict() {
+  local work=$1 rc=$2 logs
+  logs=$(find "$work/build" -name '*.log' ! -name 'build.log' 2>/dev/null)
+  if grep -qs '%Error' $(find "$work/build" -name build.log 2>/dev/null) /dev/null ||
+     grep -qE "$BUILD_PATTERN" "$work/test.log"; then
+    echo "${work##*/} nobuild"
+  elif grep -qsE "$KILL_PATTERN" "$work/test.log" $logs; then
+    echo "${work##*/} killed"
+  elif grep -qsE "$CRASH_PATTERN" "$work/test.log" $logs; then
+    echo "${work##*/} crash"
+  elif [ "$rc" -eq 124 ]; then
+    echo "${work##*/} timeout"
+  elif [ "$rc" -ne 0 ]; then
+    echo "${work##*/} exit$rc"
+  else
+    echo "${work##*/} survived"
   fi
 }
+export -f verdict
+export KILL_PATTERN BUILD_PATTERN CRASH_PATTERN
 export -f run_one
 export ROOT=$root BUILD=$build
 
@@ -74,18 +100,33 @@ if [ -z "$results" ]; then
   exit 1
 fi
 
-killed=0; survived=0; other=0
+# A proved row must pass its proof again; at most two rest on argument alone
+waived_only=$(grep -v '^\s*#' "$waivers" 2>/dev/null | grep -v $'^[^\t]*\tProved equivalent' | grep -c .)
+if [ "$waived_only" -gt 2 ]; then
+  echo "mutants: $waived_only waivers without a proof in $waivers, at most two allowed"
+  exit 1
+fi
+
+killed=0; survived=0; proved=0; other=0
 while read -r id verdict; do
   case $verdict in
     killed) killed=$((killed + 1)); echo "KILLED   $id" ;;
     survived)
-      if grep -v '^\s*#' "$waivers" 2>/dev/null | awk '{print $1}' | grep -qx "$id"; then
-        echo "WAIVED   $id ($(grep "^$id" "$waivers" | cut -f2-))"
+      reason=$(grep -v '^\s*#' "$waivers" 2>/dev/null | awk -F'\t' -v id="$id" '$1 == id {print $2}')
+      proof=$(echo "$reason" | sed -nE 's/^Proved equivalent \(prove_equivalent\.sh ([A-Z0-9]+) ([0-9]+)\).*/\1 \2/p')
+      if [ -n "$proof" ]; then
+        if dv/mutants/prove_equivalent.sh $proof; then
+          proved=$((proved + 1)); echo "PROVED   $id (equivalent, proof repeated)"
+        else
+          survived=$((survived + 1)); echo "SURVIVED $id (its equivalence proof failed)"
+        fi
+      elif [ -n "$reason" ]; then
+        echo "WAIVED   $id ($reason)"
       else
         survived=$((survived + 1)); echo "SURVIVED $id"
       fi ;;
     *) other=$((other + 1)); echo "NOKILL   $id ($verdict)" ;;
   esac
 done <<< "$results"
-echo "mutants: $killed killed, $survived survived, $other without a verdict (build error, time-out or missing test)"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $other without a verdict (build error, crash, time-out, exit without a failing check or missing test)"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
