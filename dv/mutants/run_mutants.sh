@@ -6,7 +6,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.txt
 build=${BUILD_DIR:-$root/build}/mutants
 mode=${1:-all}
