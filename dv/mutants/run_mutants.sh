@@ -42,6 +42,7 @@ run_one() {
   cmd=$(grep -v '^\s*#' "$ROOT/dv/tests.list" | awk -v t="$test" '$1 == t {$1=""; print substr($0, 2)}')
   if [ -z "$cmd" ]; then echo "$id notest"; return; fi
   # The first failing check kills the mutant, so the rest of the test is cut
+  : >"$work/test.log"
   (cd "$work" && BUILD_DIR="$work/build" exec setsid timeout "${MUTANT_TIMEOUT:-900}" bash -c "$cmd") >"$work/test.log" 2>&1 &
   local pid=$! rc
   while kill -0 "$pid" 2>/dev/null; do
