@@ -408,8 +408,15 @@ module nsk_cal_tb;
   logic [SEQUENCER_W-1:0] sequencer_upset_value;
   int                     upsets_seen = 0;
 
+  int stat_upsets_seen = 0;
+
   always @(posedge clk_core) begin
     if (rst_core_n && dut.upset) upsets_seen++;
+    if (rst_core_n && stat.cal_upset) stat_upsets_seen++;
+    if (rst_core_n && stat.cal_upset_fatal) begin
+      $display("ERROR: uncorrectable upset reported for a single copy");
+      errors++;
+    end
   end
 
   // The force is released at once, so the copy keeps the inverted value
@@ -726,6 +733,13 @@ module nsk_cal_tb;
       if (made < 12 || upsets_seen - upsets_before != made) begin
         $display("ERROR: %0d sequencer upsets reported, %0d made", upsets_seen - upsets_before,
                  made);
+        errors++;
+      end
+      // The stat pulse is registered, so the last one lands a cycle later
+      repeat (2) @(negedge clk_core);
+      if (stat_upsets_seen != upsets_seen) begin
+        $display("ERROR: %0d upset pulses on stat, %0d in the sequencer", stat_upsets_seen,
+                 upsets_seen);
         errors++;
       end
     end
