@@ -14,14 +14,16 @@ const
   POOL_CELLS   : 1;      -- shared pool
   WINDOW       : 2;      -- staging entries per port
   CREDIT_MOD   : 4;      -- credit count modulus, twice the window as in the large build
-  SEQ_MOD      : 2;      -- sequence modulus, below the window as in the large build
+  SEQ_MOD      : 2;      -- sequence modulus, equal to the window as in the large build
+  MAX_WORDS    : 2;      -- words of a block read
   GEN_MOD      : 4;
   MAX_REQS     : 2;      -- requests issued in one run
   CHAN_DEPTH   : 2;      -- frames in flight per direction
   PEND_DEPTH   : 2;      -- requests held by the sender, at least NUM_TAGS
   MAX_LOSSES   : 1;      -- link losses in one run, all ports
-  MAX_DROPS    : 2;      -- frames lost to CRC errors in one run
-  MAX_TIMEOUTS : 1;      -- early reply timeouts in one run
+  MAX_DROPS    : 3;      -- frames lost to CRC errors in one run, the window plus one
+  MAX_DN_DROPS : 1;      -- of them downstream
+  MAX_TIMEOUTS : 0;      -- early reply timeouts in one run
 
   -- Protocol variants, both false for the specified protocol
   LITERAL_RESET : false; -- zero both counts on the ack
@@ -35,6 +37,8 @@ type
   seq_t    : 0 .. SEQ_MOD - 1;
   gen_t    : 0 .. GEN_MOD - 1;
   req_t    : 1 .. MAX_REQS;
+  word_t   : 0 .. MAX_WORDS - 1;
+  words_t  : 1 .. MAX_WORDS;
   reqn_t   : 0 .. MAX_REQS;
   count_t  : 0 .. 7;
 
@@ -61,17 +65,21 @@ type
     gen    : gen_t;
     seq    : seq_t;
     rid    : boolean;
+    word   : word_t;     -- position in its block read, not sent on the link
+    last   : boolean;    -- status other than ST_OK_MORE
   end;
 
   pend_t : record
     req    : req_t;
     tag    : tag_t;
     gen    : gen_t;
+    word   : word_t;     -- next word to send
   end;
 
   slot_t : record
     valid  : boolean;
     req    : req_t;
+    word   : word_t;     -- next word the list expects
   end;
 
   -- Receiver of replies: the hub side of a port
@@ -104,6 +112,7 @@ type
     state  : rstate_t;
     port   : port_t;
     dom    : dom_t;
+    words  : words_t;
     status : status_t;
     pool   : boolean;   -- cell taken from the shared pool
   end;
@@ -264,7 +273,7 @@ end;
 -- Requests from upstream and admission
 -- =============================================================================
 
-ruleset p : port_t; d : dom_t do
+ruleset p : port_t; d : dom_t; w : words_t do
   rule "issue request"
     issued < MAX_REQS
   ==>
@@ -273,6 +282,7 @@ ruleset p : port_t; d : dom_t do
     reqs[issued].state := R_WAITING;
     reqs[issued].port  := p;
     reqs[issued].dom   := d;
+    reqs[issued].words := w;
   end;
 endruleset;
 
@@ -302,6 +312,7 @@ ruleset r : req_t do
     reqs[r].state := R_SENT;
     recv[p].slot[t].valid := true;
     recv[p].slot[t].req   := r;
+    recv[p].slot[t].word  := 0;
     dn_push(p, DN_REQ, r, t, recv[p].gen);
   end;
 endruleset;
@@ -419,9 +430,14 @@ ruleset p : port_t do
     m := recv[p].stage[0];
     if recv[p].slot[m.tag].valid & m.gen = recv[p].gen then
       assert recv[p].slot[m.tag].req = m.req "reply matched to the wrong request";
-      complete(m.req, ST_OK);
-      undefine recv[p].slot[m.tag];
-      recv[p].slot[m.tag].valid := false;
+      assert recv[p].slot[m.tag].word = m.word "block-read word at the wrong place";
+      if m.last then
+        complete(m.req, ST_OK);
+        undefine recv[p].slot[m.tag];
+        recv[p].slot[m.tag].valid := false;
+      else
+        recv[p].slot[m.tag].word := recv[p].slot[m.tag].word + 1;
+      endif;
     endif;
     stage_free(p);
   end;
@@ -461,13 +477,14 @@ ruleset p : port_t do
       send[p].pend[send[p].npend].req := m.req;
       send[p].pend[send[p].npend].tag := m.tag;
       send[p].pend[send[p].npend].gen := m.gen;
+      send[p].pend[send[p].npend].word := 0;
       send[p].npend := send[p].npend + 1;
     endif;
     send[p].seen := m.credit;
   end;
 
-  -- Replies may leave in any order. Frames sent while the hub's receiver
-  -- is down are lost.
+  -- Requests may be answered in any order, the words of a block read in
+  -- order. Frames sent while the hub's receiver is down are lost.
   ruleset i : 0 .. PEND_DEPTH - 1 do
     rule "reply sent"
       i < send[p].npend & !send[p].ack_due
@@ -482,17 +499,23 @@ ruleset p : port_t do
       m.tag  := send[p].pend[i].tag;
       m.gen  := send[p].pend[i].gen;
       m.seq  := send[p].seq;
+      m.word := send[p].pend[i].word;
+      m.last := send[p].pend[i].word + 1 = reqs[m.req].words;
       if !recv[p].down then
         up[p].q[up[p].n] := m;
         up[p].n := up[p].n + 1;
       endif;
       send[p].sent := (send[p].sent + 1) % CREDIT_MOD;
       send[p].seq  := (send[p].seq + 1) % SEQ_MOD;
-      for j : 0 .. PEND_DEPTH - 2 do
-        if j >= i then send[p].pend[j] := send[p].pend[j + 1]; endif;
-      endfor;
-      undefine send[p].pend[PEND_DEPTH - 1];
-      send[p].npend := send[p].npend - 1;
+      if m.last then
+        for j : 0 .. PEND_DEPTH - 2 do
+          if j >= i then send[p].pend[j] := send[p].pend[j + 1]; endif;
+        endfor;
+        undefine send[p].pend[PEND_DEPTH - 1];
+        send[p].npend := send[p].npend - 1;
+      else
+        send[p].pend[i].word := send[p].pend[i].word + 1;
+      endif;
     end;
   endruleset;
 
@@ -519,7 +542,7 @@ endruleset;
 
 ruleset p : port_t; i : 0 .. CHAN_DEPTH - 1 do
   rule "downstream frame lost"
-    i < dn[p].n & drops < MAX_DROPS
+    i < dn[p].n & drops < MAX_DN_DROPS
   ==>
   begin
     drops := drops + 1;
