@@ -162,3 +162,23 @@ The cases of the second review are listed in the table below.
      - Upstream replies paced at least ``REPLY_PACE`` frames apart, set from
        the uplink round trip
      - ``top_sc_uplink_long``, ``top_fair`` with ``+flood=1``
+   * - R-7
+     - Four reply frames lost in a row on one port left no sequence gap
+       (modulo 4, window 8), and the next words of a block read were
+       appended in the wrong places
+     - High
+     - Sequence number modulo 8 in three bits, status in three bits. A
+       burst of a whole window leaves the far end without credit and ends in
+       a timeout (``doc/slow_control.rst`` Section 5.2)
+     - ``make model`` (message model with block reads and three lost
+       frames), ``reply_burst``, ``reply_burst_up``
+   * - R-8
+     - With pacing at 100 m, two flood replies loaded into the reply and send
+       registers stood in front of another domain's reply for a pace each,
+       adding 16 frames to its 99th-percentile latency
+     - High
+     - Pacing removed. Each domain holds at most ``REPLY_SHARE`` upstream
+       credits, counted from the pick, and only a domain with a free credit
+       is picked (``doc/slow_control.rst`` Section 8.2)
+     - ``top_sc_uplink_long``, ``top_sc_uplink_short``, ``uplink_lengths``,
+       ``share``

@@ -10,7 +10,8 @@ hub's request pool, admitted once a reply cell is reserved for it, and sent on
 its downstream port with a link tag and generation of that port. The reply
 comes back on the same port, is staged in the port's receive window, matched
 to its request by tag and generation, written into the shared reply buffer and
-sent upstream in deficit round robin order over the domains. Every request
+sent upstream in deficit round robin order over the domains, each domain
+holding at most its share of the upstream reply credits. Every request
 ends with exactly one final reply to the parent, either the answer of the far
 end or a status made by the hub itself.
 
@@ -31,6 +32,8 @@ Reply buffer                2048 x 32    512 x 32
 Reply cells (two words)     1024         256
 Staging window per port     8            4
 Upstream reply window       8            8
+Reply sequence modulus      8            8
+Upstream share (reset)      4            4
 Request pool                16           16
 ==========================  ===========  ===========
 
@@ -87,11 +90,16 @@ Frame       Bits     Field
 ==========  =======  ===============================================
 REPLY_HEAD  [21:18]  Link tag of the request
 REPLY_HEAD  [17:16]  Generation of the request
-REPLY_HEAD  [15:14]  Sequence number of the reply on this link
-REPLY_HEAD  [13:10]  Status
+REPLY_HEAD  [15:13]  Sequence number of the reply on this link
+REPLY_HEAD  [12:10]  Status
 REPLY_HEAD  [9:0]    Data [31:22]
 REPLY_BODY  [21:0]   Data [21:0]
 ==========  =======  ===============================================
+
+The layout is the same on every link, from an endpoint to its hub and from a
+hub to its parent. The sequence number counts modulo 8, which is at least the
+reply window of every link, so that every burst of lost replies is detected
+(Section 5.2). The status takes three bits because all eight codes fit.
 
 The status codes are listed below. Every status except ST_OK_MORE is final
 and frees the link tag.
@@ -202,7 +210,8 @@ Word    Bits      Field
 0       [31:0]    Data
 1       [31:28]   Upstream link tag
 1       [27:26]   Upstream generation
-1       [25:22]   Status
+1       [25]      Zero
+1       [24:22]   Status
 1       [21:12]   Next cell of the list
 1       [11:0]    Zero
 ======  ========  ===========================
@@ -268,16 +277,26 @@ sent on the port. The far end keeps its own count of replies sent and may
 start a reply only while (sent - credit) mod 16 is below the window, taking
 the credit from the last frame that passed CRC.
 
-The far end numbers its replies modulo 4. The hub expects the next number.
-A head whose number is k ahead shows that k replies were lost to CRC errors,
-and k entries are counted as freed. A discarded head counts as one lost reply.
+The far end numbers its replies modulo 8. The hub expects the next number.
+A head whose number is k ahead (k from 1 to 7) shows that k replies were lost
+to CRC errors, and k entries are counted as freed. A discarded head counts as
+one lost reply.
 
 A lost reply fails the port as a link loss does (Section 7). Without it, the
 words of a block read that follow a lost word would take the wrong places, and
-a late word could match a request that reuses the tag. Four or more replies
-lost in a row are not seen. Their credits stay missing until the requests time
-out, and a block read can then return words in the wrong places. The chance
-is that of four frame errors in a row on one port.
+a late word could match a request that reuses the tag.
+
+Every loss is detected, because a reply needs a credit and a credit is
+returned only for a reply that the hub has received or counted as lost. A far
+end can therefore lose at most a window of replies in a row before it stops.
+A burst shorter than the window leaves a gap of 1 to 7, which the next reply
+shows. A burst of a whole window leaves the far end without credit, so no
+reply follows it and the port timer completes every outstanding request with
+ST_TIMEOUT (Section 7). A longer burst cannot occur without a credit reset,
+which restarts the numbering. The window of a link must never exceed the
+modulus of 8. An earlier layout numbered replies modulo 4 with a window of 8,
+and four replies lost in a row then put the following words of a block read
+in the wrong places (Section 11).
 
 6 Credit Reset
 ==============
@@ -338,27 +357,101 @@ ahead of it.
 8.1 Deficit round robin
 -----------------------
 
-The reader picks the next domain by deficit round robin. A reply costs 16. A
-domain with replies in its list may send one reply per visit when its deficit
-is at least 16. When no domain with replies has enough deficit, every domain
+The reader picks the next domain by deficit round robin among the eligible
+domains. A domain is eligible when its list holds a reply, it holds fewer
+upstream credits than its share and a credit is free (Section 8.2). A reply
+costs 16. An eligible domain may send one reply per visit when its deficit
+is at least 16. When no eligible domain has enough deficit, every domain
 with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
 one cycle. A domain without replies has its deficit cleared. Over a long busy
 period every domain gets a share of replies in proportion to its weight, and
 one domain can delay another by at most one reply per round.
 
-8.2 Credits and pacing
+8.2 Credits and shares
 ----------------------
 
 The hub offers a reply body right after its head was taken, and the upstream
 lane must take it in the next frame (Section 2.2). The hub sends a reply
 upstream only while (sent - credit) mod 16 is below 8, with the credit from
 the last upstream-lane frame that passed CRC. The parent must therefore stage
-8 replies on the port that faces the hub. The sequence
-number is the hub's own count of replies sent, modulo 4. The starts of two
-replies are at least ``glb.reply_pace`` frames apart (0 and 1 do not pace).
-Software sets the pace from the uplink round trip as ceil(loop / 8).
+8 replies on the port that faces the hub. The sequence number is the hub's
+own count of replies sent, modulo 8.
 
-8.3 Credit reset from the parent
+A domain may hold at most ``glb.reply_share`` of the 8 credits (0 counts as
+8). A reply holds a credit of its domain from the cycle the reader picks it
+until the parent returns the credit. The reader keeps the state below.
+
+=================  ==========================  ================================
+State              Size                        Use
+=================  ==========================  ================================
+``up_owner``       8 x DOM_W bits              Domain of each reply picked,
+                                               indexed by picked count mod 8
+``up_picked``      4 bits                      Replies picked, mod 16
+``up_retired``     4 bits                      Credits returned and retired,
+                                               mod 16
+``up_held``        NUM_DOMAINS x 4 bits        Credits held per domain
+=================  ==========================  ================================
+
+A pick writes the domain into ``up_owner`` at ``up_picked``, steps
+``up_picked`` and the domain's ``up_held``. While ``up_retired`` differs from
+the parent's credit count, one entry is retired per cycle: the domain found in
+``up_owner`` at ``up_retired`` has its ``up_held`` decreased, and
+``up_retired`` steps. A credit is free while (``up_picked`` - credit) mod 16
+is below 8, so a picked reply never waits for a credit and its head is sent
+as soon as the lane takes it. Retiring one entry per cycle can lag a jump of
+the credit count after lost frames by a few cycles, which only delays picks.
+Replies that the reader skips after a reset from the parent (Section 8.4) are
+not picked and take no credit.
+
+There is no pacing. The reply register and the reply on the lane are the only
+replies that can stand in front of a reply picked later.
+
+8.3 Latency under a flood
+-------------------------
+
+A domain that floods holds at most its share of the credits, and the other
+domains hold the rest between them. A reply of another domain is picked in
+the next visit of the round robin, and waits for at most the reply on the
+lane and the reply in the reply register (4 frames). It also waits for a
+credit when its own domain already holds 8 minus the share, that is when the
+domain starts replies more often than once every L / (8 - share) frames,
+where L is the credit loop of the uplink in frames.
+
+The credit loop is the time from a reply head leaving the hub to its credit
+reaching the reader. It contains both fiber passes (0.196 frames per metre
+each), the serializer, deserializer and frame delays of both ends (about 2.4
+frames), the parent's staging time (4 frames in the testbench) and the hub's own
+receive and send pipelines (taken as 3 frames, not measured). The estimate for
+the lengths of the uplink tests is given below, with the credits held by a
+domain that starts one reply every 16 frames, against the 4 credits left by a
+flood at the reset share.
+
+===========  =============  ===================  ============
+Uplink       Credit loop L  Held by a 16-frame   Credits left
+                            domain, ceil(L/16)   by a flood
+===========  =============  ===================  ============
+1 m          10 frames      1                    4
+20 m         18 frames      2                    4
+50 m         29 frames      2                    4
+73.5 m       39 frames      3                    4
+100 m        49 frames      4                    4
+===========  =============  ===================  ============
+
+Such a domain never waits for a credit while L is at most 64 frames (about
+150 m). A flood then raises its reply latency by the reply on the lane and
+the reply in the reply register only, as on a 1 m uplink today, which is
+within the limit of 8 frames at every length. A share below 4
+leaves more credits to the other domains and lowers the flood's own rate on
+long uplinks to share / L replies per frame.
+
+Before this change, the reply register and the send register were loaded by
+the round robin whatever the credit, and ``glb.reply_pace`` spaced every
+reply start by ceil(L / 8) frames. Behind a flood, a reply of another domain
+then waited for up to two flood replies that had been loaded ahead of it,
+each held for a pace of 6 frames at 100 m, so the added latency grew with the
+uplink length (Section 12).
+
+8.4 Credit reset from the parent
 --------------------------------
 
 On a CREDIT_RESET with a new identifier the hub applies Section 6 as the far
@@ -366,9 +459,12 @@ end. Requests not yet answered are marked as orphans. An orphan that has not
 been admitted is dropped, and the final reply of an orphan already sent
 downstream is discarded with its cells released. Replies already in the
 buffer are skipped by the reader without being sent. A reply whose head has
-left is completed with its body, and then CREDIT_ACK is sent.
+left is completed with its body, and then CREDIT_ACK is sent. The reset
+clears ``up_held`` of every domain and sets ``up_picked`` and ``up_retired``
+to the base plus 8, so that no credit is free until the parent has seen the
+ack.
 
-8.4 Reset
+8.5 Reset
 ---------
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
@@ -435,8 +531,12 @@ The settings below must hold for the guarantees of this chapter.
 
 The protocol was checked with two Murphi models before the RTL was written
 (the models and their limits are described next to them). The message model
-covers one link with two domains, two tags, two requests, a window of two,
-lossy frames, timeouts, link loss and credit resets. The pipeline model covers
+covers one link with two domains, two tags, two requests of one or two words,
+a window of two with a sequence modulus of two (the window equals the modulus,
+as in the large build), up to three lost frames (the window plus one, at most
+one of them downstream), the timeout of a port that can make no more
+progress, one link loss and credit resets. A run with an early timeout as
+well did not finish within the five minutes that ``make model`` allows. The pipeline model covers
 two ports, two domains, two pool entries, five cells, block reads of two words
 and the write and read stages of Section 4.3, cycle by cycle.
 
@@ -445,7 +545,7 @@ The results of the runs are given below.
 =====================  ==================  ===================================================
 Model                  States              Result
 =====================  ==================  ===================================================
-Message model          572,961             No error
+Message model          3,597,010           No error
 Pipeline model         70,295              No error
 =====================  ==================  ===================================================
 
@@ -480,6 +580,21 @@ model was run again with a lost reply failing the port.
      - The body follows its head in the next frame, and a head is held for one frame only.
    * - A block read ended early by a lost word freed its tag, and its remaining words matched the next request on that tag.
      - A lost reply fails the port, so the generation steps and the far end discards the rest.
+
+The message model was then given block reads, with the position of each word
+checked where the hub appends it, and bursts of lost frames up to the window
+plus one. With a sequence modulus below the window (modulus 1 and window 2,
+the smallest case of the former modulus 4 and window 8) it found the fault
+below, and Sections 2.2 and 5.2 were changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Decision
+   * - A single read and a two-word block read were outstanding. Word 0 of the block read was lost, word 1 showed no sequence gap and was appended as word 0 (burst of a multiple of the modulus).
+     - The sequence number counts modulo 8, at least the window of every link, and a burst of a whole window ends in a timeout because the far end has no credit left. The case is the test ``reply_burst`` (Section 12).
 
 12 Verification
 ===============
@@ -529,8 +644,56 @@ Reply latency p99, with a flood       25 frames               23 frames
 ====================================  ======================  ======================
 
 The fairness and flood tests use a parent that returns credits at once, so the
-credit loop of a long uplink and the pacing of Section 8.2 are not covered by
-them.
+credit loop of a long uplink is not covered by them.
+
+The tests below are specified for the sequence modulus of Section 5.2 and the
+credit shares of Section 8.2. They are not written yet, and the figures above
+were measured before those changes.
+
+=================  ===========================================================
+Test               Checks
+=================  ===========================================================
+reply_burst        On one port during a 16-word block read, k reply heads in
+                   a row lost, for k from 1 to the window, then k bodies in a
+                   row. Every word is at its place or the request ends with
+                   ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole window ends
+                   in ST_TIMEOUT, and clean traffic then completes (model
+                   counterexample 4).
+reply_burst_up     The parent model loses k upstream reply frames in a row
+                   from the hub, k from 1 to 8, during block reads. The
+                   parent model completes or fails each request as a hub
+                   does, and no word is out of place.
+share              Shares 1 to 8 with a parent that returns credits after 40
+                   frames. No domain holds more credits than its share (bound
+                   checker), and a flooded and an idle domain both get
+                   replies through.
+uplink_lengths     The top-level flood test at 1, 20, 50, 73.5 and 100 m,
+                   added latency of domain 1 within 8 frames at each length.
+=================  ===========================================================
+
+The latency of the top-level flood test counts from the request head at the
+hub's upstream pins to the reply body at the same pins, so the parent's
+request queue and the uplink fiber are outside it. Of the stages inside, only
+the wait of the upstream sender depends on the uplink length, through the
+credits and the pace. The added latency of domain 1 before the change of
+Section 8.2 was estimated from the pace (ceil(L / 8) frames, at least the
+2 frames of a reply) over the flood reply on the lane, the flood reply in the
+send register and its own start. The per-stage times were not measured,
+because the probe build did not finish on the shared machine.
+
+===========  ====  ===========================  ==================
+Uplink       Pace  Added latency, estimate      Measured p99 rise
+===========  ====  ===========================  ==================
+1 m          1     up to 6 frames               within 8
+20 m         2     up to 6 frames               not run
+50 m         4     up to 12 frames              not run
+73.5 m       5     up to 15 frames              not run
+100 m        6     up to 18 frames              16 frames
+===========  ====  ===========================  ==================
+
+The measured column is the outcome of ``dv/tb/run.sh top_sc_uplink_short 1``
+and ``dv/tb/run.sh top_sc_uplink_long 1`` as recorded in
+``dv/known_failures.txt``. Neither was run again for this section.
 
 13 Formal Check
 ===============
@@ -551,3 +714,10 @@ steps take much longer and were not completed. The unbounded task ``prove``
 with the forwarder included, found the fault in the release count of a block
 read completed at once by the hub (Section 3.1), which is fixed and covered by
 the ``errors`` test.
+
+The credit shares of Section 8.2 sit in the sender and hold no cell, so the
+properties above do not change with them. The shares add two properties for
+the bound checker of ``nsk_sc_merge``: the sum of ``up_held`` over the domains
+equals (``up_picked`` - ``up_retired``) mod 16 and is at most 8, and no
+domain holds more than its share except after a lower share is written. These
+are not yet in the checker or the harness.
