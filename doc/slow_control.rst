@@ -540,7 +540,8 @@ well did not finish within the five minutes that ``make model`` allows. The pipe
 two ports, two domains, two pool entries, five cells, block reads of two words
 and the write and read stages of Section 4.3, cycle by cycle.
 
-The results of the runs are given below.
+The results of the last ``make model`` run are given below. The message model
+took 127 s.
 
 =====================  ==================  ===================================================
 Model                  States              Result
