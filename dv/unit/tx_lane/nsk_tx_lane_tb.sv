@@ -529,9 +529,11 @@ module nsk_tx_lane_tb #(
   logic [PENDING_W-1:0] pending_upset_value;
   int                   upsets_seen = 0;
 
+  int                   fatal_seen = 0;
+
   always @(posedge clk_core) begin
     if (rst_core_n && tx.upset) upsets_seen++;
-    if (rst_core_n && tx.upset_fatal) fail("uncorrectable upset reported for a single copy");
+    if (rst_core_n && tx.upset_fatal) fatal_seen++;
   end
 
   // The force is released at once, so the copy keeps the inverted value
@@ -556,6 +558,19 @@ module nsk_tx_lane_tb #(
         release dut.u_pending.copy_c;
       end
     endcase
+  endtask
+
+  // Copies a and b hit in different bits of an idle register: no two copies
+  // agree, yet the vote keeps its value
+  task automatic upset_two_copies();
+    @(posedge clk_core);
+    #1;
+    pending_upset_value = dut.u_pending.copy_a ^ PENDING_W'(1);
+    force dut.u_pending.copy_a = pending_upset_value;
+    release dut.u_pending.copy_a;
+    pending_upset_value = dut.u_pending.copy_b ^ PENDING_W'(2);
+    force dut.u_pending.copy_b = pending_upset_value;
+    release dut.u_pending.copy_b;
   endtask
 
   // ===========================================================================
@@ -721,6 +736,16 @@ module nsk_tx_lane_tb #(
       cycles(4);
       if (upsets_seen - upsets_before != 3)
         fail($sformatf("%0d upsets reported, 3 made", upsets_seen - upsets_before));
+      if (fatal_seen != 0) fail("uncorrectable upset reported for single copies");
+
+      // Two copies hit while no update waits: reported as uncorrectable,
+      // and the lane carries on with the settings it has
+      if (tx.eq_pending) fail("update still pending before the double upset");
+      upset_two_copies();
+      cycles(2 * 20);
+      if (fatal_seen != 1) fail($sformatf("%0d uncorrectable upsets reported, 1 made", fatal_seen));
+      if (tx.eq_pending) fail("double upset raised a pending update");
+      if (tx.applied_fine !== 8'd93) fail("double upset changed the fine code");
     end
     report("pending_update_upsets", e0);
 
