@@ -374,3 +374,108 @@ The following parts of the plan do not exist yet:
 * make targets that collect every figure. ``make latency`` and
   ``make cal_spread`` print theirs, the others are read from the test logs;
 * tests of the large build, which runs only the harness smoke test.
+
+9 Upset Injection
+=================
+
+9.1 Registry
+------------
+
+Every ``nsk_tmr_reg`` instance has the checker ``nsk_tmr_reg_chk`` bound to
+it as ``u_tmr_chk`` through ``rtl/nsk_chk.f``, so the hook exists in every
+simulation that compiles the checkers and never in the product. At time 0
+each checker adds its register to the class ``nsk_upset_pkg::registry``
+(``rtl/chk/nsk_upset_pkg.sv``) with the hierarchical path of the
+``nsk_tmr_reg`` instance and its width. The order of registration is not
+defined, so a test must look registers up by path. The members of the
+registry are listed below. All of them are static.
+
+.. list-table:: Registry members
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Member
+     - Use
+   * - ``size()``
+     - Number of registered registers
+   * - ``name(index)``, ``width(index)``
+     - Path and width of one register, index 0 to ``size() - 1``
+   * - ``find(path)``
+     - Index of the register with exactly this path, or -1
+   * - ``match(text, found)``
+     - Fills the queue ``found`` with the index of every register whose path
+       contains ``text``
+   * - ``flip(index, copy, bit_index)``
+     - Queues an inversion of bit ``bit_index`` of copy ``COPY_A``,
+       ``COPY_B`` or ``COPY_C``. Returns 0 and queues nothing if the index or
+       bit is out of range
+   * - ``injections``
+     - Injection events applied so far, one per register per falling edge
+   * - ``single_injections``, ``multi_injections``
+     - Events that changed one copy, and two or three copies
+   * - ``events[index]``
+     - Injection events applied to one register
+   * - ``log``
+     - One ``flip_record_t`` (``sim_time``, ``index``, ``copy``,
+       ``bit_index``) per inverted bit, in order
+
+A path is the testbench path of the register, for example
+``nsk_tb_top.dut.u_regs.g_lane[5].u_port.g_down.u_steer`` for the
+steering bits of port 5. The register block contains the registers of
+``doc/registers.rst`` Section 3.1 (``u_glb``, ``g_dom[d].u_dom`` and
+``g_lane[p].u_port`` below ``u_regs``). The lock state machine of each
+receive lane (``u_state`` in ``nsk_rx_lane``), the state of ``nsk_time``
+(``u_time.u_state``) and the automatic fence state of ``nsk_dom``
+(``u_dom.u_autofence``) are ``nsk_tmr_reg`` instances with ``load`` tied
+high and are reached the same way. Other units that triplicate their state machines with
+``nsk_tmr_reg`` join the registry without any change to the hook.
+
+9.2 Timing
+----------
+
+Every flip queued for a register is applied at the first falling edge of
+that register's clock after the call, all together. Two copies are upset in
+one event by two calls in the same time step. A call made in the time step of
+a falling edge may wait for the next one, so a test should call ``flip``
+after a rising edge (``@(posedge clk_core); #1``). The copy holds the
+inverted value until the next rising edge, which rewrites all copies from the
+vote. The effect of one event is given in the table below.
+
+.. list-table:: Effect of an injection event
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Flips
+     - Value after the rising edge
+     - Counted in
+   * - One copy, any bits
+     - unchanged
+     - ``VOTE_REPAIRS``
+   * - Two or three copies, no bit in more than one copy
+     - unchanged
+     - ``VOTE_FATALS``
+   * - One bit in two copies
+     - that bit inverted
+     - ``VOTE_REPAIRS``
+   * - One bit in all three copies
+     - that bit inverted
+     - nothing
+
+For a register of the register block, ``VOTE_REPAIRS``, ``VOTE_FATALS``,
+``UPSET_STATUS`` and the interrupt bits have changed after the second
+rising edge that follows the falling edge of the flip. Injection events in
+different registers at the same falling edge count once, and events at
+different falling edges count separately. A register of another unit is
+counted only once that unit drives its upset pulses, which are tied low in
+``nsk_top`` for the lanes, calibration and slow-control units. The time and
+domain pulses are connected.
+
+9.3 Assertions
+--------------
+
+The checker asserts that a difference between the copies is gone at the next
+rising edge unless the hook injected again in between, and that after a
+single upset the vote equals the value written at the previous edge. The
+second assertion is not checked in the cycle after an event that changed two
+or three copies. A test that forces a copy itself in two consecutive cycles
+breaks the first assertion.
