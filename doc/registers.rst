@@ -7,10 +7,11 @@ Register Map
 
 The register block is an APB4 slave on ``clk_core`` with a 12-bit byte
 address and 32-bit registers. The same registers are reached in-band by
-slow-control requests routed to the hub itself (route 63). Configuration that
-steers traffic is held in three copies with a majority vote, and every other
-register is a single copy. Error and event counters saturate, and interrupt
-status bits drive the single ``irq`` output through an enable mask.
+slow-control requests routed to the hub itself (route 63). Every setting that
+software writes is held in three copies with a majority vote (Section 3).
+Command pulses, status and counters are single copies. Error and event
+counters saturate, and interrupt status bits drive the single ``irq`` output
+through an enable mask.
 
 The address space is divided into four regions, listed in the table below.
 
@@ -119,30 +120,111 @@ never delayed by in-band requests.
 3 Voted Registers
 =================
 
-The fields below are held in three copies, each rewritten from the majority
-vote in every cycle in which the field is not written. A single upset copy is
-therefore repaired at the next clock edge, and the value seen by the hub never
-changes. Every cycle in which any two copies differ increments
-``VOTE_REPAIRS`` and sets the ``VOTE_REPAIR`` interrupt.
+3.1 Vote and Repair
+-------------------
 
-The voted fields are listed in the table below.
+Each voted register is an ``nsk_tmr_reg`` with three copies. The value seen by
+the hub and returned by a read is the bitwise majority of the copies. In every
+cycle in which the register is not written, each copy is rewritten from that
+vote, so an upset of one copy is repaired at the next clock edge and the
+voted value does not change. A write loads all three copies.
+
+The voted fields are listed in the table below. The block holds 16 global
+voted registers, 4 per port, 1 for the upstream lane and 3 per domain, which
+is 229 registers in the large build and 73 in the small build.
 
 .. list-table:: Voted fields
    :header-rows: 1
-   :widths: 35 65
+   :widths: 32 68
 
    * - Register
      - Fields
+   * - ``IRQ_ENABLE``
+     - All enable bits
+   * - ``LINK_CTRL``
+     - ``LOCK_GOOD``, ``LOSS_BAD``
    * - ``FC_CTRL``
      - ``POS_LIMIT``
    * - ``FENCE_THRESH``
      - ``VALUE``
+   * - ``TIME_CTRL``
+     - ``AUTO_SYNC``, ``AUTO_RESYNC``
+   * - ``TQ_FIRE_LO``, ``TQ_FIRE_HI``
+     - ``VALUE`` (one register of 48 bits)
+   * - ``TQ_CMD``
+     - ``MASK``, ``CODE``
+   * - ``DDMTD_OFFSET``
+     - ``VALUE``
+   * - ``CAL_TARGET``
+     - ``VALUE``
+   * - ``CAL_PORTS_LO``, ``CAL_PORTS_HI``
+     - ``MASK`` (one register of ``NUM_PORTS`` bits)
+   * - ``EQ_PORT``
+     - ``PORT``
+   * - ``EQ_FRAME_LO``, ``EQ_FRAME_HI``
+     - ``VALUE`` (one register of 48 bits)
+   * - ``EQ_SETTING``
+     - ``DEPTH``, ``PARITY``, ``FINE``
+   * - ``REPLY_PACE``
+     - ``FRAMES``
+   * - ``POOL_CELLS``
+     - ``CELLS``
+   * - ``SC_TIMEOUT``
+     - ``CYCLES``
    * - ``DOM_CTRL``
-     - ``BCAST_ACCEPT``
+     - ``BCAST_ACCEPT``, ``WEIGHT``, ``MIN_CELLS``
    * - ``DOM_THRESH``
      - ``THROTTLE_ON``, ``THROTTLE_OFF``, ``CLEAR_LEVEL``
+   * - ``DOM_HOLDOFF``
+     - ``FRAMES``
    * - ``PORT_CTRL``
-     - ``ENABLE``, ``FENCE``, ``DMASK``
+     - ``ENABLE``, ``FENCE`` and ``DMASK`` in one register, ``QUOTA`` in a
+       second, ``CAP_FORCE`` and ``CAP_FALL`` in a third. The upstream block
+       has only the third
+   * - ``PORT_ASYM``
+     - ``VALUE``
+
+3.2 Upset Reporting
+-------------------
+
+An upset is reported when the copies of a register differ. It is corrected
+when two copies agree and uncorrectable when all three copies differ from one
+another. In the uncorrectable case the bitwise vote is still written back, and
+it holds the right value when the upsets hit different bits. When the same
+bit is upset in two copies, those copies outvote the third, the register
+takes the upset value, and the event is reported as corrected.
+
+Other units report upsets of their own voted state on ``nsk_stat_if`` by
+one-cycle pulses (``<group>_upset``, and ``<group>_upset_fatal`` for an
+uncorrectable one). A pulse with its fatal line high counts as uncorrectable
+only. Every source belongs to one of the three groups listed below.
+
+.. list-table:: Upset groups
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Group
+     - Sources
+   * - Global
+     - Voted global registers, ``time_upset``, ``cal_upset``
+   * - Domain
+     - Voted domain registers, ``dom_upset``
+   * - Port
+     - Voted port and upstream registers, ``lane_upset``, ``sc_fwd_upset``,
+       ``sc_merge_upset``
+
+A cycle in which copies differ is one event. ``VOTE_REPAIRS`` counts cycles
+with at least one corrected upset and ``VOTE_FATALS`` counts cycles with at
+least one uncorrectable upset, so upsets of several registers in the same
+cycle count once. A single upset of one copy counts once, however many bits
+of that copy it changed, because it is repaired at the next edge. A pulse
+held high for n cycles counts n times.
+
+Each event sets the bit of its group in ``UPSET_STATUS`` and the
+``VOTE_REPAIR`` or ``VOTE_FATAL`` interrupt. The counters, the status and
+the interrupt status change at the second rising edge after the upset, one
+cycle later than for the other interrupt sources, because the group flags
+are registered.
 
 4 Global Registers
 ==================
@@ -201,7 +283,7 @@ addresses.
      - ``VOTE_REPAIRS``
      - WC
      - 0x00000000
-     - Cycles with a voted copy repaired
+     - Cycles with a corrected upset (Section 3)
    * - 0x020
      - ``TIME_CTRL``
      - RW, W1P
@@ -227,6 +309,16 @@ addresses.
      - WC
      - 0x00000000
      - Time message mismatches
+   * - 0x034
+     - ``UPSET_STATUS``
+     - W1C
+     - 0x00000000
+     - Upset groups (Section 3)
+   * - 0x038
+     - ``VOTE_FATALS``
+     - WC
+     - 0x00000000
+     - Cycles with an uncorrectable upset (Section 3)
    * - 0x040
      - ``TQ_FIRE_LO``
      - RW
@@ -425,6 +517,36 @@ are not repeated here.
      - ``AUTO_RESYNC``
      - 0
      - Reloads the counter on a mismatch
+   * - ``UPSET_STATUS``
+     - [0]
+     - ``GLOBAL``
+     - 0
+     - W1C. Corrected upset in the global group
+   * - ``UPSET_STATUS``
+     - [1]
+     - ``DOMAIN``
+     - 0
+     - W1C. Corrected upset in the domain group
+   * - ``UPSET_STATUS``
+     - [2]
+     - ``PORT``
+     - 0
+     - W1C. Corrected upset in the port group
+   * - ``UPSET_STATUS``
+     - [8]
+     - ``GLOBAL_FATAL``
+     - 0
+     - W1C. Uncorrectable upset in the global group
+   * - ``UPSET_STATUS``
+     - [9]
+     - ``DOMAIN_FATAL``
+     - 0
+     - W1C. Uncorrectable upset in the domain group
+   * - ``UPSET_STATUS``
+     - [10]
+     - ``PORT_FATAL``
+     - 0
+     - W1C. Uncorrectable upset in the port group
    * - ``TIME_STATUS``
      - [1:0]
      - ``STATE``
@@ -550,7 +672,7 @@ A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ============
 
 Each interrupt source sets its bit in ``IRQ_STATUS`` in the cycle after its
-event. ``irq`` is high in the cycle after any bit is set in both
+event, and the upset sources one cycle later (Section 3.2). ``irq`` is high in the cycle after any bit is set in both
 ``IRQ_STATUS`` and ``IRQ_ENABLE``, and it stays high until those bits are
 cleared or disabled. The sources are listed in the table below.
 
@@ -602,7 +724,10 @@ cleared or disabled. The sources are listed in the table below.
      - An equalization update was applied
    * - 13
      - ``VOTE_REPAIR``
-     - Copies of a voted register differed and were repaired
+     - A corrected upset in any group
+   * - 14
+     - ``VOTE_FATAL``
+     - An uncorrectable upset in any group
 
 6 Domain Registers
 ==================

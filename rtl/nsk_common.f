@@ -40,6 +40,7 @@ rtl/units/nsk_agg.sv
 rtl/units/nsk_sc_fwd.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
+rtl/units/nsk_regs_upset.sv
 rtl/units/nsk_regs_port.sv
 rtl/units/nsk_regs_dom.sv
 rtl/units/nsk_regs_glb.sv

@@ -22,13 +22,17 @@ GLOBAL = [
     ("LINK_CTRL", 0x010, "Lane lock thresholds", [("LOCK_GOOD", 7, 0), ("LOSS_BAD", 15, 8)]),
     ("FC_CTRL", 0x014, "Fast-control settings", [("POS_LIMIT", 1, 0)]),
     ("FENCE_THRESH", 0x018, "Automatic fence threshold", [("VALUE", 15, 0)]),
-    ("VOTE_REPAIRS", 0x01C, "Voted register repairs", [("COUNT", 15, 0)]),
+    ("VOTE_REPAIRS", 0x01C, "Corrected upsets", [("COUNT", 15, 0)]),
     ("TIME_CTRL", 0x020, "Time control",
      [("SYNC", 0, 0), ("AUTO_SYNC", 1, 1), ("AUTO_RESYNC", 2, 2)]),
     ("TIME_STATUS", 0x024, "Time status", [("STATE", 1, 0)]),
     ("TIME_COUNT_LO", 0x028, "Frame count, bits 31 to 0", [("VALUE", 31, 0)]),
     ("TIME_COUNT_HI", 0x02C, "Frame count, bits 47 to 32", [("VALUE", 15, 0)]),
     ("TIME_MISMATCHES", 0x030, "Time message mismatches", [("COUNT", 15, 0)]),
+    ("UPSET_STATUS", 0x034, "Upsets of voted state by group",
+     [("GLOBAL", 0, 0), ("DOMAIN", 1, 1), ("PORT", 2, 2), ("GLOBAL_FATAL", 8, 8),
+      ("DOMAIN_FATAL", 9, 9), ("PORT_FATAL", 10, 10)]),
+    ("VOTE_FATALS", 0x038, "Uncorrectable upsets", [("COUNT", 15, 0)]),
     ("TQ_FIRE_LO", 0x040, "Timed command fire frame, bits 31 to 0", [("VALUE", 31, 0)]),
     ("TQ_FIRE_HI", 0x044, "Timed command fire frame, bits 47 to 32", [("VALUE", 15, 0)]),
     ("TQ_CMD", 0x048, "Timed command insert", [("MASK", 7, 0), ("CODE", 15, 8)]),
@@ -61,7 +65,7 @@ GLOBAL = [
 IRQ_BITS = [
     "TIME_MISMATCH", "TQ_LATE", "TQ_REJECT", "PHASE_MOVED", "LANE_LOST", "AUTOFENCE",
     "EQ_CANCEL", "EQ_PARITY", "CAL_DONE", "CAL_ERROR", "SC_TIMEOUT", "CAP_SWITCH",
-    "EQ_DONE", "VOTE_REPAIR",
+    "EQ_DONE", "VOTE_REPAIR", "VOTE_FATAL",
 ]
 
 DOMAIN = [

@@ -64,7 +64,7 @@
 #define NSK_FENCE_THRESH_VALUE_SHIFT                 0u
 #define NSK_FENCE_THRESH_VALUE_MASK                  0x0000FFFFu
 
-/* Voted register repairs */
+/* Corrected upsets */
 #define NSK_VOTE_REPAIRS                             0x01Cu
 #define NSK_VOTE_REPAIRS_COUNT_SHIFT                 0u
 #define NSK_VOTE_REPAIRS_COUNT_MASK                  0x0000FFFFu
@@ -97,6 +97,26 @@
 #define NSK_TIME_MISMATCHES                          0x030u
 #define NSK_TIME_MISMATCHES_COUNT_SHIFT              0u
 #define NSK_TIME_MISMATCHES_COUNT_MASK               0x0000FFFFu
+
+/* Upsets of voted state by group */
+#define NSK_UPSET_STATUS                             0x034u
+#define NSK_UPSET_STATUS_GLOBAL_SHIFT                0u
+#define NSK_UPSET_STATUS_GLOBAL_MASK                 0x00000001u
+#define NSK_UPSET_STATUS_DOMAIN_SHIFT                1u
+#define NSK_UPSET_STATUS_DOMAIN_MASK                 0x00000002u
+#define NSK_UPSET_STATUS_PORT_SHIFT                  2u
+#define NSK_UPSET_STATUS_PORT_MASK                   0x00000004u
+#define NSK_UPSET_STATUS_GLOBAL_FATAL_SHIFT          8u
+#define NSK_UPSET_STATUS_GLOBAL_FATAL_MASK           0x00000100u
+#define NSK_UPSET_STATUS_DOMAIN_FATAL_SHIFT          9u
+#define NSK_UPSET_STATUS_DOMAIN_FATAL_MASK           0x00000200u
+#define NSK_UPSET_STATUS_PORT_FATAL_SHIFT            10u
+#define NSK_UPSET_STATUS_PORT_FATAL_MASK             0x00000400u
+
+/* Uncorrectable upsets */
+#define NSK_VOTE_FATALS                              0x038u
+#define NSK_VOTE_FATALS_COUNT_SHIFT                  0u
+#define NSK_VOTE_FATALS_COUNT_MASK                   0x0000FFFFu
 
 /* Timed command fire frame, bits 31 to 0 */
 #define NSK_TQ_FIRE_LO                               0x040u
@@ -251,7 +271,8 @@
 #define NSK_IRQ_CAP_SWITCH                           (1u << 11)
 #define NSK_IRQ_EQ_DONE                              (1u << 12)
 #define NSK_IRQ_VOTE_REPAIR                          (1u << 13)
-#define NSK_IRQ_ALL                                  0x00003FFFu
+#define NSK_IRQ_VOTE_FATAL                           (1u << 14)
+#define NSK_IRQ_ALL                                  0x00007FFFu
 
 /* ===========================================================================
  * Domain registers, offsets within NSK_DOM_BASE(d)

@@ -23,7 +23,11 @@ _Static_assert(NSK_UP_REG(PHASE) == 0x0D0u, "upstream phase");
 _Static_assert(NSK_PORT_CTRL_DMASK_MASK == 0x0000FF00u, "domain mask field");
 _Static_assert(NSK_FIELD_SET(NSK_EQ_SETTING_FINE, 0x1FFu) == 0x00FF0000u, "fine code field");
 _Static_assert(NSK_FIELD_GET(NSK_DOM_STATUS_THROTTLED, 0x00003F00u) == 0x3Fu, "throttled field");
-_Static_assert(NSK_IRQ_VOTE_REPAIR == 0x2000u, "last interrupt bit");
+_Static_assert(NSK_IRQ_VOTE_REPAIR == 0x2000u, "corrected upset interrupt");
+_Static_assert(NSK_IRQ_VOTE_FATAL == 0x4000u, "last interrupt bit");
+_Static_assert(NSK_UPSET_STATUS == 0x034u, "UPSET_STATUS");
+_Static_assert(NSK_VOTE_FATALS == 0x038u, "VOTE_FATALS");
+_Static_assert(NSK_UPSET_STATUS_PORT_FATAL_MASK == 0x00000400u, "port fatal field");
 
 unsigned nsk_regs_header_port_ctrl(unsigned port)
 {

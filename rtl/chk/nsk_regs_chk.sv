@@ -5,7 +5,7 @@
 module nsk_regs_chk
   import nsk_pkg::*;
 #(
-    parameter int NUM_IRQ = 14
+    parameter int NUM_IRQ = 15
 ) (
     input logic clk_core,
     input logic rst_core_n,
@@ -32,7 +32,9 @@ module nsk_regs_chk
     input logic               irq,
     input logic [NUM_IRQ-1:0] irq_status,
     input logic [NUM_IRQ-1:0] irq_enable,
-    input logic               vote_any,
+    input logic               upset_corrected,
+    input logic [       15:0] vote_repairs,
+    input logic               vote_repairs_clear,
     input logic [        7:0] count_value,
     input logic               count_clear
 );
@@ -113,8 +115,13 @@ module nsk_regs_chk
   assert property (!(apb_take && ib_take));
   a_irq_from_mask :
   assert property (##1 irq == $past(|(irq_status & irq_enable)));
-  a_vote_repaired :
-  assert property (vote_any |=> !vote_any);
+  a_repair_counted :
+  assert property (upset_corrected && !vote_repairs_clear && vote_repairs != 16'hFFFF
+                   |=> vote_repairs == $past(
+      vote_repairs
+  ) + 16'd1);
+  a_repair_not_counted :
+  assert property (!upset_corrected && !vote_repairs_clear |=> $stable(vote_repairs));
   a_count_saturates :
   assert property (count_value == 8'hFF && !count_clear |=> count_value == 8'hFF);
   a_count_steps :
@@ -127,28 +134,30 @@ module nsk_regs_chk
 endmodule
 
 bind nsk_regs nsk_regs_chk #(
-    .NUM_IRQ(14)
+    .NUM_IRQ(15)
 ) u_regs_chk (
-    .clk_core     (clk_core),
-    .rst_core_n   (rst_core_n),
-    .PSEL         (PSEL),
-    .PENABLE      (PENABLE),
-    .PWRITE       (PWRITE),
-    .PADDR        (PADDR),
-    .PWDATA       (PWDATA),
-    .PSTRB        (PSTRB),
-    .PREADY       (PREADY),
-    .PSLVERR      (PSLVERR),
-    .ib_req_valid (inband.req_valid),
-    .ib_req       (inband.req),
-    .ib_req_ready (inband.req_ready),
-    .ib_resp_valid(inband.resp_valid),
-    .apb_take     (apb_take),
-    .ib_take      (ib_take),
-    .irq          (irq),
-    .irq_status   (u_glb.irq_status),
-    .irq_enable   (u_glb.irq_enable),
-    .vote_any     (u_glb.vote_any),
-    .count_value  (g_lane[NUM_PORTS].u_port.crc_errs),
-    .count_clear  (g_lane[NUM_PORTS].u_port.u_crc_errs.clear)
+    .clk_core          (clk_core),
+    .rst_core_n        (rst_core_n),
+    .PSEL              (PSEL),
+    .PENABLE           (PENABLE),
+    .PWRITE            (PWRITE),
+    .PADDR             (PADDR),
+    .PWDATA            (PWDATA),
+    .PSTRB             (PSTRB),
+    .PREADY            (PREADY),
+    .PSLVERR           (PSLVERR),
+    .ib_req_valid      (inband.req_valid),
+    .ib_req            (inband.req),
+    .ib_req_ready      (inband.req_ready),
+    .ib_resp_valid     (inband.resp_valid),
+    .apb_take          (apb_take),
+    .ib_take           (ib_take),
+    .irq               (irq),
+    .irq_status        (u_glb.irq_status),
+    .irq_enable        (u_glb.irq_enable),
+    .upset_corrected   (u_glb.upset_corrected),
+    .vote_repairs      (u_glb.vote_repairs),
+    .vote_repairs_clear(u_glb.u_vote_repairs.clear),
+    .count_value       (g_lane[NUM_PORTS].u_port.crc_errs),
+    .count_clear       (g_lane[NUM_PORTS].u_port.u_crc_errs.clear)
 );

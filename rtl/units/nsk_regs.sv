@@ -152,27 +152,32 @@ module nsk_regs
 
   logic [           31:0] glb_rdata;
   logic                   glb_mapped;
-  logic [    NUM_PORTS:0] port_vote;
-  logic [NUM_DOMAINS-1:0] dom_vote;
+  logic [    NUM_PORTS:0] port_upset;
+  logic [    NUM_PORTS:0] port_upset_fatal;
+  logic [NUM_DOMAINS-1:0] dom_upset;
+  logic [NUM_DOMAINS-1:0] dom_upset_fatal;
 
   nsk_regs_glb #(
       .NUM_PORTS       (NUM_PORTS),
       .NUM_DOMAINS     (NUM_DOMAINS),
       .RESET_POOL_CELLS(POOL_RESET)
   ) u_glb (
-      .clk        (clk_core),
-      .rst_n      (rst_core_n),
-      .access     (acc_valid && glb_sel),
-      .write      (acc_write),
-      .index      (acc_addr[7:2]),
-      .wdata      (acc_wdata),
-      .wmask      (acc_wmask),
-      .rdata      (glb_rdata),
-      .mapped     (glb_mapped),
-      .vote_repair(|port_vote || |dom_vote),
-      .irq        (irq),
-      .cfg        (cfg),
-      .stat       (stat)
+      .clk             (clk_core),
+      .rst_n           (rst_core_n),
+      .access          (acc_valid && glb_sel),
+      .write           (acc_write),
+      .index           (acc_addr[7:2]),
+      .wdata           (acc_wdata),
+      .wmask           (acc_wmask),
+      .rdata           (glb_rdata),
+      .mapped          (glb_mapped),
+      .port_upset      (|port_upset),
+      .port_upset_fatal(|port_upset_fatal),
+      .dom_upset       (|dom_upset),
+      .dom_upset_fatal (|dom_upset_fatal),
+      .irq             (irq),
+      .cfg             (cfg),
+      .stat            (stat)
   );
 
   // ===========================================================================
@@ -219,7 +224,8 @@ module nsk_regs
         .mapped        (lane_mapped[p]),
         .port_cfg      (lane_cfg),
         .cap_reselect  (cfg.cap_reselect[p]),
-        .vote_mismatch (port_vote[p]),
+        .upset         (port_upset[p]),
+        .upset_fatal   (port_upset_fatal[p]),
         .lane_state    (stat.lane_state[p]),
         .cap_fall      (stat.lane_cap_fall[p]),
         .cap_late      (stat.lane_cap_late[p]),
@@ -258,27 +264,28 @@ module nsk_regs
     nsk_regs_dom #(
         .RESET_MIN_CELLS(MIN_CELLS_RESET)
     ) u_dom (
-        .clk          (clk_core),
-        .rst_n        (rst_core_n),
-        .access       (acc_valid && dom_sel[d]),
-        .write        (acc_write),
-        .index        (acc_addr[4:2]),
-        .wdata        (acc_wdata),
-        .wmask        (acc_wmask),
-        .rdata        (dom_rdata[d]),
-        .mapped       (dom_mapped[d]),
-        .dom_cfg      (cfg.dom[d]),
-        .vote_mismatch(dom_vote[d]),
-        .almost_full  (stat.agg_almost_full[d]),
-        .error        (stat.agg_error[d]),
-        .max_fill     (stat.agg_max_fill[d]),
-        .throttled    (stat.agg_throttled[d]),
-        .throttling   (stat.dom_throttling[d]),
-        .cells        (stat.sc_dom_cells[d]),
-        .wait_event   (stat.dom_wait[d]),
-        .clear_event  (stat.dom_clear[d]),
-        .drop_event   (stat.dom_qfull[d]),
-        .reply_event  (stat.sc_dom_replies[d])
+        .clk        (clk_core),
+        .rst_n      (rst_core_n),
+        .access     (acc_valid && dom_sel[d]),
+        .write      (acc_write),
+        .index      (acc_addr[4:2]),
+        .wdata      (acc_wdata),
+        .wmask      (acc_wmask),
+        .rdata      (dom_rdata[d]),
+        .mapped     (dom_mapped[d]),
+        .dom_cfg    (cfg.dom[d]),
+        .upset      (dom_upset[d]),
+        .upset_fatal(dom_upset_fatal[d]),
+        .almost_full(stat.agg_almost_full[d]),
+        .error      (stat.agg_error[d]),
+        .max_fill   (stat.agg_max_fill[d]),
+        .throttled  (stat.agg_throttled[d]),
+        .throttling (stat.dom_throttling[d]),
+        .cells      (stat.sc_dom_cells[d]),
+        .wait_event (stat.dom_wait[d]),
+        .clear_event(stat.dom_clear[d]),
+        .drop_event (stat.dom_qfull[d]),
+        .reply_event(stat.sc_dom_replies[d])
     );
 
   end

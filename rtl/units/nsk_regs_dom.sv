@@ -21,7 +21,8 @@ module nsk_regs_dom
 
     // Configuration
     output dom_cfg_t dom_cfg,
-    output logic     vote_mismatch,
+    output logic     upset,
+    output logic     upset_fatal,
 
     // Domain status
     input logic        almost_full,
@@ -71,36 +72,39 @@ module nsk_regs_dom
   // Control and thresholds
   // ===========================================================================
 
-  logic        bcast_q;
-  logic [23:0] thresh_q;
-  logic [ 3:0] weight_q;
-  logic [ 9:0] min_cells_q;
-  logic [15:0] holdoff_q;
-  logic        bcast_mismatch;
-  logic        thresh_mismatch;
+  localparam int V_CTRL = 0;
+  localparam int V_THRESH = 1;
+  localparam int V_HOLDOFF = 2;
+  localparam int NUM_VOTED = 3;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        bcast_fatal;
-  logic        thresh_fatal;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_VOTED-1:0] voted_mismatch;
+  logic [NUM_VOTED-1:0] voted_fatal;
+  logic [         14:0] ctrl_q;
+  logic                 bcast_q;
+  logic [          3:0] weight_q;
+  logic [          9:0] min_cells_q;
+  logic [         23:0] thresh_q;
+  logic [         15:0] holdoff_q;
+
+  assign {min_cells_q, weight_q, bcast_q} = ctrl_q;
 
   assign ctrl_word    = {6'd0, min_cells_q, 8'd0, weight_q, 3'd0, bcast_q};
   assign ctrl_next    = (ctrl_word & ~wmask) | (wdata & wmask);
   assign thresh_next  = ({8'd0, thresh_q} & ~wmask) | (wdata & wmask);
   assign holdoff_next = ({16'd0, holdoff_q} & ~wmask) | (wdata & wmask);
 
-  // Voted steering settings
+  // Minimum cells, weight and broadcast accept, packed without gaps
   nsk_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_bcast (
+      .WIDTH      (15),
+      .RESET_VALUE({RESET_MIN_CELLS, WEIGHT_RESET, 1'b1})
+  ) u_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
       .load         (wr && index == R_CTRL),
-      .d            (ctrl_next[0]),
-      .q            (bcast_q),
-      .mismatch     (bcast_mismatch),
-      .uncorrectable(bcast_fatal)
+      .d            ({ctrl_next[25:16], ctrl_next[7:4], ctrl_next[0]}),
+      .q            (ctrl_q),
+      .mismatch     (voted_mismatch[V_CTRL]),
+      .uncorrectable(voted_fatal[V_CTRL])
   );
 
   nsk_tmr_reg #(
@@ -112,27 +116,25 @@ module nsk_regs_dom
       .load         (wr && index == R_THRESH),
       .d            (thresh_next[23:0]),
       .q            (thresh_q),
-      .mismatch     (thresh_mismatch),
-      .uncorrectable(thresh_fatal)
+      .mismatch     (voted_mismatch[V_THRESH]),
+      .uncorrectable(voted_fatal[V_THRESH])
   );
 
-  assign vote_mismatch = bcast_mismatch || thresh_mismatch;
+  nsk_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(HOLDOFF_RESET)
+  ) u_holdoff (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_HOLDOFF),
+      .d            (holdoff_next[15:0]),
+      .q            (holdoff_q),
+      .mismatch     (voted_mismatch[V_HOLDOFF]),
+      .uncorrectable(voted_fatal[V_HOLDOFF])
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weight_q    <= WEIGHT_RESET;
-      min_cells_q <= RESET_MIN_CELLS;
-      holdoff_q   <= HOLDOFF_RESET;
-    end else begin
-      if (wr && index == R_CTRL) begin
-        weight_q    <= ctrl_next[7:4];
-        min_cells_q <= ctrl_next[25:16];
-      end
-      if (wr && index == R_HOLDOFF) begin
-        holdoff_q <= holdoff_next[15:0];
-      end
-    end
-  end
+  assign upset                 = |(voted_mismatch & ~voted_fatal);
+  assign upset_fatal           = |voted_fatal;
 
   assign dom_cfg.bcast_accept  = bcast_q;
   assign dom_cfg.throttle_on   = thresh_q[7:0];

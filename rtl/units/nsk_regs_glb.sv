@@ -21,8 +21,11 @@ module nsk_regs_glb
     output logic [31:0] rdata,
     output logic        mapped,
 
-    // Voted copies that disagreed somewhere in the block
-    input logic vote_repair,
+    // Upsets of the voted registers in the port and domain blocks
+    input logic port_upset,
+    input logic port_upset_fatal,
+    input logic dom_upset,
+    input logic dom_upset_fatal,
 
     output logic            irq,
            nsk_cfg_if.regs  cfg,
@@ -46,6 +49,8 @@ module nsk_regs_glb
   localparam logic [5:0] R_TIME_COUNT_LO = 6'd10;
   localparam logic [5:0] R_TIME_COUNT_HI = 6'd11;
   localparam logic [5:0] R_TIME_MISMATCHES = 6'd12;
+  localparam logic [5:0] R_UPSET_STATUS = 6'd13;
+  localparam logic [5:0] R_VOTE_FATALS = 6'd14;
   localparam logic [5:0] R_TQ_FIRE_LO = 6'd16;
   localparam logic [5:0] R_TQ_FIRE_HI = 6'd17;
   localparam logic [5:0] R_TQ_CMD = 6'd18;
@@ -78,7 +83,7 @@ module nsk_regs_glb
   // ===========================================================================
 
   localparam logic [31:0] ID_VALUE = 32'h4E53_4B01;
-  localparam int NUM_IRQ = 14;
+  localparam int NUM_IRQ = 15;
   localparam int COUNT_W = 16;
   localparam logic [7:0] LOCK_GOOD_RESET = 8'd8;
   localparam logic [7:0] LOSS_BAD_RESET = 8'd4;
@@ -105,26 +110,357 @@ module nsk_regs_glb
   endfunction
 
   // ===========================================================================
+  // Voted settings
+  // ===========================================================================
+
+  localparam int V_IRQ_ENABLE = 0;
+  localparam int V_LINK = 1;
+  localparam int V_POS_LIMIT = 2;
+  localparam int V_FENCE_THRESH = 3;
+  localparam int V_TIME_CTRL = 4;
+  localparam int V_TQ_FIRE = 5;
+  localparam int V_TQ_CMD = 6;
+  localparam int V_DDMTD_OFFSET = 7;
+  localparam int V_CAL_TARGET = 8;
+  localparam int V_CAL_PORTS = 9;
+  localparam int V_EQ_PORT = 10;
+  localparam int V_EQ_FRAME = 11;
+  localparam int V_EQ_SETTING = 12;
+  localparam int V_REPLY_PACE = 13;
+  localparam int V_POOL_CELLS = 14;
+  localparam int V_SC_TIMEOUT = 15;
+  localparam int NUM_VOTED = 16;
+
+  localparam int EQ_SETTING_W = FINE_W + 1 + EQ_DEPTH_W;
+
+  logic [    NUM_VOTED-1:0] voted_mismatch;
+  logic [    NUM_VOTED-1:0] voted_fatal;
+
+  logic [      NUM_IRQ-1:0] irq_enable;
+  logic [             15:0] link_q;
+  logic [              1:0] pos_limit_q;
+  logic [             15:0] fence_thresh_q;
+  logic [              1:0] time_ctrl_q;
+  logic [FRAME_COUNT_W-1:0] tq_fire_q;
+  logic [FRAME_COUNT_W-1:0] tq_fire_d;
+  cmd_t                     tq_cmd_q;
+  logic [      PHASE_W-1:0] ddmtd_offset_q;
+  logic [        RTT_W-1:0] cal_target_q;
+  logic [             63:0] cal_ports_q;
+  logic [    NUM_PORTS-1:0] cal_ports_d;
+  logic [   PORT_IDX_W-1:0] eq_port_q;
+  logic [FRAME_COUNT_W-1:0] eq_frame_q;
+  logic [FRAME_COUNT_W-1:0] eq_frame_d;
+  logic [ EQ_SETTING_W-1:0] eq_setting_q;
+  logic [              5:0] reply_pace_q;
+  logic [             11:0] pool_cells_q;
+  logic [             19:0] sc_timeout_q;
+  logic [             31:0] eq_setting_word;
+
+  assign tq_fire_d = (index == R_TQ_FIRE_HI) ? {wr_value[15:0], tq_fire_q[31:0]}
+                                             : {tq_fire_q[47:32], wr_value};
+  assign eq_frame_d = (index == R_EQ_FRAME_HI) ? {wr_value[15:0], eq_frame_q[31:0]}
+                                               : {eq_frame_q[47:32], wr_value};
+  assign cal_ports_d = NUM_PORTS'((index == R_CAL_PORTS_HI) ? {wr_value, cal_ports_q[31:0]}
+                                                          : {cal_ports_q[63:32], wr_value});
+
+  nsk_tmr_reg #(
+      .WIDTH      (NUM_IRQ),
+      .RESET_VALUE('0)
+  ) u_irq_enable (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_IRQ_ENABLE),
+      .d            (wr_value[NUM_IRQ-1:0]),
+      .q            (irq_enable),
+      .mismatch     (voted_mismatch[V_IRQ_ENABLE]),
+      .uncorrectable(voted_fatal[V_IRQ_ENABLE])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE({LOSS_BAD_RESET, LOCK_GOOD_RESET})
+  ) u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_LINK_CTRL),
+      .d            (wr_value[15:0]),
+      .q            (link_q),
+      .mismatch     (voted_mismatch[V_LINK]),
+      .uncorrectable(voted_fatal[V_LINK])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(POS_LIMIT_RESET)
+  ) u_pos_limit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_FC_CTRL),
+      .d            (wr_value[1:0]),
+      .q            (pos_limit_q),
+      .mismatch     (voted_mismatch[V_POS_LIMIT]),
+      .uncorrectable(voted_fatal[V_POS_LIMIT])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (16),
+      .RESET_VALUE(FENCE_RESET)
+  ) u_fence_thresh (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_FENCE_THRESH),
+      .d            (wr_value[15:0]),
+      .q            (fence_thresh_q),
+      .mismatch     (voted_mismatch[V_FENCE_THRESH]),
+      .uncorrectable(voted_fatal[V_FENCE_THRESH])
+  );
+
+  // Auto-resync in bit 1, auto-sync in bit 0
+  nsk_tmr_reg #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
+  ) u_time_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_TIME_CTRL),
+      .d            (wr_value[2:1]),
+      .q            (time_ctrl_q),
+      .mismatch     (voted_mismatch[V_TIME_CTRL]),
+      .uncorrectable(voted_fatal[V_TIME_CTRL])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (FRAME_COUNT_W),
+      .RESET_VALUE('0)
+  ) u_tq_fire (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && (index == R_TQ_FIRE_LO || index == R_TQ_FIRE_HI)),
+      .d            (tq_fire_d),
+      .q            (tq_fire_q),
+      .mismatch     (voted_mismatch[V_TQ_FIRE]),
+      .uncorrectable(voted_fatal[V_TQ_FIRE])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (CMD_W),
+      .RESET_VALUE('0)
+  ) u_tq_cmd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_TQ_CMD),
+      .d            (wr_value[CMD_W-1:0]),
+      .q            (tq_cmd_q),
+      .mismatch     (voted_mismatch[V_TQ_CMD]),
+      .uncorrectable(voted_fatal[V_TQ_CMD])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (PHASE_W),
+      .RESET_VALUE('0)
+  ) u_ddmtd_offset (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_DDMTD_OFFSET),
+      .d            (wr_value[PHASE_W-1:0]),
+      .q            (ddmtd_offset_q),
+      .mismatch     (voted_mismatch[V_DDMTD_OFFSET]),
+      .uncorrectable(voted_fatal[V_DDMTD_OFFSET])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (RTT_W),
+      .RESET_VALUE(CAL_TARGET_RESET)
+  ) u_cal_target (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_CAL_TARGET),
+      .d            (wr_value[RTT_W-1:0]),
+      .q            (cal_target_q),
+      .mismatch     (voted_mismatch[V_CAL_TARGET]),
+      .uncorrectable(voted_fatal[V_CAL_TARGET])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (NUM_PORTS),
+      .RESET_VALUE(PORTS_VALID[NUM_PORTS-1:0])
+  ) u_cal_ports (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && (index == R_CAL_PORTS_LO || index == R_CAL_PORTS_HI)),
+      .d            (cal_ports_d),
+      .q            (cal_ports_q[NUM_PORTS-1:0]),
+      .mismatch     (voted_mismatch[V_CAL_PORTS]),
+      .uncorrectable(voted_fatal[V_CAL_PORTS])
+  );
+
+  assign cal_ports_q[63:NUM_PORTS] = '0;
+
+  nsk_tmr_reg #(
+      .WIDTH      (PORT_IDX_W),
+      .RESET_VALUE('0)
+  ) u_eq_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_EQ_PORT),
+      .d            (wr_value[PORT_IDX_W-1:0]),
+      .q            (eq_port_q),
+      .mismatch     (voted_mismatch[V_EQ_PORT]),
+      .uncorrectable(voted_fatal[V_EQ_PORT])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (FRAME_COUNT_W),
+      .RESET_VALUE('0)
+  ) u_eq_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && (index == R_EQ_FRAME_LO || index == R_EQ_FRAME_HI)),
+      .d            (eq_frame_d),
+      .q            (eq_frame_q),
+      .mismatch     (voted_mismatch[V_EQ_FRAME]),
+      .uncorrectable(voted_fatal[V_EQ_FRAME])
+  );
+
+  // Fine code, parity and depth, packed without the gaps of the register
+  nsk_tmr_reg #(
+      .WIDTH      (EQ_SETTING_W),
+      .RESET_VALUE('0)
+  ) u_eq_setting (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_EQ_SETTING),
+      .d            ({wr_value[23:16], wr_value[8], wr_value[5:0]}),
+      .q            (eq_setting_q),
+      .mismatch     (voted_mismatch[V_EQ_SETTING]),
+      .uncorrectable(voted_fatal[V_EQ_SETTING])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (6),
+      .RESET_VALUE(REPLY_PACE_RESET)
+  ) u_reply_pace (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_REPLY_PACE),
+      .d            (wr_value[5:0]),
+      .q            (reply_pace_q),
+      .mismatch     (voted_mismatch[V_REPLY_PACE]),
+      .uncorrectable(voted_fatal[V_REPLY_PACE])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (12),
+      .RESET_VALUE(RESET_POOL_CELLS)
+  ) u_pool_cells (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_POOL_CELLS),
+      .d            (wr_value[11:0]),
+      .q            (pool_cells_q),
+      .mismatch     (voted_mismatch[V_POOL_CELLS]),
+      .uncorrectable(voted_fatal[V_POOL_CELLS])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (20),
+      .RESET_VALUE(SC_TIMEOUT_RESET)
+  ) u_sc_timeout (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_SC_TIMEOUT),
+      .d            (wr_value[19:0]),
+      .q            (sc_timeout_q),
+      .mismatch     (voted_mismatch[V_SC_TIMEOUT]),
+      .uncorrectable(voted_fatal[V_SC_TIMEOUT])
+  );
+
+  assign eq_setting_word = {
+    8'd0, eq_setting_q[14:7], 7'd0, eq_setting_q[6], 2'd0, eq_setting_q[5:0]
+  };
+
+  // Configuration outputs
+  assign cfg.glb.lock_good        = link_q[7:0];
+  assign cfg.glb.loss_bad         = link_q[15:8];
+  assign cfg.glb.pos_limit        = pos_limit_q;
+  assign cfg.glb.time_auto_sync   = time_ctrl_q[0];
+  assign cfg.glb.time_auto_resync = time_ctrl_q[1];
+  assign cfg.glb.fence_thresh     = fence_thresh_q;
+  assign cfg.glb.ddmtd_offset     = ddmtd_offset_q;
+  assign cfg.glb.cal_target       = cal_target_q;
+  assign cfg.glb.sc_timeout       = sc_timeout_q;
+  assign cfg.glb.reply_pace       = reply_pace_q;
+  assign cfg.glb.pool_cells       = pool_cells_q;
+
+  assign cfg.cal_ports            = cal_ports_q[NUM_PORTS-1:0];
+  assign cfg.tq_entry.fire_frame  = tq_fire_q;
+  assign cfg.tq_entry.cmd         = tq_cmd_q;
+  assign cfg.eq_port              = eq_port_q;
+  assign cfg.eq_frame             = eq_frame_q;
+  assign cfg.eq_fine              = eq_setting_q[EQ_SETTING_W-1:EQ_DEPTH_W+1];
+  assign cfg.eq_parity            = eq_setting_q[EQ_DEPTH_W];
+  assign cfg.eq_depth             = eq_setting_q[EQ_DEPTH_W-1:0];
+
+  // ===========================================================================
+  // Software commands
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg.time_sync <= 1'b0;
+      cfg.tq_push   <= 1'b0;
+      cfg.cal_start <= 1'b0;
+      cfg.eq_push   <= 1'b0;
+    end else begin
+      cfg.time_sync <= wr && index == R_TIME_CTRL && set_bit(5'd0);
+      cfg.tq_push   <= wr && index == R_TQ_CMD;
+      cfg.cal_start <= wr && index == R_CAL_CTRL && set_bit(5'd0);
+      cfg.eq_push   <= wr && index == R_EQ_SETTING && set_bit(5'd31);
+    end
+  end
+
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
+
+  logic       upset_corrected;
+  logic       upset_fatal;
+  logic [2:0] corrected_status;
+  logic [2:0] fatal_status;
+  logic       upset_clear;
+
+  assign upset_clear = wr && index == R_UPSET_STATUS;
+
+  nsk_regs_upset u_upset (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .glb_upset       (|(voted_mismatch & ~voted_fatal)),
+      .glb_upset_fatal (|voted_fatal),
+      .dom_upset       (dom_upset),
+      .dom_upset_fatal (dom_upset_fatal),
+      .port_upset      (port_upset),
+      .port_upset_fatal(port_upset_fatal),
+      .clear_corrected (upset_clear ? wdata[2:0] & wmask[2:0] : 3'd0),
+      .clear_fatal     (upset_clear ? wdata[10:8] & wmask[10:8] : 3'd0),
+      .upset_corrected (upset_corrected),
+      .upset_fatal     (upset_fatal),
+      .corrected_status(corrected_status),
+      .fatal_status    (fatal_status),
+      .stat            (stat)
+  );
+
+  // ===========================================================================
   // Interrupts
   // ===========================================================================
 
   logic [NUM_IRQ-1:0] irq_status;
-  logic [NUM_IRQ-1:0] irq_enable;
   logic [NUM_IRQ-1:0] irq_event;
   logic [NUM_IRQ-1:0] irq_clear;
-  logic               vote_any;
-  logic               pos_limit_mismatch;
-  logic               fence_mismatch;
 
-  logic               unit_upset;
-
-  assign unit_upset = |{stat.lane_upset, stat.lane_upset_fatal, stat.sc_fwd_upset,
-                        stat.sc_fwd_upset_fatal, stat.sc_merge_upset, stat.sc_merge_upset_fatal,
-                        stat.time_upset, stat.time_upset_fatal, stat.cal_upset,
-                        stat.cal_upset_fatal, stat.dom_upset, stat.dom_upset_fatal};
-  assign vote_any = vote_repair || pos_limit_mismatch || fence_mismatch || unit_upset;
   assign irq_event = {
-    vote_any,
+    upset_fatal,
+    upset_corrected,
     |stat.eq_done,
     |stat.lane_cap_switch,
     stat.sc_timeout,
@@ -146,178 +482,19 @@ module nsk_regs_glb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq_enable <= '0;
       irq        <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_event;
-      if (wr && index == R_IRQ_ENABLE) begin
-        irq_enable <= wr_value[NUM_IRQ-1:0];
-      end
-      irq <= |(irq_status & irq_enable);
+      irq        <= |(irq_status & irq_enable);
     end
   end
-
-  // ===========================================================================
-  // Voted settings
-  // ===========================================================================
-
-  logic [ 1:0] pos_limit_q;
-  logic [15:0] fence_thresh_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        pos_limit_fatal;
-  logic        fence_fatal;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nsk_tmr_reg #(
-      .WIDTH      (2),
-      .RESET_VALUE(POS_LIMIT_RESET)
-  ) u_pos_limit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_FC_CTRL),
-      .d            (wr_value[1:0]),
-      .q            (pos_limit_q),
-      .mismatch     (pos_limit_mismatch),
-      .uncorrectable(pos_limit_fatal)
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (16),
-      .RESET_VALUE(FENCE_RESET)
-  ) u_fence_thresh (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_FENCE_THRESH),
-      .d            (wr_value[15:0]),
-      .q            (fence_thresh_q),
-      .mismatch     (fence_mismatch),
-      .uncorrectable(fence_fatal)
-  );
-
-  // ===========================================================================
-  // Single-copy settings
-  // ===========================================================================
-
-  logic [        7:0] lock_good_q;
-  logic [        7:0] loss_bad_q;
-  logic               auto_sync_q;
-  logic               auto_resync_q;
-  logic [PHASE_W-1:0] ddmtd_offset_q;
-  logic [  RTT_W-1:0] cal_target_q;
-  logic [       63:0] cal_ports_q;
-  logic [       19:0] sc_timeout_q;
-  logic [        5:0] reply_pace_q;
-  logic [       11:0] pool_cells_q;
-  logic [       31:0] link_word;
-  logic [       31:0] time_ctrl_word;
-
-  assign link_word      = {16'd0, loss_bad_q, lock_good_q};
-  assign time_ctrl_word = {29'd0, auto_resync_q, auto_sync_q, 1'b0};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lock_good_q    <= LOCK_GOOD_RESET;
-      loss_bad_q     <= LOSS_BAD_RESET;
-      auto_sync_q    <= 1'b1;
-      auto_resync_q  <= 1'b0;
-      ddmtd_offset_q <= '0;
-      cal_target_q   <= CAL_TARGET_RESET;
-      cal_ports_q    <= PORTS_VALID;
-      sc_timeout_q   <= SC_TIMEOUT_RESET;
-      reply_pace_q   <= REPLY_PACE_RESET;
-      pool_cells_q   <= RESET_POOL_CELLS;
-    end else if (wr) begin
-      unique case (index)
-        R_LINK_CTRL: {loss_bad_q, lock_good_q} <= wr_value[15:0];
-        R_TIME_CTRL: {auto_resync_q, auto_sync_q} <= wr_value[2:1];
-        R_DDMTD_OFFSET: ddmtd_offset_q <= wr_value[PHASE_W-1:0];
-        R_CAL_TARGET: cal_target_q <= wr_value[RTT_W-1:0];
-        R_CAL_PORTS_LO: cal_ports_q[31:0] <= wr_value & PORTS_VALID[31:0];
-        R_CAL_PORTS_HI: cal_ports_q[63:32] <= wr_value & PORTS_VALID[63:32];
-        R_SC_TIMEOUT: sc_timeout_q <= wr_value[19:0];
-        R_REPLY_PACE: reply_pace_q <= wr_value[5:0];
-        R_POOL_CELLS: pool_cells_q <= wr_value[11:0];
-        default: ;
-      endcase
-    end
-  end
-
-  assign cfg.glb.lock_good        = lock_good_q;
-  assign cfg.glb.loss_bad         = loss_bad_q;
-  assign cfg.glb.pos_limit        = pos_limit_q;
-  assign cfg.glb.time_auto_sync   = auto_sync_q;
-  assign cfg.glb.time_auto_resync = auto_resync_q;
-  assign cfg.glb.fence_thresh     = fence_thresh_q;
-  assign cfg.glb.ddmtd_offset     = ddmtd_offset_q;
-  assign cfg.glb.cal_target       = cal_target_q;
-  assign cfg.glb.sc_timeout       = sc_timeout_q;
-  assign cfg.glb.reply_pace       = reply_pace_q;
-  assign cfg.glb.pool_cells       = pool_cells_q;
-  assign cfg.cal_ports            = cal_ports_q[NUM_PORTS-1:0];
-
-  // ===========================================================================
-  // Software commands
-  // ===========================================================================
-
-  logic [FRAME_COUNT_W-1:0] tq_fire_q;
-  cmd_t                     tq_cmd_q;
-  logic [   PORT_IDX_W-1:0] eq_port_q;
-  logic [FRAME_COUNT_W-1:0] eq_frame_q;
-  logic [   EQ_DEPTH_W-1:0] eq_depth_q;
-  logic                     eq_parity_q;
-  logic [       FINE_W-1:0] eq_fine_q;
-  logic [             31:0] eq_setting_word;
-
-  assign eq_setting_word = {8'd0, eq_fine_q, 7'd0, eq_parity_q, 2'd0, eq_depth_q};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tq_fire_q     <= '0;
-      tq_cmd_q      <= '0;
-      eq_port_q     <= '0;
-      eq_frame_q    <= '0;
-      eq_depth_q    <= '0;
-      eq_parity_q   <= 1'b0;
-      eq_fine_q     <= '0;
-      cfg.time_sync <= 1'b0;
-      cfg.tq_push   <= 1'b0;
-      cfg.cal_start <= 1'b0;
-      cfg.eq_push   <= 1'b0;
-    end else begin
-      if (wr) begin
-        unique case (index)
-          R_TQ_FIRE_LO: tq_fire_q[31:0] <= wr_value;
-          R_TQ_FIRE_HI: tq_fire_q[47:32] <= wr_value[15:0];
-          R_TQ_CMD: tq_cmd_q <= wr_value[CMD_W-1:0];
-          R_EQ_PORT: eq_port_q <= wr_value[PORT_IDX_W-1:0];
-          R_EQ_FRAME_LO: eq_frame_q[31:0] <= wr_value;
-          R_EQ_FRAME_HI: eq_frame_q[47:32] <= wr_value[15:0];
-          R_EQ_SETTING:
-          {eq_fine_q, eq_parity_q, eq_depth_q} <= {wr_value[23:16], wr_value[8], wr_value[5:0]};
-          default: ;
-        endcase
-      end
-      cfg.time_sync <= wr && index == R_TIME_CTRL && set_bit(5'd0);
-      cfg.tq_push   <= wr && index == R_TQ_CMD;
-      cfg.cal_start <= wr && index == R_CAL_CTRL && set_bit(5'd0);
-      cfg.eq_push   <= wr && index == R_EQ_SETTING && set_bit(5'd31);
-    end
-  end
-
-  assign cfg.tq_entry.fire_frame = tq_fire_q;
-  assign cfg.tq_entry.cmd        = tq_cmd_q;
-  assign cfg.eq_port             = eq_port_q;
-  assign cfg.eq_frame            = eq_frame_q;
-  assign cfg.eq_depth            = eq_depth_q;
-  assign cfg.eq_parity           = eq_parity_q;
-  assign cfg.eq_fine             = eq_fine_q;
 
   // ===========================================================================
   // Counters
   // ===========================================================================
 
   logic [COUNT_W-1:0] vote_repairs;
+  logic [COUNT_W-1:0] vote_fatals;
   logic [COUNT_W-1:0] time_mismatches;
   logic [COUNT_W-1:0] tq_rejects;
   logic [COUNT_W-1:0] tq_lates;
@@ -334,8 +511,18 @@ module nsk_regs_glb
       .clk     (clk),
       .rst_n   (rst_n),
       .clear   (wr && index == R_VOTE_REPAIRS),
-      .event_in(vote_any),
+      .event_in(upset_corrected),
       .count   (vote_repairs)
+  );
+
+  nsk_regs_count #(
+      .WIDTH(COUNT_W)
+  ) u_vote_fatals (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (wr && index == R_VOTE_FATALS),
+      .event_in(upset_fatal),
+      .count   (vote_fatals)
   );
 
   nsk_regs_count #(
@@ -452,15 +639,17 @@ module nsk_regs_glb
       R_BUILD:           rdata = {16'd0, 8'(NUM_DOMAINS), 8'(NUM_PORTS)};
       R_IRQ_STATUS:      rdata = 32'(irq_status);
       R_IRQ_ENABLE:      rdata = 32'(irq_enable);
-      R_LINK_CTRL:       rdata = link_word;
+      R_LINK_CTRL:       rdata = 32'(link_q);
       R_FC_CTRL:         rdata = 32'(pos_limit_q);
       R_FENCE_THRESH:    rdata = 32'(fence_thresh_q);
       R_VOTE_REPAIRS:    rdata = 32'(vote_repairs);
-      R_TIME_CTRL:       rdata = time_ctrl_word;
+      R_TIME_CTRL:       rdata = {29'd0, time_ctrl_q, 1'b0};
       R_TIME_STATUS:     rdata = 32'(stat.time_state);
       R_TIME_COUNT_LO:   rdata = stat.time_count[31:0];
       R_TIME_COUNT_HI:   rdata = 32'(time_high_q);
       R_TIME_MISMATCHES: rdata = 32'(time_mismatches);
+      R_UPSET_STATUS:    rdata = {21'd0, fatal_status, 5'd0, corrected_status};
+      R_VOTE_FATALS:     rdata = 32'(vote_fatals);
       R_TQ_FIRE_LO:      rdata = tq_fire_q[31:0];
       R_TQ_FIRE_HI:      rdata = 32'(tq_fire_q[47:32]);
       R_TQ_CMD:          rdata = 32'(tq_cmd_q);

@@ -24,7 +24,8 @@ module nsk_regs_port
     // Configuration
     output port_cfg_t port_cfg,
     output logic      cap_reselect,
-    output logic      vote_mismatch,
+    output logic      upset,
+    output logic      upset_fatal,
 
     // Lane status
     input lane_state_e                  lane_state,
@@ -83,18 +84,23 @@ module nsk_regs_port
   // Control
   // ===========================================================================
 
-  logic [STEER_W-1:0] steer_q;
-  logic [STEER_W-1:0] steer_d;
-  logic               steer_load;
-  logic [        4:0] quota_q;
-  logic               cap_force_q;
-  logic               cap_force_fall_q;
-  logic [       15:0] asym_q;
+  localparam int V_CAP = 0;
+  localparam int V_STEER = 1;
+  localparam int V_QUOTA = 2;
+  localparam int V_ASYM = 3;
+  localparam int NUM_VOTED = 4;
+
+  logic [NUM_VOTED-1:0] voted_mismatch;
+  logic [NUM_VOTED-1:0] voted_fatal;
+  logic [  STEER_W-1:0] steer_q;
+  logic                 ctrl_load;
+  logic [          4:0] quota_q;
+  logic [          1:0] cap_q;
+  logic [         15:0] asym_q;
 
   assign ctrl_word = {
     6'd0,
-    cap_force_fall_q,
-    cap_force_q,
+    cap_q,
     3'd0,
     quota_q,
     steer_q[MAX_DOMAINS-1:0],
@@ -105,43 +111,83 @@ module nsk_regs_port
   assign ctrl_next = (ctrl_word & ~wmask) | (wdata & wmask);
   assign asym_next = ({16'd0, asym_q} & ~wmask) | (wdata & wmask);
 
-  assign steer_load = wr && index == R_CTRL && !UPLINK;
-  assign steer_d = {ctrl_next[0], ctrl_next[1], ctrl_next[15:8] & DMASK_VALID};
+  assign ctrl_load = wr && index == R_CTRL;
 
-  // Voted steering bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic steer_fatal;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // Capture fall in bit 1, capture force in bit 0
   nsk_tmr_reg #(
-      .WIDTH      (STEER_W),
-      .RESET_VALUE({~UPLINK, 1'b0, UPLINK ? 8'h00 : RESET_DMASK & DMASK_VALID})
-  ) u_steer (
+      .WIDTH      (2),
+      .RESET_VALUE(2'b00)
+  ) u_cap (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load         (steer_load),
-      .d            (steer_d),
-      .q            (steer_q),
-      .mismatch     (vote_mismatch),
-      .uncorrectable(steer_fatal)
+      .load         (ctrl_load),
+      .d            (ctrl_next[25:24]),
+      .q            (cap_q),
+      .mismatch     (voted_mismatch[V_CAP]),
+      .uncorrectable(voted_fatal[V_CAP])
   );
+
+  // The upstream block holds only the capture fields
+  if (UPLINK) begin : g_up
+    assign steer_q = '0;
+    assign quota_q = '0;
+    assign asym_q = '0;
+    assign voted_mismatch[V_ASYM:V_STEER] = '0;
+    assign voted_fatal[V_ASYM:V_STEER] = '0;
+  end else begin : g_down
+
+    logic [STEER_W-1:0] steer_d;
+
+    assign steer_d = {ctrl_next[0], ctrl_next[1], ctrl_next[15:8] & DMASK_VALID};
+
+    nsk_tmr_reg #(
+        .WIDTH      (STEER_W),
+        .RESET_VALUE({1'b1, 1'b0, RESET_DMASK & DMASK_VALID})
+    ) u_steer (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .load         (ctrl_load),
+        .d            (steer_d),
+        .q            (steer_q),
+        .mismatch     (voted_mismatch[V_STEER]),
+        .uncorrectable(voted_fatal[V_STEER])
+    );
+
+    nsk_tmr_reg #(
+        .WIDTH      (5),
+        .RESET_VALUE(QUOTA_RESET)
+    ) u_quota (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .load         (ctrl_load),
+        .d            (ctrl_next[20:16]),
+        .q            (quota_q),
+        .mismatch     (voted_mismatch[V_QUOTA]),
+        .uncorrectable(voted_fatal[V_QUOTA])
+    );
+
+    nsk_tmr_reg #(
+        .WIDTH      (16),
+        .RESET_VALUE('0)
+    ) u_asym (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .load         (wr && index == R_ASYM),
+        .d            (asym_next[15:0]),
+        .q            (asym_q),
+        .mismatch     (voted_mismatch[V_ASYM]),
+        .uncorrectable(voted_fatal[V_ASYM])
+    );
+
+  end
+
+  assign upset       = |(voted_mismatch & ~voted_fatal);
+  assign upset_fatal = |voted_fatal;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      quota_q          <= UPLINK ? 5'd0 : QUOTA_RESET;
-      cap_force_q      <= 1'b0;
-      cap_force_fall_q <= 1'b0;
-      asym_q           <= '0;
-      cap_reselect     <= 1'b0;
+      cap_reselect <= 1'b0;
     end else begin
-      if (wr && index == R_CTRL) begin
-        if (!UPLINK) quota_q <= ctrl_next[20:16];
-        cap_force_q      <= ctrl_next[24];
-        cap_force_fall_q <= ctrl_next[25];
-      end
-      if (wr && index == R_ASYM && !UPLINK) begin
-        asym_q <= asym_next[15:0];
-      end
       cap_reselect <= wr && index == R_CMD && wdata[0] && wmask[0];
     end
   end
@@ -151,8 +197,8 @@ module nsk_regs_port
   assign port_cfg.dmask          = steer_q[MAX_DOMAINS-1:0];
   assign port_cfg.quota          = quota_q;
   assign port_cfg.asym           = asym_q;
-  assign port_cfg.cap_force      = cap_force_q;
-  assign port_cfg.cap_force_fall = cap_force_fall_q;
+  assign port_cfg.cap_force      = cap_q[0];
+  assign port_cfg.cap_force_fall = cap_q[1];
 
   // ===========================================================================
   // Error counters

@@ -18,7 +18,7 @@ module nsk_regs_tb;
 `endif
 
   localparam int NUM_LANES = NUM_PORTS + 1;
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 600_000;
 
   // ===========================================================================
   // Addresses from the register map
@@ -37,6 +37,8 @@ module nsk_regs_tb;
   localparam int A_TIME_COUNT_LO = 'h028;
   localparam int A_TIME_COUNT_HI = 'h02C;
   localparam int A_TIME_MISMATCHES = 'h030;
+  localparam int A_UPSET_STATUS = 'h034;
+  localparam int A_VOTE_FATALS = 'h038;
   localparam int A_TQ_FIRE_LO = 'h040;
   localparam int A_TQ_FIRE_HI = 'h044;
   localparam int A_TQ_CMD = 'h048;
@@ -212,7 +214,7 @@ module nsk_regs_tb;
     add(A_ID, 32'h4E53_4B01, '0);
     add(A_BUILD, {16'd0, 8'(NUM_DOMAINS), 8'(NUM_PORTS)}, '0);
     add(A_IRQ_STATUS, '0, '0);
-    add(A_IRQ_ENABLE, '0, 32'h0000_3FFF);
+    add(A_IRQ_ENABLE, '0, 32'h0000_7FFF);
     add(A_LINK_CTRL, 32'h0000_0408, 32'h0000_FFFF);
     add(A_FC_CTRL, 32'h0000_0001, 32'h0000_0003);
     add(A_FENCE_THRESH, '0, 32'h0000_FFFF);
@@ -222,6 +224,8 @@ module nsk_regs_tb;
     add(A_TIME_COUNT_LO, '0, '0);
     add(A_TIME_COUNT_HI, '0, '0);
     add_count(A_TIME_MISMATCHES);
+    add(A_UPSET_STATUS, '0, '0);
+    add_count(A_VOTE_FATALS);
     add(A_TQ_FIRE_LO, '0, 32'hFFFF_FFFF);
     add(A_TQ_FIRE_HI, '0, 32'h0000_FFFF);
     add(A_TQ_CMD, '0, 32'h0000_FFFF);
@@ -297,7 +301,7 @@ module nsk_regs_tb;
     if (is_count[addr]) begin
       // Replies register: only the count in [31:16] is cleared
       exp_val[addr] = '0;
-    end else if (addr == A_IRQ_STATUS) begin
+    end else if (addr == A_IRQ_STATUS || addr == A_UPSET_STATUS) begin
       exp_val[addr] = exp_val[addr] & ~(data & byte_mask(strb));
     end else begin
       exp_val[addr] = (exp_val[addr] & ~m) | (data & m);
@@ -513,6 +517,7 @@ module nsk_regs_tb;
     stat.sc_stale_reply = 1'b0;
     stat.sc_pool_free = '0;
     stat.sc_dom_replies = '0;
+    quiet_upsets();
     phases.valid = '0;
     phases.update = '0;
     eq.applied_parity = '0;
@@ -536,6 +541,49 @@ module nsk_regs_tb;
     inband.req_valid = 1'b0;
     inband.req = '0;
   endtask
+
+  task automatic quiet_upsets();
+    stat.lane_upset = '0;
+    stat.lane_upset_fatal = '0;
+    stat.sc_fwd_upset = '0;
+    stat.sc_fwd_upset_fatal = '0;
+    stat.sc_merge_upset = '0;
+    stat.sc_merge_upset_fatal = '0;
+    stat.time_upset = 1'b0;
+    stat.time_upset_fatal = 1'b0;
+    stat.cal_upset = 1'b0;
+    stat.cal_upset_fatal = 1'b0;
+    stat.dom_upset = 1'b0;
+    stat.dom_upset_fatal = 1'b0;
+  endtask
+
+  // Effect of the upset pulses of one cycle on the model. Groups are global
+  // (time, calibration), domain and port (lanes and slow control), and a
+  // pulse with its fatal line high counts as uncorrectable only.
+  function automatic logic [1:0] model_upsets();
+    logic [2:0] corrected;
+    logic [2:0] fatal;
+    corrected = '0;
+    fatal = '0;
+    corrected[0] = (stat.time_upset && !stat.time_upset_fatal) ||
+        (stat.cal_upset && !stat.cal_upset_fatal);
+    fatal[0] = stat.time_upset_fatal || stat.cal_upset_fatal;
+    corrected[1] = stat.dom_upset && !stat.dom_upset_fatal;
+    fatal[1] = stat.dom_upset_fatal;
+    for (int l = 0; l <= NUM_PORTS; l++) begin
+      if (stat.lane_upset[l] && !stat.lane_upset_fatal[l]) corrected[2] = 1'b1;
+      if (stat.lane_upset_fatal[l]) fatal[2] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (stat.sc_fwd_upset[p] && !stat.sc_fwd_upset_fatal[p]) corrected[2] = 1'b1;
+      if (stat.sc_merge_upset[p] && !stat.sc_merge_upset_fatal[p]) corrected[2] = 1'b1;
+      if (stat.sc_fwd_upset_fatal[p] || stat.sc_merge_upset_fatal[p]) fatal[2] = 1'b1;
+    end
+    if (|corrected) model_count(A_VOTE_REPAIRS);
+    if (|fatal) model_count(A_VOTE_FATALS);
+    exp_val[A_UPSET_STATUS] |= {21'd0, fatal, 5'd0, corrected};
+    return {|fatal, |corrected};
+  endfunction
 
   // Random events, each with probability 1/4 or less, while event_cycles
   // runs down, and their effect on the counters and interrupt status of the
@@ -568,13 +616,25 @@ module nsk_regs_tb;
         if (stat.lane_hdr_err[l]) model_count(lane_base(l) + P_HDR_ERRS);
         if (stat.lane_relock[l]) model_count(lane_base(l) + P_RELOCKS);
         if (stat.lane_lost[l]) model_count(lane_base(l) + P_LOSTS);
+        stat.lane_upset[l] = ($urandom % 64) == 0;
+        stat.lane_upset_fatal[l] = ($urandom % 256) == 0;
       end
+      stat.time_upset = ($urandom % 32) == 0;
+      stat.time_upset_fatal = ($urandom % 128) == 0;
+      stat.cal_upset = ($urandom % 32) == 0;
+      stat.cal_upset_fatal = ($urandom % 128) == 0;
+      stat.dom_upset = ($urandom % 32) == 0;
+      stat.dom_upset_fatal = ($urandom % 128) == 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         stat.port_autofence[p] = ($urandom % 32) == 0;
         stat.eq_cancel[p] = ($urandom % 32) == 0;
         stat.eq_parity_error[p] = ($urandom % 32) == 0;
         stat.cal_error[p] = ($urandom % 32) == 0;
         stat.eq_done[p] = ($urandom % 32) == 0;
+        stat.sc_fwd_upset[p] = ($urandom % 128) == 0;
+        stat.sc_fwd_upset_fatal[p] = ($urandom % 512) == 0;
+        stat.sc_merge_upset[p] = ($urandom % 128) == 0;
+        stat.sc_merge_upset_fatal[p] = ($urandom % 512) == 0;
       end
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         stat.dom_wait[d] = ($urandom % 4) == 0;
@@ -597,19 +657,20 @@ module nsk_regs_tb;
       if (stat.up_crc_cmd_drop) model_count(A_UP_CMD_DROPS);
 
       // Interrupt bits in the order of the register map
-      irq_set[0]  = stat.time_mismatch;
-      irq_set[1]  = stat.tq_late;
-      irq_set[2]  = stat.tq_reject;
-      irq_set[3]  = stat.phase_moved;
-      irq_set[4]  = |stat.lane_lost;
-      irq_set[5]  = |stat.port_autofence;
-      irq_set[6]  = |stat.eq_cancel;
-      irq_set[7]  = |stat.eq_parity_error;
-      irq_set[8]  = stat.cal_done;
-      irq_set[9]  = |stat.cal_error;
+      irq_set[0] = stat.time_mismatch;
+      irq_set[1] = stat.tq_late;
+      irq_set[2] = stat.tq_reject;
+      irq_set[3] = stat.phase_moved;
+      irq_set[4] = |stat.lane_lost;
+      irq_set[5] = |stat.port_autofence;
+      irq_set[6] = |stat.eq_cancel;
+      irq_set[7] = |stat.eq_parity_error;
+      irq_set[8] = stat.cal_done;
+      irq_set[9] = |stat.cal_error;
       irq_set[10] = stat.sc_timeout;
       irq_set[11] = |stat.lane_cap_switch;
       irq_set[12] = |stat.eq_done;
+      {irq_set[14], irq_set[13]} = model_upsets();
       exp_val[A_IRQ_STATUS] |= irq_set;
     end
   end
@@ -647,6 +708,7 @@ module nsk_regs_tb;
     stat.dom_clear = '0;
     stat.dom_qfull = '0;
     stat.sc_dom_replies = '0;
+    quiet_upsets();
   endtask
 
   // ===========================================================================
@@ -1003,7 +1065,7 @@ module nsk_regs_tb;
     logic [31:0] status;
     begin_test("irq_w1c_and_mask");
     apb_write(A_IRQ_ENABLE, 32'h0);
-    apb_write(A_IRQ_STATUS, 32'h3FFF);
+    apb_write(A_IRQ_STATUS, 32'h7FFF);
     apb_check(A_IRQ_STATUS, "cleared");
     @(negedge clk);
     if (irq !== 1'b0) error("irq with nothing enabled");
@@ -1077,55 +1139,236 @@ module nsk_regs_tb;
     end_test();
   endtask
 
-  localparam int UPSET_PORT = 5;
+  // ===========================================================================
+  // Upsets
+  // ===========================================================================
 
-  // Forced values live outside the task, as a force cannot use automatic
-  // variables
-  logic [ 9:0] upset;
-  logic [23:0] thresh_upset;
+  // Voted registers of the block, from the field table of the register map:
+  // 16 global, 4 per port, 1 upstream, 3 per domain
+  localparam int NUM_VOTED = 16 + 4 * NUM_PORTS + 1 + 3 * NUM_DOMAINS;
 
-  task automatic test_tmr_repair();
-    int p = UPSET_PORT;
-    port_cfg_t previous;
-    dom_cfg_t dom_before;
-    begin_test("tmr_copy_upset_repaired");
+  function automatic bit has_text(input string path, input string text);
+    for (int start = 0; start + text.len() <= path.len(); start++) begin
+      if (path.substr(start, start + text.len() - 1) == text) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Group bit of UPSET_STATUS from the register path
+  function automatic int upset_group(input string path);
+    if (has_text(path, ".u_glb.")) return 0;
+    if (has_text(path, ".g_dom[")) return 1;
+    return 2;
+  endfunction
+
+  function automatic int voted_index(input string suffix);
+    int found[$];
+    nsk_upset_pkg::registry::match(suffix, found);
+    return (found.size() == 1) ? found[0] : -1;
+  endfunction
+
+  // Flips queued between a rising and a falling edge take effect at that
+  // falling edge, and the counters follow two rising edges later
+  task automatic upset_settle();
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic clear_upsets();
     apb_write(A_VOTE_REPAIRS, 32'h0);
-    apb_write(A_IRQ_STATUS, 32'h3FFF);
+    apb_write(A_VOTE_FATALS, 32'h0);
+    apb_write(A_UPSET_STATUS, 32'h0000_0707);
+    apb_write(A_IRQ_STATUS, 32'h7FFF);
+  endtask
 
-    // One copy of a port's steering bits flips between two edges
-    @(negedge clk);
-    previous = cfg.port[p];
-    upset = ~dut.g_lane[UPSET_PORT].u_port.u_steer.copy_b;
-    force dut.g_lane[UPSET_PORT].u_port.u_steer.copy_b = upset;
-    release dut.g_lane[UPSET_PORT].u_port.u_steer.copy_b;
-    #1;
-    if (cfg.port[p] !== previous) error("voted port value changed by one upset");
-    @(negedge clk);
-    if (dut.g_lane[UPSET_PORT].u_port.u_steer.copy_b !== dut.g_lane[UPSET_PORT].u_port.u_steer.copy_a) begin
-      error("port copy not repaired at the next edge");
+  task automatic test_single_upsets();
+    int total;
+    int first_count;
+    int groups_seen [3];
+    begin_test("tmr_single_upsets");
+    total = nsk_upset_pkg::registry::size();
+    if (total != NUM_VOTED) error($sformatf("%0d voted registers, expected %0d", total, NUM_VOTED));
+    clear_upsets();
+    first_count = nsk_upset_pkg::registry::single_injections;
+    foreach (groups_seen[g]) groups_seen[g] = 0;
+
+    // One flip of one copy of every voted register in turn
+    for (int i = 0; i < total; i++) begin
+      int group = upset_group(nsk_upset_pkg::registry::name(i));
+      nsk_upset_pkg::copy_e copy = nsk_upset_pkg::copy_e'(i % 3);
+      int bit_index = $urandom % nsk_upset_pkg::registry::width(i);
+      @(posedge clk);
+      #1;
+      if (!nsk_upset_pkg::registry::flip(i, copy, bit_index)) error("flip refused");
+      upset_settle();
+      model_count(A_VOTE_REPAIRS);
+      exp_val[A_UPSET_STATUS] = 32'(1) << group;
+      groups_seen[group]++;
+      apb_check(A_UPSET_STATUS, nsk_upset_pkg::registry::name(i));
+      apb_check(A_VOTE_REPAIRS, nsk_upset_pkg::registry::name(i));
+      apb_write(A_UPSET_STATUS, 32'h0000_0707);
     end
-    if (cfg.port[p] !== previous) error("voted port value changed after repair");
+    if (nsk_upset_pkg::registry::single_injections - first_count != total) error("injection count");
+    foreach (groups_seen[g])
+      if (groups_seen[g] == 0) error($sformatf("no register in group %0d", g));
 
-    // Same for a domain threshold copy
-    @(negedge clk);
-    dom_before   = cfg.dom[NUM_DOMAINS-1];
-    thresh_upset = dut.g_dom[NUM_DOMAINS-1].u_dom.u_thresh.copy_c ^ 24'h800001;
-    force dut.g_dom[NUM_DOMAINS-1].u_dom.u_thresh.copy_c = thresh_upset;
-    release dut.g_dom[NUM_DOMAINS-1].u_dom.u_thresh.copy_c;
-    #1;
-    if (cfg.dom[NUM_DOMAINS-1] !== dom_before) error("voted domain value changed by one upset");
-    @(negedge clk);
-    if (dut.g_dom[NUM_DOMAINS-1].u_dom.u_thresh.copy_c
-        !== dut.g_dom[NUM_DOMAINS-1].u_dom.u_thresh.copy_a) begin
-      error("domain copy not repaired at the next edge");
-    end
-
-    exp_val[A_VOTE_REPAIRS] = 32'd2;
-    exp_val[A_IRQ_STATUS]   = 32'h2000;
-    apb_check(A_VOTE_REPAIRS, "two single-cycle upsets");
-    apb_check(A_IRQ_STATUS, "vote repair interrupt");
+    // Interrupt: corrected bit only
+    exp_val[A_IRQ_STATUS] = 32'h2000;
+    apb_check(A_IRQ_STATUS, "after single upsets");
+    apb_write(A_IRQ_ENABLE, 32'h2000);
+    if (irq !== 1'b1) error("no irq from a corrected upset");
     apb_write(A_IRQ_STATUS, 32'h2000);
-    check_all("after upsets");
+    apb_write(A_IRQ_ENABLE, 32'h0);
+    check_all("after single upsets");
+    end_test();
+  endtask
+
+  task automatic test_double_upsets();
+    int thresh_index;
+    int fence_index;
+    int steer_index;
+    dom_cfg_t dom_before;
+    port_cfg_t port_before;
+    begin_test("tmr_double_upsets");
+    clear_upsets();
+    thresh_index = voted_index($sformatf("g_dom[%0d].u_dom.u_thresh", NUM_DOMAINS - 1));
+    fence_index  = voted_index("u_glb.u_fence_thresh");
+    steer_index  = voted_index("g_lane[0].u_port.g_down.u_steer");
+    if (thresh_index < 0 || fence_index < 0 || steer_index < 0) error("register not found");
+
+    // Different bits in two copies: uncorrectable, and the bitwise vote keeps the value
+    dom_before = cfg.dom[NUM_DOMAINS-1];
+    @(posedge clk);
+    #1;
+    void'(nsk_upset_pkg::registry::flip(thresh_index, nsk_upset_pkg::COPY_A, 0));
+    void'(nsk_upset_pkg::registry::flip(thresh_index, nsk_upset_pkg::COPY_B, 9));
+    upset_settle();
+    if (cfg.dom[NUM_DOMAINS-1] !== dom_before) error("domain value changed by a double upset");
+    model_count(A_VOTE_FATALS);
+    exp_val[A_UPSET_STATUS] = 32'h0000_0200;
+    apb_check(A_UPSET_STATUS, "domain double upset");
+    apb_check(A_VOTE_FATALS, "domain double upset");
+    apb_check(A_VOTE_REPAIRS, "domain double upset");
+    exp_val[A_IRQ_STATUS] = 32'h4000;
+    apb_check(A_IRQ_STATUS, "uncorrectable interrupt");
+    apb_write(A_IRQ_ENABLE, 32'h4000);
+    if (irq !== 1'b1) error("no irq from an uncorrectable upset");
+    apb_write(A_IRQ_STATUS, 32'h4000);
+    apb_write(A_IRQ_ENABLE, 32'h0);
+
+    // All three copies differ in a global register
+    @(posedge clk);
+    #1;
+    void'(nsk_upset_pkg::registry::flip(fence_index, nsk_upset_pkg::COPY_A, 1));
+    void'(nsk_upset_pkg::registry::flip(fence_index, nsk_upset_pkg::COPY_B, 2));
+    void'(nsk_upset_pkg::registry::flip(fence_index, nsk_upset_pkg::COPY_C, 3));
+    upset_settle();
+    model_count(A_VOTE_FATALS);
+    exp_val[A_UPSET_STATUS] |= 32'h0000_0100;
+    apb_check(A_UPSET_STATUS, "global triple upset");
+    apb_check(A_VOTE_FATALS, "global triple upset");
+
+    // One bit in two copies outvotes the third: the register takes the
+    // flipped value and the event counts as corrected
+    port_before = cfg.port[0];
+    @(posedge clk);
+    #1;
+    void'(nsk_upset_pkg::registry::flip(steer_index, nsk_upset_pkg::COPY_B, 9));
+    void'(nsk_upset_pkg::registry::flip(steer_index, nsk_upset_pkg::COPY_C, 9));
+    upset_settle();
+    if (cfg.port[0].enable !== !port_before.enable) error("two-copy flip of ENABLE not taken");
+    model_count(A_VOTE_REPAIRS);
+    exp_val[A_UPSET_STATUS] |= 32'h0000_0004;
+    exp_val[lane_base(0)+P_CTRL] ^= 32'h1;
+    apb_check(A_UPSET_STATUS, "port two-copy flip of one bit");
+    apb_check(A_VOTE_REPAIRS, "port two-copy flip of one bit");
+    apb_check(lane_base(0) + P_CTRL, "port two-copy flip of one bit");
+    apb_write(lane_base(0) + P_CTRL, exp_val[lane_base(0)+P_CTRL] ^ 32'h1);
+
+    exp_val[A_IRQ_STATUS] = 32'h6000;
+    apb_check(A_IRQ_STATUS, "after double upsets");
+    apb_write(A_IRQ_STATUS, 32'h6000);
+    check_all("after double upsets");
+    end_test();
+  endtask
+
+  // Upset pulses from the units, one line at a time and then together
+  task automatic test_upset_pulses();
+    logic [1:0] irq_bits;
+    begin_test("upset_pulse_groups");
+    clear_upsets();
+    for (int source = 0; source < 12; source++) begin
+      int l = $urandom % NUM_LANES;
+      int p = $urandom % NUM_PORTS;
+      @(negedge clk);
+      unique case (source)
+        0: stat.lane_upset[l] = 1'b1;
+        1: stat.lane_upset_fatal[l] = 1'b1;
+        2: stat.sc_fwd_upset[p] = 1'b1;
+        3: stat.sc_fwd_upset_fatal[p] = 1'b1;
+        4: stat.sc_merge_upset[p] = 1'b1;
+        5: stat.sc_merge_upset_fatal[p] = 1'b1;
+        6: stat.time_upset = 1'b1;
+        7: stat.time_upset_fatal = 1'b1;
+        8: stat.cal_upset = 1'b1;
+        9: stat.cal_upset_fatal = 1'b1;
+        10: stat.dom_upset = 1'b1;
+        default: stat.dom_upset_fatal = 1'b1;
+      endcase
+      // Fatal pulses come with their upset line in the design
+      if (source % 2 == 1) begin
+        stat.lane_upset |= stat.lane_upset_fatal;
+        stat.sc_fwd_upset |= stat.sc_fwd_upset_fatal;
+        stat.sc_merge_upset |= stat.sc_merge_upset_fatal;
+        stat.time_upset |= stat.time_upset_fatal;
+        stat.cal_upset |= stat.cal_upset_fatal;
+        stat.dom_upset |= stat.dom_upset_fatal;
+      end
+      exp_val[A_UPSET_STATUS] = '0;
+      irq_bits = model_upsets();
+      exp_val[A_IRQ_STATUS] = {17'd0, irq_bits, 13'd0};
+      @(negedge clk);
+      quiet_upsets();
+      upset_settle();
+      apb_check(A_UPSET_STATUS, $sformatf("source %0d", source));
+      apb_check(A_VOTE_REPAIRS, $sformatf("source %0d", source));
+      apb_check(A_VOTE_FATALS, $sformatf("source %0d", source));
+      apb_check(A_IRQ_STATUS, $sformatf("source %0d", source));
+      apb_write(A_UPSET_STATUS, 32'h0000_0707);
+      apb_write(A_IRQ_STATUS, 32'h7FFF);
+    end
+
+    // Every corrected line in one cycle counts once
+    @(negedge clk);
+    stat.lane_upset = '1;
+    stat.sc_fwd_upset = '1;
+    stat.sc_merge_upset = '1;
+    stat.time_upset = 1'b1;
+    stat.cal_upset = 1'b1;
+    stat.dom_upset = 1'b1;
+    exp_val[A_UPSET_STATUS] = '0;
+    void'(model_upsets());
+    @(negedge clk);
+    quiet_upsets();
+    upset_settle();
+    apb_check(A_UPSET_STATUS, "all lines in one cycle");
+    apb_check(A_VOTE_REPAIRS, "all lines in one cycle");
+    apb_write(A_UPSET_STATUS, 32'h0000_0707);
+    apb_write(A_IRQ_STATUS, 32'h7FFF);
+    exp_val[A_IRQ_STATUS] = '0;
+
+    // A pulse held for several cycles counts every cycle, and the counter saturates
+    @(negedge clk);
+    stat.time_upset = 1'b1;
+    repeat (70000) @(negedge clk);
+    stat.time_upset = 1'b0;
+    upset_settle();
+    exp_val[A_VOTE_REPAIRS] = 32'h0000_FFFF;
+    apb_check(A_VOTE_REPAIRS, "saturated");
+    apb_write(A_VOTE_REPAIRS, 32'h0);
+    apb_write(A_UPSET_STATUS, 32'h0000_0707);
+    apb_write(A_IRQ_STATUS, 32'h7FFF);
+    exp_val[A_UPSET_STATUS] = '0;
+    check_all("after upset pulses");
     end_test();
   endtask
 
@@ -1318,7 +1561,10 @@ module nsk_regs_tb;
     test_status();
     test_counters();
     test_irq();
-    test_tmr_repair();
+    test_single_upsets();
+    test_double_upsets();
+    test_upset_pulses();
+    test_cfg_outputs();
     test_reset_first_cycle();
     test_reset_cfg();
 

@@ -19,10 +19,13 @@ sources=(
   rtl/if/nsk_time_if.sv
   rtl/if/nsk_inband_if.sv
   rtl/units/nsk_regs_count.sv
+  rtl/units/nsk_regs_upset.sv
   rtl/units/nsk_regs_port.sv
   rtl/units/nsk_regs_dom.sv
   rtl/units/nsk_regs_glb.sv
   rtl/units/nsk_regs.sv
+  rtl/chk/nsk_upset_pkg.sv
+  rtl/chk/nsk_tmr_reg_chk.sv
   rtl/chk/nsk_regs_chk.sv
   dv/unit/regs/nsk_regs_tb.sv
 )
@@ -31,7 +34,7 @@ passed=0
 failed=0
 
 # Both builds, one after the other. MULTIDRIVEN is the force of one voted
-# copy in the upset test.
+# copy by the upset injection of nsk_tmr_reg_chk.
 for build in large small; do
   dir=$out/$build
   defines=()
