@@ -6,7 +6,7 @@ BUILD_DIR ?= $(CURDIR)/build
 BUILDS    := large small
 export BUILD_DIR
 
-.PHONY: all lint test elab cal_spread latency model synth pnr coverage formal mutants clean
+.PHONY: all lint test elab cal_spread latency model synth pnr pnr_reduced coverage formal mutants clean
 
 all: lint test elab
 
@@ -54,6 +54,9 @@ synth:
 
 pnr:
 	syn/pnr.sh small
+
+pnr_reduced:
+	syn/pnr.sh reduced
 
 coverage:
 	dv/coverage.sh

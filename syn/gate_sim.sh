@@ -27,8 +27,18 @@ if ! iverilog -V 2>/dev/null | grep -q 'version 13\.'; then
   exit 1
 fi
 
-defines=""
-[ "$build" = small ] && defines="-DNSK_SMALL_BUILD"
+# The reduced build is the small build with the port count of its configuration
+options=""
+case $build in
+  small)
+    options="-DNSK_SMALL_BUILD"
+    ;;
+  reduced)
+    ports=$(sed -n 's/^export VERILOG_TOP_PARAMS *= *.*NUM_PORTS \([0-9]*\).*/\1/p' "$root/syn/config_reduced.mk")
+    [ -n "$ports" ] || { echo "gate reduced: no NUM_PORTS in syn/config_reduced.mk"; exit 1; }
+    options="-DNSK_SMALL_BUILD -Pnsk_gate_tb.NUM_PORTS=$ports"
+    ;;
+esac
 
 work=$flow_dir/gate_$build
 mkdir -p "$work"
@@ -39,7 +49,7 @@ echo "gate $build: $netlist"
 # =============================================================================
 
 # Cell timing is left out (-gno-specify), so the run checks logic from X only
-iverilog -g2012 -gno-specify $defines -s nsk_gate_tb -o "$work/sim" \
+iverilog -g2012 -gno-specify $options -s nsk_gate_tb -o "$work/sim" \
   "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" \
   $(sed "s|^|$root/|" "$root/syn/macros/nsk_macros.f") \
   "$root/syn/gate_tb.sv" "$netlist" > "$work/build.log" 2>&1 || {

@@ -4,13 +4,14 @@
 
 `timescale 1ns / 10ps
 
-module nsk_gate_tb;
-
+module nsk_gate_tb #(
 `ifdef NSK_SMALL_BUILD
-  localparam int NUM_PORTS = 11;
+    parameter int NUM_PORTS = 11
 `else
-  localparam int NUM_PORTS = 47;
+    parameter int NUM_PORTS = 47
 `endif
+);
+
   localparam int WORD_W = 40;
   localparam int FINE_W = 8;
 

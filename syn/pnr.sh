@@ -20,6 +20,19 @@ export NUM_CORES=${NUM_CORES:-$(nproc)}
 : "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
 [ -f "$config" ] || { echo "pnr: no configuration for build '$build'"; exit 1; }
 
+# =============================================================================
+# Source snapshot
+# =============================================================================
+
+# Make synthesizes again when an RTL file changes during the hours of a run,
+# so the run works on a copy of rtl/ and syn/ taken when it starts.
+if [ -z "${NSK_SNAPSHOT:-}" ]; then
+  rm -rf "$work/src"
+  mkdir -p "$work/src"
+  tar -C "$root" -cf - rtl syn | tar -C "$work/src" -xf -
+  NSK_SNAPSHOT=1 exec "$work/src/syn/pnr.sh" "$@"
+fi
+
 mkdir -p "$work"
 cd "$work"
 rm -rf results logs reports objects
@@ -92,51 +105,18 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "unrouted nets: \$unrouted"
+source $root/syn/check_port_delays.tcl
 report_checks -path_delay min_max -group_path_count 3 -digits 3
 TCL
 openroad -no_init -no_splash -exit signoff.tcl > signoff.log 2>&1 || { tail -20 signoff.log; echo "pnr $build: sign-off timing failed"; exit 1; }
 
-netlist=$results/6_final.v
-copies() {
-  grep -cE "\\.copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
-}
-
-# The router runs again after antenna repair, and its last count stands
-drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$logs/5_2_route.json" | grep -o '[0-9]*$' | tail -1 || true)
-
-summary=$work/summary.txt
-{
-  echo "build:                      $build"
-  echo "standard cells (synthesis): $std_cells"
-  echo "without ABC buffers:        $logic_cells"
-  echo "SRAM macros:                $macros"
-  echo "router DRC violations:      ${drc:-missing}"
-  echo "nsk_tmr_reg copies a/b/c:   $(copies a) / $(copies b) / $(copies c)"
-  grep -E '^(worst|unrouted)' signoff.log
-} > "$summary"
-cat "$summary"
-
 # =============================================================================
-# Pass criteria
+# Sign-off figures and pass criteria
 # =============================================================================
 
 status=0
-[ "${drc:-x}" = 0 ] || { echo "pnr $build: router DRC violations or report missing"; status=1; }
-grep -q '^unrouted nets: 0$' "$summary" || { echo "pnr $build: unrouted nets or report missing"; status=1; }
-for corner in slow fast; do
-  for check in setup hold; do
-    slack=$(sed -n "s/^worst $check slack $corner: \(-\?[0-9.]*\) ns$/\1/p" "$summary")
-    if [ -z "$slack" ] || awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
-      echo "pnr $build: $check slack at the $corner corner is ${slack:-missing}"
-      status=1
-    fi
-  done
-done
-if [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
-  echo "pnr $build: triplicated register copies were merged"
-  status=1
-fi
+"$root/syn/pnr_report.sh" "$build" "$work" | tee "$work/summary.txt" || status=1
 
 # Reset from unknown state on the routed netlist
-NSK_FLOW_DIR=${NSK_FLOW_DIR:-/tmp/nsk_flow} "$root/syn/gate_sim.sh" "$build" "$netlist" || status=1
+NSK_FLOW_DIR=${NSK_FLOW_DIR:-/tmp/nsk_flow} "$root/syn/gate_sim.sh" "$build" "$results/6_final.v" || status=1
 exit $status

@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr_report.sh : sign-off figures and pass criteria of a layout run
+# =============================================================================
+set -uo pipefail
+
+build=${1:-small}
+work=${2:-${NSK_FLOW_DIR:-/tmp/nsk_flow}/pnr_$build}
+results=$work/results/ihp-sg13g2/nsk_$build/base
+reports=$work/reports/ihp-sg13g2/nsk_$build/base
+logs=$work/logs/ihp-sg13g2/nsk_$build/base
+
+status=0
+missing() {
+  printf '%-28s missing (%s)\n' "$1:" "$2"
+  status=1
+}
+figure() {
+  printf '%-28s %s\n' "$1:" "$2"
+}
+fail() {
+  echo "pnr_report $build: $1"
+  status=1
+}
+
+# =============================================================================
+# Stage reached
+# =============================================================================
+
+stage=none
+for step in 1_synth 2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell 2_4_floorplan_pdn \
+  3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp 3_4_place_resized 3_5_place_dp 4_1_cts \
+  5_1_grt 5_2_route 5_3_fillcell 6_1_fill 6_final; do
+  [ -f "$results/$step.odb" ] && stage=$step
+done
+running=$(ls -t "$logs"/*.log 2>/dev/null | head -1)
+figure "build" "$build"
+figure "last stage written" "$stage"
+figure "newest log" "$(basename "${running:-none}")"
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+stat=$reports/synth_stat.txt
+cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2>/dev/null)
+if [ -n "$cells" ]; then
+  macros=$(awk '/RM_IHPSG13_/ {n += $1} END {print n + 0}' "$stat")
+  buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
+  figure "standard cells (synthesis)" "$((cells - macros))"
+  figure "without ABC buffers" "$((cells - macros - buffers))"
+  figure "SRAM macros" "$macros"
+else
+  missing "standard cells (synthesis)" "$stat"
+fi
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# The router runs again after antenna repair, and its last count stands
+route_json=$logs/5_2_route.json
+drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$route_json" 2>/dev/null | grep -o '[0-9]*$' | tail -1)
+if [ -n "$drc" ]; then
+  figure "router DRC violations" "$drc"
+  [ "$drc" = 0 ] || fail "router DRC violations"
+else
+  missing "router DRC violations" "$route_json"
+fi
+
+# =============================================================================
+# Sign-off timing
+# =============================================================================
+
+signoff=$work/signoff.log
+for corner in slow fast; do
+  for check in setup hold; do
+    slack=$(sed -n "s/^worst $check slack $corner: \(-\?[0-9.]*\) ns$/\1/p" "$signoff" 2>/dev/null)
+    if [ -z "$slack" ]; then
+      missing "$check slack $corner (ns)" "$signoff"
+      continue
+    fi
+    figure "$check slack $corner (ns)" "$slack"
+    if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
+      fail "$check slack at the $corner corner is negative"
+    fi
+
+    # An unconstrained design reports an infinite slack
+    if awk -v s="$slack" 'BEGIN {exit !(s > 1000)}'; then
+      fail "no constrained $check path at the $corner corner"
+    fi
+  done
+done
+
+for item in "unrouted nets" "ports without delay"; do
+  count=$(sed -n "s/^$item: \([0-9]*\)$/\1/p" "$signoff" 2>/dev/null)
+  if [ -z "$count" ]; then
+    missing "$item" "$signoff"
+    continue
+  fi
+  figure "$item" "$count"
+  [ "$count" = 0 ] || fail "$item"
+done
+
+# =============================================================================
+# Triplicated registers
+# =============================================================================
+
+netlist=$results/6_final.v
+if [ -f "$netlist" ]; then
+  copies() {
+    grep -cE "\\.copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
+  }
+  figure "nsk_tmr_reg copies a/b/c" "$(copies a) / $(copies b) / $(copies c)"
+  if [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
+    fail "triplicated register copies were merged"
+  fi
+else
+  missing "nsk_tmr_reg copies a/b/c" "$netlist"
+fi
+
+exit $status
