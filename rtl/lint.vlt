@@ -11,3 +11,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/nsk_pkg.sv" -match "*'frame'*"
 // Scheduled updates carry the full 48-bit frame count for software and
 // status; each transmit lane keeps only the low LANE_COUNT_W bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_eq_if.sv" -match "*'frame'*"
+
+// Every transmit lane gets its own copy of the time bundle, carrying its own
+// phase register, and reads only phase and the low frame count bits. The
+// central units read the master bundle, whose phase no lane reads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_time_if.sv"

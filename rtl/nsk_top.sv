@@ -68,7 +68,7 @@ module nsk_top
   nsk_lane_rx_if                                                       up_rx ();
   nsk_lane_tx_if                                                       up_tx ();
   nsk_dn_rx_if    #(.NUM_PORTS(NUM_PORTS))                             dn_rx ();
-  nsk_time_if                                                          ftime ();
+  nsk_time_if     #(.NUM_LANES(NUM_LANES))                             ftime ();
   nsk_member_if   #(.NUM_PORTS(NUM_PORTS))                             member ();
   nsk_domcmd_if   #(.NUM_DOMAINS(NUM_DOMAINS))                         domcmd ();
   nsk_agg_if      #(.NUM_DOMAINS(NUM_DOMAINS))                         agg ();
@@ -101,6 +101,19 @@ module nsk_top
     .rx        (up_rx)
   );
 
+  nsk_time_if #(.NUM_LANES(1)) up_time ();
+
+  assign up_time.phase       = ftime.lane_phase[UP_LANE];
+  assign up_time.lane_phase  = ftime.lane_phase[UP_LANE];
+  assign up_time.sel         = ftime.sel;
+  assign up_time.frame_count = ftime.frame_count;
+  assign up_time.msg_valid   = ftime.msg_valid;
+  assign up_time.msg         = ftime.msg;
+  assign up_time.timed_valid = ftime.timed_valid;
+  assign up_time.timed_cmd   = ftime.timed_cmd;
+  assign up_time.timed_taken = ftime.timed_taken;
+  assign up_time.timed_late  = ftime.timed_late;
+
   nsk_tx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -110,7 +123,7 @@ module nsk_top
     .rst_core_n(rst_core_n),
     .tx_word   (up_tx_word),
     .tx_fine   (up_tx_fine),
-    .ftime     (ftime),
+    .ftime     (up_time),
     .tx        (up_tx)
   );
 
@@ -131,6 +144,7 @@ module nsk_top
 
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
+    nsk_time_if #(.NUM_LANES(1)) lane_time ();
 
     nsk_rx_lane #(
       .LANE     (p),
@@ -157,9 +171,21 @@ module nsk_top
       .rst_core_n(rst_core_n),
       .tx_word   (dn_tx_word[p]),
       .tx_fine   (dn_tx_fine[p]),
-      .ftime     (ftime),
+      .ftime     (lane_time),
       .tx        (tx)
     );
+
+    // Frame grid from the lane's own phase copy
+    assign lane_time.phase       = ftime.lane_phase[p];
+    assign lane_time.lane_phase  = ftime.lane_phase[p];
+    assign lane_time.sel         = ftime.sel;
+    assign lane_time.frame_count = ftime.frame_count;
+    assign lane_time.msg_valid   = ftime.msg_valid;
+    assign lane_time.msg         = ftime.msg;
+    assign lane_time.timed_valid = ftime.timed_valid;
+    assign lane_time.timed_cmd   = ftime.timed_cmd;
+    assign lane_time.timed_taken = ftime.timed_taken;
+    assign lane_time.timed_late  = ftime.timed_late;
 
     // Received frames
     assign dn_rx.up[p]         = rx.up;

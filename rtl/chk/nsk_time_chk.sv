@@ -4,11 +4,14 @@
 
 module nsk_time_chk
   import nsk_pkg::*;
-(
+#(
+    parameter int NUM_LANES = 1
+) (
     input logic                            clk_core,
     input logic                            rst_core_n,
     input logic                            up_sof,
     input logic                            phase,
+    input logic        [    NUM_LANES-1:0] lane_phase,
     input logic                            sel,
     input logic                            load,
     input logic        [FRAME_COUNT_W-1:0] load_count,
@@ -38,6 +41,10 @@ module nsk_time_chk
   a_sel_is_phase :
   assert property (sel == phase);
 
+  // Lane copies are reset and stepped with the master, so they never differ
+  a_lane_phase_equal :
+  assert property (lane_phase == {NUM_LANES{phase}});
+
   // ===========================================================================
   // Frame counter
   // ===========================================================================
@@ -64,11 +71,14 @@ module nsk_time_chk
 
 endmodule
 
-bind nsk_time nsk_time_chk u_time_chk (
+bind nsk_time nsk_time_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_time_chk (
     .clk_core   (clk_core),
     .rst_core_n (rst_core_n),
     .up_sof     (up_sof),
     .phase      (phase_q),
+    .lane_phase (ftime.lane_phase[NUM_LANES-1:0]),
     .sel        (sel),
     .load       (load),
     .load_count (msg_count),

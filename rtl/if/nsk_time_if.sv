@@ -2,12 +2,17 @@
 // nsk_time_if.sv : frame phase, frame count, time message and timed command
 // =============================================================================
 
-interface nsk_time_if ();
+interface nsk_time_if #(
+    parameter int NUM_LANES = nsk_pkg::LARGE_NUM_PORTS + 1
+) ();
   import nsk_pkg::*;
 
   // Transmit frame phase: 0 in cycles where word 0 of a frame at equalization
   // depth zero and parity zero sits in the transmit output register
   logic                       phase;
+
+  // One copy of phase per transmit lane, always equal to phase
+  logic [NUM_LANES-1:0]       lane_phase;
 
   // Selector stage: sel is high once per frame, in the cycle the command
   // selector registers its decision for the frame numbered frame_count
@@ -25,19 +30,19 @@ interface nsk_time_if ();
   logic                       timed_late;     // from the arbiter, with timed_taken
 
   modport time_src (
-    output phase, sel, frame_count, msg_valid, msg,
+    output phase, lane_phase, sel, frame_count, msg_valid, msg,
     output timed_valid, timed_cmd,
     input  timed_taken, timed_late
   );
 
   modport arb (
-    input  phase, sel, frame_count, msg_valid, msg,
+    input  phase, lane_phase, sel, frame_count, msg_valid, msg,
     input  timed_valid, timed_cmd,
     output timed_taken, timed_late
   );
 
   modport user (
-    input  phase, sel, frame_count, msg_valid, msg,
+    input  phase, lane_phase, sel, frame_count, msg_valid, msg,
     input  timed_valid, timed_cmd, timed_taken, timed_late
   );
 

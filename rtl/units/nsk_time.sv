@@ -2,7 +2,7 @@
 // nsk_time.sv : frame counter, time messages and timed commands
 // =============================================================================
 
-// Build parameters are kept for the common unit port list
+// NUM_DOMAINS is kept for the common unit port list
 /* verilator lint_off UNUSEDPARAM */
 module nsk_time
   import nsk_pkg::*;
@@ -21,6 +21,7 @@ module nsk_time
   // Sel edges between the upstream eof register and the load, one frame
   // ahead of the selector stage
   localparam int PAD_FRAMES = 4;
+  localparam int NUM_LANES = NUM_PORTS + 1;
 
   // ===========================================================================
   // Frame phase
@@ -49,6 +50,27 @@ module nsk_time
       hold_q  <= up_sof && phase_q;
       moved_q <= up_sof && phase_q;
     end
+  end
+
+  // ===========================================================================
+  // Phase copies
+  // ===========================================================================
+
+  // Each transmit lane reads its own copy of phase_q, because the one register
+  // drove over a thousand loads in the small build. The copies share the next
+  // state of phase_q, so syn/keep_tmr.tcl keeps synthesis from merging them.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    logic phase_copy_q;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        phase_copy_q <= 1'b0;
+      end else begin
+        phase_copy_q <= hold_q ? 1'b0 : !phase_q;
+      end
+    end
+
+    assign ftime.lane_phase[l] = phase_copy_q;
   end
 
   // ===========================================================================

@@ -46,7 +46,7 @@ module nsk_cmd_tb
   nsk_lane_rx_if up_rx ();
   nsk_lane_tx_if up_tx ();
   nsk_dn_rx_if #(.NUM_PORTS(NUM_PORTS)) dn_rx ();
-  nsk_time_if ftime ();
+  nsk_time_if #(.NUM_LANES(NUM_PORTS + 1)) ftime ();
   nsk_member_if #(.NUM_PORTS(NUM_PORTS)) member ();
   nsk_domcmd_if #(.NUM_DOMAINS(NUM_DOMAINS)) domcmd ();
   nsk_agg_if #(.NUM_DOMAINS(NUM_DOMAINS)) agg ();
