@@ -46,8 +46,11 @@ export ADDITIONAL_FAST_LIBS    = $(foreach m,$(NSK_MACROS),$(NSK_SRAM)/lib/$(m)_
 # Floorplan and power
 # =============================================================================
 
-export DIE_AREA                = 0 0 1800 1800
-export CORE_AREA               = 20 20 1780 1780
+# At 1800 x 1800 um the floorplan reported 88 % utilization and the macro
+# placer found no room for the cells, so the die is that of the run that
+# reached global placement
+export DIE_AREA                = 0 0 2400 2400
+export CORE_AREA               = 20 20 2380 2380
 export MACRO_PLACE_HALO        = 20 20
 export PDN_TCL                 = $(NSK_ROOT)/syn/pdn.tcl
 export PLACE_DENSITY           = 0.55

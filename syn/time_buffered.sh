@@ -47,9 +47,10 @@ fast_libs=$(libs FAST_LIB_FILES)
 # Buffer and time
 # =============================================================================
 
-# ABC buffer chains are removed as the floorplan step does, and every net is
-# then held to a fanout the resizer would reach after placement. Wires are not
-# placed, so the slack is that of cells and fanout alone.
+# ABC buffer chains are removed as the floorplan step does. Fanout repair on
+# its own splits few nets of an unplaced design, so the gain-based buffering
+# of the resizer is used as well. Wires are not placed, so the slack is that
+# of cells and fanout alone.
 cat > time.tcl <<TCL
 define_corners slow fast
 foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
@@ -58,7 +59,7 @@ read_db $odb
 read_sdc $root/syn/nsk.sdc
 remove_buffers
 set_max_fanout $max_fanout [current_design]
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 foreach corner {slow fast} {
   set slack [sta::worst_slack_scene [sta::find_scene \$corner] max]
   puts [format "worst setup slack %s: %.3f ns" \$corner [expr {\$slack * 1e9}]]
