@@ -9,3 +9,11 @@ rtl/chk/nsk_agg_chk.sv
 rtl/chk/nsk_regs_chk.sv
 rtl/chk/nsk_sc_fwd_chk.sv
 rtl/chk/nsk_sc_merge_chk.sv
+rtl/chk/nsk_cov_rx_lane.sv
+rtl/chk/nsk_cov_tx_lane.sv
+rtl/chk/nsk_cov_ddmtd.sv
+rtl/chk/nsk_cov_time.sv
+rtl/chk/nsk_cov_fc_arb.sv
+rtl/chk/nsk_cov_sc_fwd.sv
+rtl/chk/nsk_cov_sc_merge.sv
+rtl/chk/nsk_cov_regs.sv

@@ -1,0 +1,125 @@
+// =============================================================================
+// nsk_cov_rx_lane.sv : lock and capture-path cover points
+// =============================================================================
+
+module nsk_cov_rx_lane
+  import nsk_pkg::*;
+(
+  input logic        clk_core,
+  input logic        rst_core_n,
+  input lane_state_e state,
+  input logic        relock,
+  input logic        lost,
+  input logic        cap_fall,
+  input logic        cap_late,
+  input logic        cap_switch
+);
+
+  // Import std explicitly. A covergroup parsed ahead of the testbench
+  // otherwise hides std::mailbox from it in this Verilator release (5.052).
+  import std::*;
+
+  typedef enum logic [1:0] {
+    CAUSE_FIRST = 2'd0,
+    CAUSE_DOWN  = 2'd1,
+    CAUSE_ALIGN = 2'd2,
+    CAUSE_CHECK = 2'd3
+  } relock_cause_e;
+
+  // ===========================================================================
+  // Relock cause
+  // ===========================================================================
+
+  // The lost pulse comes one cycle after the lane leaves LANE_UP, so the
+  // state seen with it is the one the lane fell to
+  relock_cause_e cause;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      cause <= CAUSE_FIRST;
+    end else begin
+      if (lost) begin
+        unique case (state)
+          LANE_ALIGN: cause <= CAUSE_ALIGN;
+          LANE_CHECK: cause <= CAUSE_CHECK;
+          default:    cause <= CAUSE_DOWN;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lock state transitions
+  // ===========================================================================
+
+  // Transition bins take literal values only in this Verilator, so the state
+  // codes are written out (0 down, 1 align, 2 phase, 3 check, 4 up)
+  logic [2:0] state_code;
+
+  assign state_code = state;
+
+  covergroup cg_rx_lane_state @(posedge clk_core iff rst_core_n);
+    cp_transition: coverpoint state_code {
+      bins down_align  = (3'd0 => 3'd1);
+      bins align_phase = (3'd1 => 3'd2);
+      bins align_down  = (3'd1 => 3'd0);
+      bins phase_check = (3'd2 => 3'd3);
+      bins phase_down  = (3'd2 => 3'd0);
+      bins check_up    = (3'd3 => 3'd4);
+      bins check_phase = (3'd3 => 3'd2);
+      bins check_align = (3'd3 => 3'd1);
+      bins check_down  = (3'd3 => 3'd0);
+      bins up_check    = (3'd4 => 3'd3);
+      bins up_align    = (3'd4 => 3'd1);
+      bins up_down     = (3'd4 => 3'd0);
+    }
+  endgroup
+
+  // ===========================================================================
+  // Relock cause and capture path at lock
+  // ===========================================================================
+
+  covergroup cg_rx_lane_relock @(posedge clk_core iff (rst_core_n && relock));
+    cp_cause: coverpoint cause {
+      bins first      = {CAUSE_FIRST};
+      bins serdes     = {CAUSE_DOWN};
+      bins bad_frames = {CAUSE_ALIGN};
+      bins edge_moved = {CAUSE_CHECK};
+    }
+    cp_path: coverpoint cap_fall {
+      bins direct  = {1'b0};
+      bins falling = {1'b1};
+    }
+    cp_late: coverpoint cap_late {
+      bins first_edge  = {1'b0};
+      bins second_edge = {1'b1};
+    }
+  endgroup
+
+  // ===========================================================================
+  // Path switch on low margin
+  // ===========================================================================
+
+  covergroup cg_rx_lane_switch @(posedge clk_core iff (rst_core_n && cap_switch));
+    cp_switch: coverpoint cap_fall {
+      bins to_direct  = {1'b0};
+      bins to_falling = {1'b1};
+    }
+  endgroup
+
+  cg_rx_lane_state  cov_state  = new();
+  cg_rx_lane_relock cov_relock = new();
+  cg_rx_lane_switch cov_switch = new();
+
+endmodule
+
+bind nsk_rx_lane nsk_cov_rx_lane u_cov (
+  .clk_core  (clk_core),
+  .rst_core_n(rst_core_n),
+  .state     (rx.state),
+  .relock    (rx.relock),
+  .lost      (rx.lost),
+  .cap_fall  (rx.cap_fall),
+  .cap_late  (rx.cap_late),
+  .cap_switch(rx.cap_switch)
+);

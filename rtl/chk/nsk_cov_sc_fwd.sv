@@ -1,0 +1,57 @@
+// =============================================================================
+// nsk_cov_sc_fwd.sv : request quota cover points
+// =============================================================================
+
+module nsk_cov_sc_fwd
+  import nsk_pkg::*;
+#(
+    parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
+) (
+    input logic       clk_core,
+    input logic       rst_core_n,
+    input port_cfg_t  port_cfg  [NUM_PORTS],
+    input logic [4:0] port_out  [NUM_PORTS]
+);
+
+  // Import std explicitly. A covergroup parsed ahead of the testbench
+  // otherwise hides std::mailbox from it in this Verilator release (5.052).
+  import std::*;
+
+  // ===========================================================================
+  // Ports at their quota
+  // ===========================================================================
+
+  // A quota of zero acts as one, as in the forwarder
+  logic at_quota;
+  logic at_full_quota;
+
+  always_comb begin
+    at_quota      = 1'b0;
+    at_full_quota = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_out[p] != '0 && port_out[p] >= ((port_cfg[p].quota == '0) ? 5'd1 : port_cfg[p].quota)) begin
+        at_quota = 1'b1;
+        if (port_out[p] == 5'(MAX_QUOTA)) at_full_quota = 1'b1;
+      end
+    end
+  end
+
+  covergroup cg_sc_fwd_quota @(posedge clk_core iff (rst_core_n && at_quota));
+    cp_quota: coverpoint at_full_quota {
+      bins below_max = {1'b0};
+      bins max       = {1'b1};
+    }
+  endgroup
+
+  cg_sc_fwd_quota cov_quota = new();
+
+endmodule
+
+bind nsk_sc_fwd nsk_cov_sc_fwd #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .port_cfg  (cfg.port),
+    .port_out  (port_out)
+);
