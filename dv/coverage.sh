@@ -1,34 +1,56 @@
 #!/usr/bin/env bash
 # =============================================================================
-# coverage.sh : line and branch coverage of the RTL over top-level tests
+# coverage.sh : line, branch and cover-point coverage of the RTL
 # =============================================================================
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${BUILD_DIR:-build}
 cov=$build/cov
 target=90
+jobs=${COV_JOBS:-2}
 rm -rf "$cov"; mkdir -p "$cov"
 export BUILD_DIR=$build
 
 # Top-level tests that make up the coverage run
 tests=$(grep -v '^\s*#' dv/coverage_tests.txt | grep -v '^\s*$')
-status=0
-while read -r name args; do
-  if ! COVERAGE=1 dv/tb/run.sh $args >"$cov/$name.log" 2>&1; then
+first=$(head -n 1 <<< "$tests")
+
+# Build with the first test alone, so that parallel runs find the model made
+run_one() {
+  local name=$1; shift
+  if ! COVERAGE=1 dv/tb/run.sh "$@" >"$cov/$name.log" 2>&1; then
     echo "coverage: $name failed, its data still counts (log $cov/$name.log)"
   fi
+}
+export -f run_one
+export cov
+
+# shellcheck disable=SC2086
+run_one $first
+tail -n +2 <<< "$tests" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Every test must leave its data file
+missing=0
+while read -r name test seed _; do
+  if [ ! -s "$cov/${test}_${seed}.dat" ]; then
+    echo "coverage: $name wrote no coverage data (log $cov/$name.log)"
+    missing=1
+  fi
 done <<< "$tests"
+[ "$missing" -eq 0 ] || exit 1
 
-dat=$(ls "$cov"/*.dat 2>/dev/null || true)
-if [ -z "$dat" ]; then
-  echo "coverage: no coverage data was written" >&2
-  exit 1
-fi
-verilator_coverage --write-info "$cov/merged.info" $dat
+verilator_coverage --write "$cov/merged.dat" "$cov"/*.dat
+verilator_coverage --write-info "$cov/merged.info" "$cov/merged.dat"
 
-python3 - "$cov/merged.info" "$target" <<'PY'
-import collections, os, sys
-info, target = sys.argv[1], float(sys.argv[2])
+python3 - "$cov/merged.info" "$cov/merged.dat" "$target" dv/cov_exclusions.txt <<'PY'
+import collections, os, re, sys
+info, dat, target, excl_file = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+failed = False
+
+# ============================================================================
+# Lines and branches
+# ============================================================================
+
 lines = collections.defaultdict(dict)
 branches = collections.defaultdict(dict)
 current = None
@@ -54,11 +76,71 @@ for name in sorted(f for f in set(lines) | set(branches) if keep(f)):
     pl = 100.0 * hl / tl if tl else 100.0
     pb = 100.0 * hb / tb if tb else 100.0
     print(f"{name:48} {hl:5}/{tl:5} {pl:5.1f}% {hb:5}/{tb:5} {pb:5.1f}%")
-if total_l == 0:
-    sys.exit("coverage: no RTL line in the data")
+if total_l == 0 or total_b == 0:
+    sys.exit("coverage: no RTL line or branch in the data")
 pl = 100.0 * hit_l / total_l
-pb = 100.0 * hit_b / total_b if total_b else 100.0
+pb = 100.0 * hit_b / total_b
 print(f"coverage: lines {pl:.1f}%, branches {pb:.1f}% (target {target:.0f}%)")
 if pl < target or pb < target:
-    print("coverage: target missed, listed in doc/known_issues.rst")
+    print("coverage: line or branch target missed")
+    failed = True
+
+# ============================================================================
+# Cover points
+# ============================================================================
+
+# Records are C '<key>' <count>, the key made of \x01-separated name\x02value
+bins = {}
+kinds = {}
+for raw in open(dat, encoding="latin-1"):
+    match = re.match(r"C '(.*)' (\d+)$", raw.rstrip("\n"))
+    if not match:
+        continue
+    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+    if fields.get("t") != "covergroup":
+        continue
+    name = fields["h"]
+    bins[name] = bins.get(name, 0) + int(match.group(2))
+    kinds[name] = fields.get("bin_type", "")
+if not bins:
+    sys.exit("coverage: no cover point in the data")
+
+exclusions = {}
+for number, raw in enumerate(open(excl_file), 1):
+    raw = raw.strip()
+    if not raw or raw.startswith("#"):
+        continue
+    parts = raw.split(None, 1)
+    if len(parts) < 2:
+        print(f"coverage: {excl_file}:{number}: exclusion without a reason")
+        failed = True
+        continue
+    exclusions[parts[0]] = parts[1]
+for name in sorted(set(exclusions) - set(bins)):
+    print(f"coverage: exclusion {name} names no bin")
+    failed = True
+
+unhit = 0
+print(f"\n{'cover point bin':56} {'count':>10}  result")
+for name in sorted(bins):
+    count, kind = bins[name], kinds[name]
+    if kind == "ignore":
+        continue
+    if kind == "illegal":
+        result = "ILLEGAL" if count else "ok"
+        failed = failed or count > 0
+    elif count:
+        result = "hit"
+    elif name in exclusions:
+        result = "excluded: " + exclusions[name]
+    else:
+        result = "UNHIT"
+        unhit += 1
+    print(f"{name:56} {count:10}  {result}")
+counted = [n for n in bins if kinds[n] not in ("ignore", "illegal")]
+hit = sum(1 for n in counted if bins[n])
+print(f"coverage: {hit} of {len(counted)} bins hit, {unhit} unhit and not excluded")
+if unhit:
+    failed = True
+sys.exit(1 if failed else 0)
 PY
