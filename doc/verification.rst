@@ -241,6 +241,9 @@ scoreboard reports a missing, repeated, late and cross-domain command.
 5 Cover Points
 ==============
 
+5.1 Event Checks
+----------------
+
 Each test counts the events it exists for and fails when one did not occur.
 These event checks are listed below.
 
@@ -275,6 +278,90 @@ These event checks are listed below.
    * - Upstream frame lost to a bit error
      - ``top_crc_fc``
      - Bench and ``UP_CMD_DROPS``
+
+5.2 Covergroups
+---------------
+
+The cover points of the plan are also written as covergroups in
+``rtl/chk/nsk_cov_*.sv``, bound to the units like the checkers and listed in
+``rtl/nsk_chk.f``. Most of them sample the unit's interfaces only. The
+quota bins sample the forwarder's outstanding count and the timed-merge bins
+sample the selector's merge flags, because neither is on an interface. The
+covergroups and their bins are listed below.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Covergroup
+     - Unit
+     - Bins
+   * - ``cg_fc_arb_position``
+     - ``nsk_fc_arb``
+     - Kind of the command in positions 0 and 1 (none, throttle on,
+       throttle off, FIFO clear, time sync, generic) and in position 2 (none,
+       throttle on, any other kind illegal). Source of positions 0 and 1
+       (upstream, hub, upstream merged with hub)
+   * - ``cg_fc_arb_merge``
+     - ``nsk_fc_arb``
+     - Local command merged into an upstream command, into another local
+       command, timed command placed and merged, throttle on in position 2
+       from upstream, from a local domain, and from both
+   * - ``cg_time_timed``
+     - ``nsk_time``
+     - Timed command fired on time, fired late, removed after a reload,
+       insert rejected as not after the current count, insert rejected as
+       not after the last entry
+   * - ``cg_rx_lane_state``
+     - ``nsk_rx_lane``
+     - Each of the 12 transitions of the lock state machine
+   * - ``cg_rx_lane_relock``
+     - ``nsk_rx_lane``
+     - Relock cause (first lock, SerDes or word loss, bad frames, capture
+       edge moved), capture path and late capture at lock
+   * - ``cg_rx_lane_switch``
+     - ``nsk_rx_lane``
+     - Low-margin path switch to the direct and to the falling-edge path
+   * - ``cg_tx_lane_eq``
+     - ``nsk_tx_lane``
+     - Update that keeps, increases or decreases the depth, and one that
+       changes the parity, each crossed with applied and cancelled
+   * - ``cg_ddmtd_wrap``
+     - ``nsk_ddmtd_avg``
+     - Sample within 16 half counts below the 478 wrap or above 0, and
+       consecutive samples of one lane on both sides of the wrap
+   * - ``cg_sc_merge_status``
+     - ``nsk_sc_merge``
+     - Every reply status sent upstream
+   * - ``cg_sc_merge_credit``
+     - ``nsk_sc_merge``
+     - Credit reset from upstream and towards a downstream port
+   * - ``cg_sc_merge_drr``
+     - ``nsk_sc_merge``
+     - Reply of each domain sent while every domain holds reply cells
+   * - ``cg_sc_merge_cells``
+     - ``nsk_sc_merge``
+     - Reservation taken from the pool after the domain's minimum is spent,
+       reservation refused for lack of pool cells
+   * - ``cg_sc_fwd_quota``
+     - ``nsk_sc_fwd``
+     - A port at its quota below 16 and at 16
+   * - ``cg_regs_meet``
+     - ``nsk_regs``
+     - APB access to the register of an in-band access in flight, read and
+       write from each side
+
+5.3 Coverage Run
+----------------
+
+``make coverage`` (``dv/coverage.sh``) builds the small testbench once with
+line, branch and user coverage and runs the tests of
+``dv/coverage_tests.txt``, two at a time (``COV_JOBS``). It prints the line
+and branch figures of every RTL file, then every covergroup bin with its
+count. The run fails when lines or branches are below 90%, when a test leaves
+no data, when an illegal bin is hit, or when a bin is unhit and not listed in
+``dv/cov_exclusions.txt`` with a reason. Checker and covergroup files are not
+counted in the line and branch figures.
 
 6 Figures
 =========
@@ -361,7 +448,16 @@ stood while this plan was written. The results are listed below.
        and 47 to 50 frames (20.9 m uplink, pace 2). Seed 2 is at the limit
        of 8
 
-8 Not Yet Written
+8 Formal Proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs and their simulation twins. The
+harnesses, properties, sizes and methods are given in ``formal/README.rst``.
+The proofs cover the bounded wait of the command selector, the alignment of
+a receive lane for every bit offset and capture path, and the reply buffer
+bookkeeping of the merger.
+
+9 Not Yet Written
 =================
 
 The following parts of the plan do not exist yet:
@@ -370,7 +466,6 @@ The following parts of the plan do not exist yet:
   in ``dv/tests/top_cal`` and ``dv/tests/top_sc`` (DR-3, DR-4, DR-6, R-2 and
   R-6), which use the same model and bench and are listed in
   ``dv/tests.list``. Those that fail are listed in ``doc/known_issues.rst``;
-* covergroups, so the cover points are the event checks of Section 5 only;
 * make targets that collect every figure. ``make latency`` and
   ``make cal_spread`` print theirs, the others are read from the test logs;
 * tests of the large build, which runs only the harness smoke test.

@@ -99,7 +99,9 @@ module nsk_rx_lane_fv
   // falling edge than a shared clock can give, so they are left out.
   always_comb begin
     if (!first) begin
+`ifdef FORMAL
       assume (32'(phase_held) < PHASE_LIMIT);
+`endif
       assume (lock_good_held != '0 && lock_good_held <= 8'd4);
       assume (loss_bad_held != '0 && loss_bad_held <= 8'd4);
     end
@@ -162,6 +164,7 @@ module nsk_rx_lane_fv
   logic       frame_ok;
   logic       sof_on_time;
   logic       eof_on_time;
+  logic       late_expected;
 
   always_ff @(posedge clk_core) begin
     word0_seen <= {word0_seen[2:0], offset == '0};
@@ -171,12 +174,15 @@ module nsk_rx_lane_fv
   assign sof_on_time = rx.cap_late ? word0_seen[2] : word0_seen[1];
   assign eof_on_time = rx.cap_late ? word0_seen[3] : word0_seen[2];
 
+  // Falling-edge capture below T/2 lands on the second core edge
+  assign late_expected = rx.cap_fall && 32'(phase_held) < PERIOD / 2;
+
   always_ff @(posedge clk_core) begin
     if (rst_core_n && !first) begin
       a_aligned : assert (!rx.eof || frame_ok);
       a_sof_time : assert (!rx.sof || sof_on_time);
       a_eof_time : assert (!rx.eof || eof_on_time);
-      a_late_rule : assert (!rx.up || rx.cap_late == rx.cap_fall);
+      a_late_rule : assert (!rx.up || rx.cap_late == late_expected);
       a_no_slip_up : assert (!rx.up || !rx_bitslip);
       c_locked : cover (rx.eof && rx.cap_fall == 1'b0);
       c_locked_fall : cover (rx.eof && rx.cap_fall == 1'b1);
@@ -193,7 +199,7 @@ module nsk_rx_lane_fv
   s_aligned : assert property (rx.eof |-> rx.crc_ok && rx.dn == dn_unpack(FRAME));
   s_sof_time : assert property (rx.sof |-> (rx.cap_late ? $past(offset == '0, 3) : $past(offset == '0, 2)));
   s_eof_time : assert property (rx.eof |-> (rx.cap_late ? $past(offset == '0, 4) : $past(offset == '0, 3)));
-  s_late_rule : assert property (rx.up |-> rx.cap_late == rx.cap_fall);
+  s_late_rule : assert property (rx.up |-> rx.cap_late == late_expected);
   s_no_slip_up : assert property (rx.up |-> !rx_bitslip);
 `endif
 

@@ -11,11 +11,12 @@ module nsk_rx_lane_sim;
   localparam int PERIOD       = DDMTD_N * (1 << PHASE_FRAC_W);
   localparam int LOCK_CYCLES  = 4000;
   localparam int CHECK_FRAMES = 32;
-  localparam int NUM_PHASES   = 3;
+  localparam int NUM_PHASES   = 4;
 
-  // rx_clk leads clk_core by these fractions of a period, in percent: one
-  // falling-edge capture and two direct captures
-  localparam int LEAD_PERCENT[NUM_PHASES] = '{15, 50, 70};
+  // rx_clk leads clk_core by these fractions of a period, in percent: the
+  // falling-edge path on the second and on the first core edge, and two
+  // direct captures
+  localparam int LEAD_PERCENT[NUM_PHASES] = '{15, 85, 50, 70};
 
   logic               clk_core = 1'b0;
   logic               rx_clk   = 1'b0;
@@ -105,7 +106,7 @@ module nsk_rx_lane_sim;
         frames += seen;
       end
     end
-    if (failures == 0 && fall_locks > 0 && fall_locks < locks) begin
+    if (failures == 0 && fall_locks == 2 * FRAME_W && locks == NUM_PHASES * FRAME_W) begin
       $display("PASS nsk_rx_lane_sim: %0d locks (%0d on the falling-edge path), %0d frames checked",
                locks, fall_locks, frames);
     end else begin

@@ -1,14 +1,18 @@
 [tasks]
+bmc
 prove
 cover
 
 [options]
+bmc: mode bmc
+bmc: depth 80
 prove: mode prove
 cover: mode cover
 cover: depth 80
 multiclock off
 
 [engines]
+bmc: smtbmc yices
 prove: abc pdr
 cover: smtbmc yices
 
