@@ -448,6 +448,84 @@ stood while this plan was written. The results are listed below.
        and 47 to 50 frames (20.9 m uplink, pace 2). Seed 2 is at the limit
        of 8
 
+5.4 Coverage Results
+--------------------
+
+``make coverage`` was last run on the small build, on the RTL as it stood
+before main (762ed97) was merged into this branch, with the 17 tests of ``dv/coverage_tests.txt``
+(``top_sc_timeout`` failed, as listed in ``dv/known_failures.txt``, and its
+data was kept). It took 70 minutes on a loaded machine, most of it the C++
+build of the coverage model. The results are listed below.
+
+.. list-table:: Coverage results
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Measure
+     - Target
+     - Result
+   * - Lines of ``rtl/`` outside the checkers
+     - 90%
+     - 95.2%
+   * - Branches of ``rtl/`` outside the checkers
+     - 90%
+     - 93.5%
+   * - Covergroup bins
+     - every bin hit or excluded
+     - 70 of 101 hit, none excluded, so the run fails
+
+The bins that no test hits are listed below with the test that would hit
+them. Two groups of them may be sampling faults of the covergroup rather
+than missing stimulus. ``cg_tx_lane_eq`` takes the kind of the update at the
+push, so an update replaced by a new push is counted as cancelled with the
+kind of the new one, and no decrease was seen although ``top_eq_update``
+applies one. ``cg_rx_lane_relock`` saw 12 exits from LANE_UP to LANE_CHECK
+but no relock with that cause.
+
+.. list-table:: Unhit bins
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bins
+     - Test that would hit them
+   * - ``cg_fc_arb_position.cp_kind0`` and ``cp_kind1``: ``throttle_on``,
+       ``time_sync``
+     - Upstream throttle on and time sync in positions 0 and 1, and a timed
+       time sync (``top_dr2`` extended)
+   * - ``cg_fc_arb_position.cp_source1.merged``,
+       ``cg_fc_arb_merge.cp_local_into_upstream``
+     - A local throttle off or FIFO clear with the code of an upstream
+       command in the same frame (``top_dr1`` extended)
+   * - ``cg_time_timed.cp_outcome``: ``late``, ``reject_past``
+     - A timed command whose frame finds no free position, an insert at or
+       before the current count (``top_timed`` extended)
+   * - ``cg_rx_lane_state.cp_transition``: ``check_align``, ``check_down``,
+       ``check_phase``, ``phase_down``
+     - Bad frames and a SerDes loss while a lane is in LANE_PHASE and
+       LANE_CHECK, and a capture reselect during LANE_CHECK (new lane test)
+   * - ``cg_rx_lane_relock.cp_cause``: ``serdes``, ``edge_moved``
+     - A relock after a SerDes loss of lock and after a moved capture edge
+       (``top_r1`` with a phase drift, ``top_reset`` extended)
+   * - ``cg_rx_lane_switch.cp_switch.to_direct``
+     - A phase drift across T/8 on the falling-edge path
+   * - ``cg_tx_lane_eq``: ``cp_step.decrease``, ``increase_x_applied``,
+       ``decrease_x_applied``, ``decrease_x_cancelled``,
+       ``changed_x_applied``
+     - ``top_eq_update`` once the covergroup fault above is fixed, and a
+       parity change that is applied
+   * - ``cg_sc_fwd_quota.cp_quota.max``
+     - A port with a quota of 16 and 16 outstanding reads (``top_fair``
+       with ``QUOTA`` 16)
+   * - ``cg_sc_merge_cells.cp_pool_short.refused``
+     - Block reads of every domain with a small pool (``top_fair`` with
+       ``POOL_CELLS`` reduced)
+   * - ``cg_sc_merge_status.cp_status.bad_op``
+     - A request with an undefined operation code (``top_sc_errors``
+       extended)
+   * - ``cg_regs_meet``: all 8 bins
+     - An APB access to a register while an in-band access to the same
+       register is in flight (new test)
+
 8 Formal Proofs
 ===============
 
