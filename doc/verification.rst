@@ -475,12 +475,15 @@ build of the coverage model. The results are listed below.
      - 70 of 101 hit, none excluded, so the run fails
 
 The bins that no test hits are listed below with the test that would hit
-them. Two groups of them may be sampling faults of the covergroup rather
-than missing stimulus. ``cg_tx_lane_eq`` takes the kind of the update at the
-push, so an update replaced by a new push is counted as cancelled with the
-kind of the new one, and no decrease was seen although ``top_eq_update``
-applies one. ``cg_rx_lane_relock`` saw 12 exits from LANE_UP to LANE_CHECK
-but no relock with that cause.
+them. In that run ``cg_tx_lane_eq`` took the kind of an update from the depth
+alone and counted an update replaced by a new push with the kind of the new
+one. It now compares exit cycles (2 x depth + parity) and keeps the kind of
+the replaced update, and with ``--coverage-user`` the ``tx_lane_unit`` bench
+hits every one of its bins except the two of an update that keeps its exit
+cycle. ``make coverage`` has not been run again since. ``cg_rx_lane_relock``
+saw 12 exits from LANE_UP to LANE_CHECK at the top level but no relock with
+that cause, while the ``rx_lane_unit`` bench hits ``edge_moved`` 3 times. The
+reason was not found.
 
 .. list-table:: Unhit bins
    :header-rows: 1
@@ -511,8 +514,8 @@ but no relock with that cause.
    * - ``cg_tx_lane_eq``: ``cp_step.decrease``, ``increase_x_applied``,
        ``decrease_x_applied``, ``decrease_x_cancelled``,
        ``changed_x_applied``
-     - ``top_eq_update`` once the covergroup fault above is fixed, and a
-       parity change that is applied
+     - ``top_eq_update`` with the corrected covergroup (to be measured), and
+       an applied parity change
    * - ``cg_sc_fwd_quota.cp_quota.max``
      - A port with a quota of 16 and 16 outstanding reads (``top_fair``
        with ``QUOTA`` 16)

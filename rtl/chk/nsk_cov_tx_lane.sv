@@ -30,22 +30,46 @@ module nsk_cov_tx_lane
   // Kind of the update in flight
   // ===========================================================================
 
-  eq_step_e step;
-  logic     parity_change;
+  // The kind compares exit cycles (2 x depth + parity). A push that replaces
+  // a pending update cancels it one cycle later, so that cancel is counted
+  // with the kind held before the push.
+  eq_step_e              step;
+  eq_step_e              step_before;
+  eq_step_e              step_sampled;
+  logic                  parity_change;
+  logic                  parity_before;
+  logic                  parity_sampled;
+  logic                  push_q;
+  logic [EQ_DEPTH_W+1:0] push_delay;
+  logic [EQ_DEPTH_W+1:0] applied_delay;
+
+  assign push_delay    = {1'b0, push_depth, push_parity};
+  assign applied_delay = {1'b0, applied_depth, applied_parity};
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       step          <= STEP_SAME;
+      step_before   <= STEP_SAME;
       parity_change <= 1'b0;
-    end else if (push) begin
-      step          <= (push_depth > applied_depth) ? STEP_INCREASE :
-                       (push_depth < applied_depth) ? STEP_DECREASE : STEP_SAME;
-      parity_change <= push_parity != applied_parity;
+      parity_before <= 1'b0;
+      push_q        <= 1'b0;
+    end else begin
+      push_q <= push;
+      if (push) begin
+        step_before   <= step;
+        parity_before <= parity_change;
+        step          <= (push_delay > applied_delay) ? STEP_INCREASE :
+                         (push_delay < applied_delay) ? STEP_DECREASE : STEP_SAME;
+        parity_change <= push_parity != applied_parity;
+      end
     end
   end
 
+  assign step_sampled   = (cancel && push_q) ? step_before : step;
+  assign parity_sampled = (cancel && push_q) ? parity_before : parity_change;
+
   covergroup cg_tx_lane_eq @(posedge clk_core iff (rst_core_n && (done || cancel)));
-    cp_step: coverpoint step {
+    cp_step: coverpoint step_sampled {
       bins same     = {STEP_SAME};
       bins increase = {STEP_INCREASE};
       bins decrease = {STEP_DECREASE};
@@ -54,7 +78,7 @@ module nsk_cov_tx_lane
       bins cancelled = {1'b0};
       bins applied   = {1'b1};
     }
-    cp_parity: coverpoint parity_change {
+    cp_parity: coverpoint parity_sampled {
       bins kept    = {1'b0};
       bins changed = {1'b1};
     }
