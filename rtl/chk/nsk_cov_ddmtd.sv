@@ -5,13 +5,13 @@
 module nsk_cov_ddmtd
   import nsk_pkg::*;
 #(
-  parameter  int NUM_LANES = nsk_pkg::LARGE_NUM_PORTS + 1,
-  localparam int SAMPLE_W  = DDMTD_COUNT_W + 1
+    parameter  int NUM_LANES = nsk_pkg::LARGE_NUM_PORTS + 1,
+    localparam int SAMPLE_W  = DDMTD_COUNT_W + 1
 ) (
-  input logic                 clk_core,
-  input logic                 rst_core_n,
-  input logic [NUM_LANES-1:0] sample_valid,
-  input logic [ SAMPLE_W-1:0] sample       [NUM_LANES]
+    input logic                 clk_core,
+    input logic                 rst_core_n,
+    input logic [NUM_LANES-1:0] sample_valid,
+    input logic [ SAMPLE_W-1:0] sample      [NUM_LANES]
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -21,7 +21,7 @@ module nsk_cov_ddmtd
   // Samples are in half counts, so the wrap sits between 2 * DDMTD_N - 1 and 0.
   // A sample within WRAP_BAND of either end counts as at the wrap.
   localparam int HALF_PERIOD = 2 * DDMTD_N;
-  localparam int WRAP_BAND   = 16;
+  localparam int WRAP_BAND = 16;
 
   typedef enum logic [1:0] {
     BAND_MID  = 2'd0,
@@ -51,13 +51,9 @@ module nsk_cov_ddmtd
     // =========================================================================
 
     covergroup cg_ddmtd_wrap @(posedge clk_core iff (rst_core_n && sample_valid[l]));
-      cp_band: coverpoint band {
-        bins low  = {BAND_LOW};
-        bins high = {BAND_HIGH};
-      }
+      cp_band: coverpoint band {bins low = {BAND_LOW}; bins high = {BAND_HIGH};}
       cp_straddle: coverpoint band_code {
-        bins low_to_high = (2'd1 => 2'd2);
-        bins high_to_low = (2'd2 => 2'd1);
+        bins low_to_high = (2'd1 => 2'd2); bins high_to_low = (2'd2 => 2'd1);
       }
     endgroup
 
@@ -67,10 +63,10 @@ module nsk_cov_ddmtd
 endmodule
 
 bind nsk_ddmtd_avg nsk_cov_ddmtd #(
-  .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES)
 ) u_cov (
-  .clk_core    (clk_core),
-  .rst_core_n  (rst_core_n),
-  .sample_valid(sample_valid),
-  .sample      (sample)
+    .clk_core    (clk_core),
+    .rst_core_n  (rst_core_n),
+    .sample_valid(sample_valid),
+    .sample      (sample)
 );

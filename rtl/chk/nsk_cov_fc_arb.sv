@@ -7,17 +7,17 @@ module nsk_cov_fc_arb
 #(
     parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-    input logic                   clk_core,
-    input logic                   rst_core_n,
-    input logic                   sel,
-    input cmd_t                   up_cmd     [NUM_POSITIONS],
-    input cmd_t                   pos_cmd    [NUM_POSITIONS],
-    input logic [NUM_DOMAINS-1:0] head_grant,
-    input logic [NUM_DOMAINS-1:0] grant_first,
-    input code_t                  head_code  [  NUM_DOMAINS],
-    input dmask_t                 throttle_on,
-    input logic                   timed_merged,
-    input logic                   timed_placed
+    input logic                     clk_core,
+    input logic                     rst_core_n,
+    input logic                     sel,
+    input cmd_t                     up_cmd      [NUM_POSITIONS],
+    input cmd_t                     pos_cmd     [NUM_POSITIONS],
+    input logic   [NUM_DOMAINS-1:0] head_grant,
+    input logic   [NUM_DOMAINS-1:0] grant_first,
+    input code_t                    head_code   [  NUM_DOMAINS],
+    input dmask_t                   throttle_on,
+    input logic                     timed_merged,
+    input logic                     timed_placed
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -62,12 +62,12 @@ module nsk_cov_fc_arb
   // Decision summary
   // ===========================================================================
 
-  cmd_kind_e              kind      [NUM_POSITIONS];
-  cmd_source_e            source    [NUM_POSITIONS];
-  logic [NUM_DOMAINS-1:0] merged;
-  logic                   merged_up;
-  logic                   merged_hub;
-  logic [1:0]             throttle_src;
+  cmd_kind_e                     kind         [NUM_POSITIONS];
+  cmd_source_e                   source       [NUM_POSITIONS];
+  logic        [NUM_DOMAINS-1:0] merged;
+  logic                          merged_up;
+  logic                          merged_hub;
+  logic        [            1:0] throttle_src;
 
   always_comb begin
     for (int k = 0; k < NUM_POSITIONS; k++) begin
@@ -89,8 +89,10 @@ module nsk_cov_fc_arb
       end
     end
 
-    throttle_src = {throttle_on != '0,
-                    up_cmd[POS_THROTTLE].code == CODE_THROTTLE_ON && up_cmd[POS_THROTTLE].mask != '0};
+    throttle_src = {
+      throttle_on != '0,
+      up_cmd[POS_THROTTLE].code == CODE_THROTTLE_ON && up_cmd[POS_THROTTLE].mask != '0
+    };
   end
 
   // ===========================================================================
@@ -99,38 +101,34 @@ module nsk_cov_fc_arb
 
   covergroup cg_fc_arb_position @(posedge clk_core iff (rst_core_n && sel));
     cp_kind0: coverpoint kind[POS_FC_SLOT] {
-      bins none         = {KIND_NONE};
-      bins throttle_on  = {KIND_THROTTLE_ON};
+      bins none = {KIND_NONE};
+      bins throttle_on = {KIND_THROTTLE_ON};
       bins throttle_off = {KIND_THROTTLE_OFF};
-      bins fifo_clear   = {KIND_FIFO_CLEAR};
-      bins time_sync    = {KIND_TIME_SYNC};
-      bins generic      = {KIND_GENERIC};
+      bins fifo_clear = {KIND_FIFO_CLEAR};
+      bins time_sync = {KIND_TIME_SYNC};
+      bins generic = {KIND_GENERIC};
       ignore_bins reserved = {KIND_RESERVED};
     }
     cp_kind1: coverpoint kind[POS_SHARED_A] {
-      bins none         = {KIND_NONE};
-      bins throttle_on  = {KIND_THROTTLE_ON};
+      bins none = {KIND_NONE};
+      bins throttle_on = {KIND_THROTTLE_ON};
       bins throttle_off = {KIND_THROTTLE_OFF};
-      bins fifo_clear   = {KIND_FIFO_CLEAR};
-      bins time_sync    = {KIND_TIME_SYNC};
-      bins generic      = {KIND_GENERIC};
+      bins fifo_clear = {KIND_FIFO_CLEAR};
+      bins time_sync = {KIND_TIME_SYNC};
+      bins generic = {KIND_GENERIC};
       ignore_bins reserved = {KIND_RESERVED};
     }
     cp_kind2: coverpoint kind[POS_THROTTLE] {
-      bins none        = {KIND_NONE};
+      bins none = {KIND_NONE};
       bins throttle_on = {KIND_THROTTLE_ON};
       illegal_bins other = {KIND_THROTTLE_OFF, KIND_FIFO_CLEAR, KIND_TIME_SYNC,
                             KIND_RESERVED, KIND_GENERIC};
     }
     cp_source0: coverpoint source[POS_FC_SLOT] {
-      bins upstream = {SRC_UPSTREAM};
-      bins hub      = {SRC_HUB};
-      bins merged   = {SRC_MERGED};
+      bins upstream = {SRC_UPSTREAM}; bins hub = {SRC_HUB}; bins merged = {SRC_MERGED};
     }
     cp_source1: coverpoint source[POS_SHARED_A] {
-      bins upstream = {SRC_UPSTREAM};
-      bins hub      = {SRC_HUB};
-      bins merged   = {SRC_MERGED};
+      bins upstream = {SRC_UPSTREAM}; bins hub = {SRC_HUB}; bins merged = {SRC_MERGED};
     }
   endgroup
 
@@ -139,20 +137,15 @@ module nsk_cov_fc_arb
   // ===========================================================================
 
   covergroup cg_fc_arb_merge @(posedge clk_core iff (rst_core_n && sel));
-    cp_local_into_upstream: coverpoint merged_up {
-      bins hit = {1'b1};
-    }
-    cp_local_into_local: coverpoint merged_hub {
-      bins hit = {1'b1};
-    }
-    cp_timed: coverpoint {timed_merged, timed_placed} {
-      bins placed = {2'b01};
-      bins merged = {2'b10};
+    cp_local_into_upstream: coverpoint merged_up {bins hit = {1'b1};}
+    cp_local_into_local: coverpoint merged_hub {bins hit = {1'b1};}
+    cp_timed: coverpoint {
+      timed_merged, timed_placed
+    } {
+      bins placed = {2'b01}; bins merged = {2'b10};
     }
     cp_throttle: coverpoint throttle_src {
-      bins upstream = {2'b01};
-      bins local_on = {2'b10};
-      bins both     = {2'b11};
+      bins upstream = {2'b01}; bins local_on = {2'b10}; bins both = {2'b11};
     }
   endgroup
 

@@ -5,17 +5,17 @@
 module nsk_cov_regs
   import nsk_pkg::*;
 (
-    input logic                  clk_core,
-    input logic                  rst_core_n,
-    input logic                  PSEL,
-    input logic                  PENABLE,
-    input logic                  PWRITE,
-    input logic                  PREADY,
-    input logic [REG_ADDR_W-1:0] PADDR,
-    input logic                  ib_req_valid,
-    input logic                  ib_req_ready,
-    input reg_req_t              ib_req,
-    input logic                  ib_resp_valid
+    input logic                      clk_core,
+    input logic                      rst_core_n,
+    input logic                      PSEL,
+    input logic                      PENABLE,
+    input logic                      PWRITE,
+    input logic                      PREADY,
+    input logic     [REG_ADDR_W-1:0] PADDR,
+    input logic                      ib_req_valid,
+    input logic                      ib_req_ready,
+    input reg_req_t                  ib_req,
+    input logic                      ib_resp_valid
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -54,14 +54,8 @@ module nsk_cov_regs
   // ===========================================================================
 
   covergroup cg_regs_meet @(posedge clk_core iff (rst_core_n && meet));
-    cp_apb: coverpoint PWRITE {
-      bins read  = {1'b0};
-      bins write = {1'b1};
-    }
-    cp_inband: coverpoint ib_write {
-      bins read  = {1'b0};
-      bins write = {1'b1};
-    }
+    cp_apb: coverpoint PWRITE {bins read = {1'b0}; bins write = {1'b1};}
+    cp_inband: coverpoint ib_write {bins read = {1'b0}; bins write = {1'b1};}
     x_access: cross cp_apb, cp_inband;
   endgroup
 

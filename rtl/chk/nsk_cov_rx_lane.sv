@@ -5,14 +5,14 @@
 module nsk_cov_rx_lane
   import nsk_pkg::*;
 (
-  input logic        clk_core,
-  input logic        rst_core_n,
-  input lane_state_e state,
-  input logic        relock,
-  input logic        lost,
-  input logic        cap_fall,
-  input logic        cap_late,
-  input logic        cap_switch
+    input logic        clk_core,
+    input logic        rst_core_n,
+    input lane_state_e state,
+    input logic        relock,
+    input logic        lost,
+    input logic        cap_fall,
+    input logic        cap_late,
+    input logic        cap_switch
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -60,18 +60,18 @@ module nsk_cov_rx_lane
 
   covergroup cg_rx_lane_state @(posedge clk_core iff rst_core_n);
     cp_transition: coverpoint state_code {
-      bins down_align  = (3'd0 => 3'd1);
+      bins down_align = (3'd0 => 3'd1);
       bins align_phase = (3'd1 => 3'd2);
-      bins align_down  = (3'd1 => 3'd0);
+      bins align_down = (3'd1 => 3'd0);
       bins phase_check = (3'd2 => 3'd3);
-      bins phase_down  = (3'd2 => 3'd0);
-      bins check_up    = (3'd3 => 3'd4);
+      bins phase_down = (3'd2 => 3'd0);
+      bins check_up = (3'd3 => 3'd4);
       bins check_phase = (3'd3 => 3'd2);
       bins check_align = (3'd3 => 3'd1);
-      bins check_down  = (3'd3 => 3'd0);
-      bins up_check    = (3'd4 => 3'd3);
-      bins up_align    = (3'd4 => 3'd1);
-      bins up_down     = (3'd4 => 3'd0);
+      bins check_down = (3'd3 => 3'd0);
+      bins up_check = (3'd4 => 3'd3);
+      bins up_align = (3'd4 => 3'd1);
+      bins up_down = (3'd4 => 3'd0);
     }
   endgroup
 
@@ -81,19 +81,13 @@ module nsk_cov_rx_lane
 
   covergroup cg_rx_lane_relock @(posedge clk_core iff (rst_core_n && relock));
     cp_cause: coverpoint cause {
-      bins first      = {CAUSE_FIRST};
-      bins serdes     = {CAUSE_DOWN};
+      bins first = {CAUSE_FIRST};
+      bins serdes = {CAUSE_DOWN};
       bins bad_frames = {CAUSE_ALIGN};
       bins edge_moved = {CAUSE_CHECK};
     }
-    cp_path: coverpoint cap_fall {
-      bins direct  = {1'b0};
-      bins falling = {1'b1};
-    }
-    cp_late: coverpoint cap_late {
-      bins first_edge  = {1'b0};
-      bins second_edge = {1'b1};
-    }
+    cp_path: coverpoint cap_fall {bins direct = {1'b0}; bins falling = {1'b1};}
+    cp_late: coverpoint cap_late {bins first_edge = {1'b0}; bins second_edge = {1'b1};}
   endgroup
 
   // ===========================================================================
@@ -101,25 +95,22 @@ module nsk_cov_rx_lane
   // ===========================================================================
 
   covergroup cg_rx_lane_switch @(posedge clk_core iff (rst_core_n && cap_switch));
-    cp_switch: coverpoint cap_fall {
-      bins to_direct  = {1'b0};
-      bins to_falling = {1'b1};
-    }
+    cp_switch: coverpoint cap_fall {bins to_direct = {1'b0}; bins to_falling = {1'b1};}
   endgroup
 
-  cg_rx_lane_state  cov_state  = new();
+  cg_rx_lane_state  cov_state = new();
   cg_rx_lane_relock cov_relock = new();
   cg_rx_lane_switch cov_switch = new();
 
 endmodule
 
 bind nsk_rx_lane nsk_cov_rx_lane u_cov (
-  .clk_core  (clk_core),
-  .rst_core_n(rst_core_n),
-  .state     (rx.state),
-  .relock    (rx.relock),
-  .lost      (rx.lost),
-  .cap_fall  (rx.cap_fall),
-  .cap_late  (rx.cap_late),
-  .cap_switch(rx.cap_switch)
+    .clk_core  (clk_core),
+    .rst_core_n(rst_core_n),
+    .state     (rx.state),
+    .relock    (rx.relock),
+    .lost      (rx.lost),
+    .cap_fall  (rx.cap_fall),
+    .cap_late  (rx.cap_late),
+    .cap_switch(rx.cap_switch)
 );

@@ -7,10 +7,10 @@ module nsk_cov_sc_fwd
 #(
     parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
 ) (
-    input logic       clk_core,
-    input logic       rst_core_n,
-    input port_cfg_t  port_cfg  [NUM_PORTS],
-    input logic [4:0] port_out  [NUM_PORTS]
+    input logic            clk_core,
+    input logic            rst_core_n,
+    input port_cfg_t       port_cfg  [NUM_PORTS],
+    input logic      [4:0] port_out  [NUM_PORTS]
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -37,10 +37,7 @@ module nsk_cov_sc_fwd
   end
 
   covergroup cg_sc_fwd_quota @(posedge clk_core iff (rst_core_n && at_quota));
-    cp_quota: coverpoint at_full_quota {
-      bins below_max = {1'b0};
-      bins max       = {1'b1};
-    }
+    cp_quota: coverpoint at_full_quota {bins below_max = {1'b0}; bins max = {1'b1};}
   endgroup
 
   cg_sc_fwd_quota cov_quota = new();

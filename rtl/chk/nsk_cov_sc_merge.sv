@@ -8,21 +8,21 @@ module nsk_cov_sc_merge
     parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
     parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-    input logic                       clk_core,
-    input logic                       rst_core_n,
-    input logic                       up_valid,
-    input logic                       up_taken,
-    input up_shared_t                 up_frame,
-    input logic                       parent_reset,
-    input logic       [NUM_PORTS-1:0] reset_start,
-    input logic                       rsv_valid,
-    input logic                       rsv_ready,
-    input logic       [DOM_IDX_W-1:0] rsv_domain,
-    input logic       [          4:0] rsv_cells,
-    input logic       [         11:0] dom_cells  [NUM_DOMAINS],
-    input logic       [         11:0] pool_free,
-    input dom_cfg_t                   dom_cfg    [NUM_DOMAINS],
-    input logic     [NUM_DOMAINS-1:0] dom_replies
+    input logic                         clk_core,
+    input logic                         rst_core_n,
+    input logic                         up_valid,
+    input logic                         up_taken,
+    input up_shared_t                   up_frame,
+    input logic                         parent_reset,
+    input logic       [  NUM_PORTS-1:0] reset_start,
+    input logic                         rsv_valid,
+    input logic                         rsv_ready,
+    input logic       [  DOM_IDX_W-1:0] rsv_domain,
+    input logic       [            4:0] rsv_cells,
+    input logic       [           11:0] dom_cells   [NUM_DOMAINS],
+    input logic       [           11:0] pool_free,
+    input dom_cfg_t                     dom_cfg     [NUM_DOMAINS],
+    input logic       [NUM_DOMAINS-1:0] dom_replies
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -43,14 +43,14 @@ module nsk_cov_sc_merge
 
   covergroup cg_sc_merge_status @(posedge clk_core iff (rst_core_n && reply_head));
     cp_status: coverpoint status {
-      bins ok         = {ST_OK};
-      bins ok_more    = {ST_OK_MORE};
-      bins timeout    = {ST_TIMEOUT};
-      bins link_down  = {ST_LINK_DOWN};
-      bins port_down  = {ST_PORT_DOWN};
-      bins bad_route  = {ST_BAD_ROUTE};
+      bins ok = {ST_OK};
+      bins ok_more = {ST_OK_MORE};
+      bins timeout = {ST_TIMEOUT};
+      bins link_down = {ST_LINK_DOWN};
+      bins port_down = {ST_PORT_DOWN};
+      bins bad_route = {ST_BAD_ROUTE};
       bins addr_error = {ST_ADDR_ERROR};
-      bins bad_op     = {ST_BAD_OP};
+      bins bad_op = {ST_BAD_OP};
     }
   endgroup
 
@@ -59,12 +59,8 @@ module nsk_cov_sc_merge
   // ===========================================================================
 
   covergroup cg_sc_merge_credit @(posedge clk_core iff (rst_core_n && (parent_reset || reset_start != '0)));
-    cp_parent: coverpoint parent_reset {
-      bins upstream = {1'b1};
-    }
-    cp_port: coverpoint (reset_start != '0) {
-      bins downstream = {1'b1};
-    }
+    cp_parent: coverpoint parent_reset {bins upstream = {1'b1};}
+    cp_port: coverpoint (reset_start != '0) {bins downstream = {1'b1};}
   endgroup
 
   // ===========================================================================
@@ -84,9 +80,7 @@ module nsk_cov_sc_merge
   end
 
   covergroup cg_sc_merge_drr @(posedge clk_core iff (rst_core_n && dom_replies != '0 && all_backlogged));
-    cp_domain: coverpoint reply_dom {
-      bins domain[] = {[0:NUM_DOMAINS-1]};
-    }
+    cp_domain: coverpoint reply_dom {bins domain[] = {[0 : NUM_DOMAINS - 1]};}
   endgroup
 
   // ===========================================================================
@@ -108,12 +102,8 @@ module nsk_cov_sc_merge
   assign pool_short = rsv_valid && !rsv_ready && pool_free < 12'(rsv_cells);
 
   covergroup cg_sc_merge_cells @(posedge clk_core iff (rst_core_n && rsv_valid));
-    cp_min_spent: coverpoint min_spent {
-      bins from_pool = {1'b1};
-    }
-    cp_pool_short: coverpoint pool_short {
-      bins refused = {1'b1};
-    }
+    cp_min_spent: coverpoint min_spent {bins from_pool = {1'b1};}
+    cp_pool_short: coverpoint pool_short {bins refused = {1'b1};}
   endgroup
 
   cg_sc_merge_status cov_status = new();

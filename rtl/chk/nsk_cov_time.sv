@@ -20,12 +20,12 @@ module nsk_cov_time
   import std::*;
 
   typedef enum logic [2:0] {
-    OUT_NONE          = 3'd0,
-    OUT_ON_TIME       = 3'd1,
-    OUT_LATE          = 3'd2,
-    OUT_REMOVED       = 3'd3,
-    OUT_REJECT_PAST   = 3'd4,
-    OUT_REJECT_ORDER  = 3'd5
+    OUT_NONE         = 3'd0,
+    OUT_ON_TIME      = 3'd1,
+    OUT_LATE         = 3'd2,
+    OUT_REMOVED      = 3'd3,
+    OUT_REJECT_PAST  = 3'd4,
+    OUT_REJECT_ORDER = 3'd5
   } timed_outcome_e;
 
   // ===========================================================================
@@ -58,10 +58,10 @@ module nsk_cov_time
 
   covergroup cg_time_timed @(posedge clk_core iff (rst_core_n && outcome != OUT_NONE));
     cp_outcome: coverpoint outcome {
-      bins on_time      = {OUT_ON_TIME};
-      bins late         = {OUT_LATE};
-      bins removed      = {OUT_REMOVED};
-      bins reject_past  = {OUT_REJECT_PAST};
+      bins on_time = {OUT_ON_TIME};
+      bins late = {OUT_LATE};
+      bins removed = {OUT_REMOVED};
+      bins reject_past = {OUT_REJECT_PAST};
       bins reject_order = {OUT_REJECT_ORDER};
     }
   endgroup

@@ -33,15 +33,15 @@ module nsk_cov_tx_lane
   // The kind compares exit cycles (2 x depth + parity). A push that replaces
   // a pending update cancels it one cycle later, so that cancel is counted
   // with the kind held before the push.
-  eq_step_e              step;
-  eq_step_e              step_before;
-  eq_step_e              step_sampled;
-  logic                  parity_change;
-  logic                  parity_before;
-  logic                  parity_sampled;
-  logic                  push_q;
-  logic [EQ_DEPTH_W+1:0] push_delay;
-  logic [EQ_DEPTH_W+1:0] applied_delay;
+  eq_step_e                  step;
+  eq_step_e                  step_before;
+  eq_step_e                  step_sampled;
+  logic                      parity_change;
+  logic                      parity_before;
+  logic                      parity_sampled;
+  logic                      push_q;
+  logic     [EQ_DEPTH_W+1:0] push_delay;
+  logic     [EQ_DEPTH_W+1:0] applied_delay;
 
   assign push_delay    = {1'b0, push_depth, push_parity};
   assign applied_delay = {1'b0, applied_depth, applied_parity};
@@ -56,7 +56,7 @@ module nsk_cov_tx_lane
     end else begin
       push_q <= push;
       if (push) begin
-        step_before   <= step;
+        step_before <= step;
         parity_before <= parity_change;
         step          <= (push_delay > applied_delay) ? STEP_INCREASE :
                          (push_delay < applied_delay) ? STEP_DECREASE : STEP_SAME;
@@ -70,18 +70,10 @@ module nsk_cov_tx_lane
 
   covergroup cg_tx_lane_eq @(posedge clk_core iff (rst_core_n && (done || cancel)));
     cp_step: coverpoint step_sampled {
-      bins same     = {STEP_SAME};
-      bins increase = {STEP_INCREASE};
-      bins decrease = {STEP_DECREASE};
+      bins same = {STEP_SAME}; bins increase = {STEP_INCREASE}; bins decrease = {STEP_DECREASE};
     }
-    cp_end: coverpoint done {
-      bins cancelled = {1'b0};
-      bins applied   = {1'b1};
-    }
-    cp_parity: coverpoint parity_sampled {
-      bins kept    = {1'b0};
-      bins changed = {1'b1};
-    }
+    cp_end: coverpoint done {bins cancelled = {1'b0}; bins applied = {1'b1};}
+    cp_parity: coverpoint parity_sampled {bins kept = {1'b0}; bins changed = {1'b1};}
     x_step_end: cross cp_step, cp_end;
     x_parity_end: cross cp_parity, cp_end;
   endgroup
