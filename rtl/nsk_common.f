@@ -23,6 +23,9 @@ rtl/if/nsk_credit_if.sv
 rtl/if/nsk_upreply_if.sv
 rtl/if/nsk_inband_if.sv
 rtl/if/nsk_sc_alloc_if.sv
+rtl/units/nsk_rx_search.sv
+rtl/units/nsk_rx_cross.sv
+rtl/units/nsk_rx_lock.sv
 rtl/units/nsk_rx_lane.sv
 rtl/units/nsk_tx_lane.sv
 rtl/units/nsk_ddmtd_det.sv
@@ -40,6 +43,7 @@ rtl/units/nsk_agg.sv
 rtl/units/nsk_sc_fwd.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
+rtl/units/nsk_regs_upset.sv
 rtl/units/nsk_regs_port.sv
 rtl/units/nsk_regs_dom.sv
 rtl/units/nsk_regs_glb.sv
