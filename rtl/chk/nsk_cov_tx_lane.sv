@@ -1,0 +1,95 @@
+// =============================================================================
+// nsk_cov_tx_lane.sv : equalization update cover points
+// =============================================================================
+
+module nsk_cov_tx_lane
+  import nsk_pkg::*;
+(
+    input logic                  clk_core,
+    input logic                  rst_core_n,
+    input logic                  push,
+    input logic [EQ_DEPTH_W-1:0] push_depth,
+    input logic                  push_parity,
+    input logic [EQ_DEPTH_W-1:0] applied_depth,
+    input logic                  applied_parity,
+    input logic                  done,
+    input logic                  cancel
+);
+
+  // Import std explicitly. A covergroup parsed ahead of the testbench
+  // otherwise hides std::mailbox from it in this Verilator release (5.052).
+  import std::*;
+
+  typedef enum logic [1:0] {
+    STEP_SAME     = 2'd0,
+    STEP_INCREASE = 2'd1,
+    STEP_DECREASE = 2'd2
+  } eq_step_e;
+
+  // ===========================================================================
+  // Kind of the update in flight
+  // ===========================================================================
+
+  // The kind compares exit cycles (2 x depth + parity). A push that replaces
+  // a pending update cancels it one cycle later, so that cancel is counted
+  // with the kind held before the push.
+  eq_step_e                  step;
+  eq_step_e                  step_before;
+  eq_step_e                  step_sampled;
+  logic                      parity_change;
+  logic                      parity_before;
+  logic                      parity_sampled;
+  logic                      push_q;
+  logic     [EQ_DEPTH_W+1:0] push_delay;
+  logic     [EQ_DEPTH_W+1:0] applied_delay;
+
+  assign push_delay    = {1'b0, push_depth, push_parity};
+  assign applied_delay = {1'b0, applied_depth, applied_parity};
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      step          <= STEP_SAME;
+      step_before   <= STEP_SAME;
+      parity_change <= 1'b0;
+      parity_before <= 1'b0;
+      push_q        <= 1'b0;
+    end else begin
+      push_q <= push;
+      if (push) begin
+        step_before <= step;
+        parity_before <= parity_change;
+        step          <= (push_delay > applied_delay) ? STEP_INCREASE :
+                         (push_delay < applied_delay) ? STEP_DECREASE : STEP_SAME;
+        parity_change <= push_parity != applied_parity;
+      end
+    end
+  end
+
+  assign step_sampled   = (cancel && push_q) ? step_before : step;
+  assign parity_sampled = (cancel && push_q) ? parity_before : parity_change;
+
+  covergroup cg_tx_lane_eq @(posedge clk_core iff (rst_core_n && (done || cancel)));
+    cp_step: coverpoint step_sampled {
+      bins same = {STEP_SAME}; bins increase = {STEP_INCREASE}; bins decrease = {STEP_DECREASE};
+    }
+    cp_end: coverpoint done {bins cancelled = {1'b0}; bins applied = {1'b1};}
+    cp_parity: coverpoint parity_sampled {bins kept = {1'b0}; bins changed = {1'b1};}
+    x_step_end: cross cp_step, cp_end;
+    x_parity_end: cross cp_parity, cp_end;
+  endgroup
+
+  cg_tx_lane_eq cov_eq = new();
+
+endmodule
+
+bind nsk_tx_lane nsk_cov_tx_lane u_cov (
+    .clk_core      (clk_core),
+    .rst_core_n    (rst_core_n),
+    .push          (tx.eq_push),
+    .push_depth    (tx.eq_depth),
+    .push_parity   (tx.eq_parity),
+    .applied_depth (tx.applied_depth),
+    .applied_parity(tx.applied_parity),
+    .done          (tx.eq_done),
+    .cancel        (tx.eq_cancel)
+);
