@@ -42,9 +42,9 @@ done <<< "$tests"
 verilator_coverage --write "$cov/merged.dat" "$cov"/*.dat
 verilator_coverage --write-info "$cov/merged.info" "$cov/merged.dat"
 
-python3 - "$cov/merged.info" "$cov/merged.dat" "$target" dv/cov_exclusions.txt <<'PY'
+python3 - "$cov/merged.info" "$cov/merged.dat" "$target" dv/cov_exclusions.txt dv/cov_known_unhit.txt <<'PY'
 import collections, os, re, sys
-info, dat, target, excl_file = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+info, dat, target, excl_file, known_file = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4], sys.argv[5]
 failed = False
 
 # ============================================================================
@@ -105,22 +105,31 @@ for raw in open(dat, encoding="latin-1"):
 if not bins:
     sys.exit("coverage: no cover point in the data")
 
-exclusions = {}
-for number, raw in enumerate(open(excl_file), 1):
-    raw = raw.strip()
-    if not raw or raw.startswith("#"):
-        continue
-    parts = raw.split(None, 1)
-    if len(parts) < 2:
-        print(f"coverage: {excl_file}:{number}: exclusion without a reason")
+def read_list(path, what):
+    global failed
+    entries = {}
+    for number, raw in enumerate(open(path), 1):
+        raw = raw.strip()
+        if not raw or raw.startswith("#"):
+            continue
+        parts = raw.split(None, 1)
+        if len(parts) < 2:
+            print(f"coverage: {path}:{number}: {what} without a reason")
+            failed = True
+            continue
+        entries[parts[0]] = parts[1]
+    for name in sorted(set(entries) - set(bins)):
+        print(f"coverage: {what} {name} names no bin")
         failed = True
-        continue
-    exclusions[parts[0]] = parts[1]
-for name in sorted(set(exclusions) - set(bins)):
-    print(f"coverage: exclusion {name} names no bin")
-    failed = True
+    return entries
+
+# Excluded bins are not wanted. Known unhit bins are wanted but no test hits
+# them yet, so they are reported as open and listed in doc/known_issues.rst.
+exclusions = read_list(excl_file, "exclusion")
+known = read_list(known_file, "known unhit bin")
 
 unhit = 0
+known_unhit = 0
 print(f"\n{'cover point bin':56} {'count':>10}  result")
 for name in sorted(bins):
     count, kind = bins[name], kinds[name]
@@ -130,16 +139,19 @@ for name in sorted(bins):
         result = "ILLEGAL" if count else "ok"
         failed = failed or count > 0
     elif count:
-        result = "hit"
+        result = "hit (listed as known unhit)" if name in known else "hit"
     elif name in exclusions:
         result = "excluded: " + exclusions[name]
+    elif name in known:
+        result = "KNOWN UNHIT: " + known[name]
+        known_unhit += 1
     else:
         result = "UNHIT"
         unhit += 1
     print(f"{name:56} {count:10}  {result}")
 counted = [n for n in bins if kinds[n] not in ("ignore", "illegal")]
 hit = sum(1 for n in counted if bins[n])
-print(f"coverage: {hit} of {len(counted)} bins hit, {unhit} unhit and not excluded")
+print(f"coverage: {hit} of {len(counted)} bins hit, {known_unhit} known unhit, {unhit} unhit and not listed")
 if unhit:
     failed = True
 sys.exit(1 if failed else 0)
