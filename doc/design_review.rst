@@ -177,8 +177,114 @@ The cases of the second review are listed in the table below.
        registers stood in front of another domain's reply for a pace each,
        adding 16 frames to its 99th-percentile latency
      - High
-     - Pacing removed. Each domain holds at most ``REPLY_SHARE`` upstream
-       credits, counted from the pick, and only a domain with a free credit
-       is picked (``doc/slow_control.rst`` Section 8.2)
-     - ``top_sc_uplink_long``, ``top_sc_uplink_short``, ``uplink_lengths``,
-       ``share``
+     - Not fixed. Per-domain upstream credit shares were specified in place
+       of the pace and rejected after review (F1 to F4, F8, F9). The pace
+       stays, and the rise on long uplinks is stated as a limit. Closing it
+       needs an uplink window of about 25 entries at 100 m, which the frame
+       format cannot count (``doc/slow_control.rst`` Section 8.3)
+     - ``top_sc_uplink_long`` (known failure), ``top_sc_uplink_short``,
+       ``top_fair`` with ``+flood=1``
+
+The review of the reply sequence and credit share change gave the findings
+below. Findings F1 to F4, F8 and F9 concern the share design and were closed
+by rejecting it.
+
+.. list-table:: Review of the reply protocol change
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A parent credit reset set the retired count ahead of the frozen
+       credit, so retiring stale owner entries wrapped the cleared per-domain
+       credit counts and no domain was eligible again (upstream hang)
+     - High
+     - None needed. The share design was rejected and the sender keeps one
+       sent count that the reset sets to the base plus 8
+     - ``sc_unit`` ``parent_reset``, ``top_sc`` (parent reset)
+   * - F2
+     - At 73.5 m and 100 m the 8-credit window leaves the other domains
+       fewer replies per frame than they need while a flood holds its share,
+       so the flood bound is missed
+     - High
+     - None possible within the frame format. Stated as a limit, with the
+       window of about 25 entries that closing it needs
+       (``doc/slow_control.rst`` Section 8.3)
+     - ``top_sc_uplink_long`` (known failure)
+   * - F3
+     - With all credits held no domain was eligible, so every backlogged
+       domain gained deficit each cycle and picks fell to plain round robin
+       beyond about 17 m
+     - High
+     - None needed. The share design was rejected and the round robin does
+       not depend on the credits
+     - ``top_fair``, ``sc_unit`` ``fairness``
+   * - F4
+     - A pick could overwrite the owner entry of a credit returned but not
+       yet retired, moving a held credit to the wrong domain
+     - Medium
+     - None needed. The share design was rejected
+     - none yet
+   * - F5
+     - The upstream sequence number after a parent credit reset was defined
+       both as a count of replies sent and as a number reset to 0
+     - Medium
+     - A 3-bit counter of its own, cleared by the reset and stepped by each
+       head (``doc/slow_control.rst`` Sections 8.2 and 8.4)
+     - ``sc_unit`` ``parent_reset``, sequence assertion in
+       ``nsk_sc_merge_chk``
+   * - F6
+     - A reply held in the reply register at a parent credit reset had no
+       defined outcome and could overflow the parent's staging by one
+     - Medium
+     - Discarded as an orphan's reply. Its cell was released at the load
+       (``doc/slow_control.rst`` Sections 8.4 and 9)
+     - ``sc_unit`` ``parent_reset``
+   * - F7
+     - A small-build parent stages 4 replies while a child hub sends up to 8,
+       and the fate of a reply that found staging full was not stated
+     - Medium
+     - The far end must use the staging window of its port, and a
+       small-build hub is never the parent of a hub. A reply that finds
+       staging full fails the port as a lost reply
+       (``doc/slow_control.rst`` Sections 5.1, 5.2 and 10)
+     - Staging assertion in ``nsk_sc_merge_chk``, none yet for an overflow
+   * - F8
+     - The flood bound of the share design depended on the weights and the
+       share, and missed 8 frames at 1 m with weights 7 and 1
+     - Medium
+     - None needed for the shares. With pacing, a weight of 1 against 7 is
+       not in any test
+     - none yet
+   * - F9
+     - The 100 m share case had no spare credit, the parent hub's staging
+       time was taken from the testbench and the length for a 64-frame loop
+       was wrong
+     - Medium
+     - The share analysis was removed. The credit loop now names the parent
+       hub's staging time of up to about 24 frames
+       (``doc/slow_control.rst`` Section 8.3)
+     - none yet
+   * - F10
+     - The interface specification still stated pacing against the share
+       design
+     - Medium
+     - None needed. Pacing stays, so the interface specification is right
+     - none
+   * - F11
+     - A request lost downstream is never completed while other replies on
+       the port keep restarting the port timer, and sixteen such losses fill
+       the pool
+     - High
+     - Open. It belongs to the forwarder's timer and is not fixed here
+     - none yet
+   * - F12
+     - The pace table did not follow ceil(L / 8) of its own loops
+     - Low
+     - The table now gives ceil(L / 8) and the pace that the test writes from
+       its own loop (``doc/slow_control.rst`` Sections 8.3 and 12)
+     - ``top_sc_uplink_short``, ``top_sc_uplink_long``

@@ -10,8 +10,7 @@ hub's request pool, admitted once a reply cell is reserved for it, and sent on
 its downstream port with a link tag and generation of that port. The reply
 comes back on the same port, is staged in the port's receive window, matched
 to its request by tag and generation, written into the shared reply buffer and
-sent upstream in deficit round robin order over the domains, each domain
-holding at most its share of the upstream reply credits. Every request
+sent upstream in deficit round robin order over the domains. Every request
 ends with exactly one final reply to the parent, either the answer of the far
 end or a status made by the hub itself.
 
@@ -33,7 +32,7 @@ Reply cells (two words)     1024         256
 Staging window per port     8            4
 Upstream reply window       8            8
 Reply sequence modulus      8            8
-Upstream share (reset)      4            4
+Upstream pace (reset)       2 frames     2 frames
 Request pool                16           16
 ==========================  ===========  ===========
 
@@ -269,13 +268,20 @@ held for one frame. If the next frame is not a body that passes CRC, or the
 lane is lost, the head is discarded. A body without a held head is ignored. A
 staging entry is freed when its reply is written or discarded.
 
+A reply that finds every staging entry of its port occupied breaks the rule
+of Section 10 on the window of the far end. It is discarded, counted as a
+freed entry and handled as a lost reply, so the port fails and a credit reset
+starts (Section 7).
+
 5.2 Credits and sequence numbers
 --------------------------------
 
 The port's freed count, modulo 16, goes into the credit field of every frame
 sent on the port. The far end keeps its own count of replies sent and may
 start a reply only while (sent - credit) mod 16 is below the window, taking
-the credit from the last frame that passed CRC.
+the credit from the last frame that passed CRC. The window of a link is the
+staging window of the receiving port, 8 on a large-build port and 4 on a
+small-build port (Section 1), and the far end must use it (Section 10).
 
 The far end numbers its replies modulo 8. The hub expects the next number.
 A head whose number is k ahead (k from 1 to 7) shows that k replies were lost
@@ -357,99 +363,77 @@ ahead of it.
 8.1 Deficit round robin
 -----------------------
 
-The reader picks the next domain by deficit round robin among the eligible
-domains. A domain is eligible when its list holds a reply, it holds fewer
-upstream credits than its share and a credit is free (Section 8.2). A reply
-costs 16. An eligible domain may send one reply per visit when its deficit
-is at least 16. When no eligible domain has enough deficit, every domain
+The reader picks the next domain by deficit round robin. A reply costs 16. A
+domain with replies in its list may send one reply per visit when its deficit
+is at least 16. When no domain with replies has enough deficit, every domain
 with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
 one cycle. A domain without replies has its deficit cleared. Over a long busy
 period every domain gets a share of replies in proportion to its weight, and
 one domain can delay another by at most one reply per round.
 
-8.2 Credits and shares
+8.2 Credits and pacing
 ----------------------
 
 The hub offers a reply body right after its head was taken, and the upstream
 lane must take it in the next frame (Section 2.2). The hub sends a reply
 upstream only while (sent - credit) mod 16 is below 8, with the credit from
 the last upstream-lane frame that passed CRC. The parent must therefore stage
-8 replies on the port that faces the hub. The sequence number is the hub's
-own count of replies sent, modulo 8.
+8 replies on the port that faces the hub (Section 10). The starts of two
+replies are at least ``glb.reply_pace`` frames apart (0 and 1 do not pace).
+Software sets the pace from the credit loop L of the uplink as ceil(L / 8)
+(Section 8.3).
 
-A domain may hold at most ``glb.reply_share`` of the 8 credits (0 counts as
-8). A reply holds a credit of its domain from the cycle the reader picks it
-until the parent returns the credit. The reader keeps the state below.
-
-=================  ==========================  ================================
-State              Size                        Use
-=================  ==========================  ================================
-``up_owner``       8 x DOM_W bits              Domain of each reply picked,
-                                               indexed by picked count mod 8
-``up_picked``      4 bits                      Replies picked, mod 16
-``up_retired``     4 bits                      Credits returned and retired,
-                                               mod 16
-``up_held``        NUM_DOMAINS x 4 bits        Credits held per domain
-=================  ==========================  ================================
-
-A pick writes the domain into ``up_owner`` at ``up_picked``, steps
-``up_picked`` and the domain's ``up_held``. While ``up_retired`` differs from
-the parent's credit count, one entry is retired per cycle: the domain found in
-``up_owner`` at ``up_retired`` has its ``up_held`` decreased, and
-``up_retired`` steps. A credit is free while (``up_picked`` - credit) mod 16
-is below 8, so a picked reply never waits for a credit and its head is sent
-as soon as the lane takes it. Retiring one entry per cycle can lag a jump of
-the credit count after lost frames by a few cycles, which only delays picks.
-Replies that the reader skips after a reset from the parent (Section 8.4) are
-not picked and take no credit.
-
-There is no pacing. The reply register and the reply on the lane are the only
-replies that can stand in front of a reply picked later.
+The sequence number of a reply head is a 3-bit counter of its own. It steps
+with every reply head sent and is cleared by a credit reset from the parent
+(Section 8.4). It is not derived from the sent count, because the base of
+that count after a reset is whatever the parent had freed.
 
 8.3 Latency under a flood
 -------------------------
 
-A domain that floods holds at most its share of the credits, and the other
-domains hold the rest between them. A reply of another domain is picked in
-the next visit of the round robin, and waits for at most the reply on the
-lane and the reply in the reply register (4 frames). It also waits for a
-credit when its own domain already holds 8 minus the share, that is when the
-domain starts replies more often than once every L / (8 - share) frames,
-where L is the credit loop of the uplink in frames.
+The upstream is credit-bound. With a window of 8 and a credit loop of L
+frames, at most 8 replies start per L frames, and the pace spreads them so
+that a flood cannot take the whole window in one burst.
 
 The credit loop is the time from a reply head leaving the hub to its credit
-reaching the reader. It contains both fiber passes (0.196 frames per metre
+reaching the sender. It contains both fiber passes (0.196 frames per metre
 each), the serializer, deserializer and frame delays of both ends (about 2.4
-frames), the parent's staging time (4 frames in the testbench) and the hub's own
-receive and send pipelines (taken as 3 frames, not measured). The estimate for
-the lengths of the uplink tests is given below, with the credits held by a
-domain that starts one reply every 16 frames, against the 4 credits left by a
-flood at the reset share.
+frames), the parent's staging time (4 frames in the testbench) and the hub's
+own receive and send pipelines (taken as 3 frames, not measured). A parent
+hub built to this chapter writes one staged reply per cycle in round robin
+over its ports and skips cycles for reads (Section 4.3), so its staging time
+can reach about 24 frames and L grows by the same amount. The estimate for
+the lengths of the uplink tests with the testbench parent is given below.
 
-===========  =============  ===================  ============
-Uplink       Credit loop L  Held by a 16-frame   Credits left
-                            domain, ceil(L/16)   by a flood
-===========  =============  ===================  ============
-1 m          10 frames      1                    4
-20 m         18 frames      2                    4
-50 m         29 frames      2                    4
-73.5 m       39 frames      3                    4
-100 m        49 frames      4                    4
-===========  =============  ===================  ============
+===========  =============  ==============
+Uplink       Credit loop L  ceil(L / 8)
+===========  =============  ==============
+1 m          10 frames      2 frames
+20 m         18 frames      3 frames
+50 m         29 frames      4 frames
+73.5 m       39 frames      5 frames
+100 m        49 frames      7 frames
+===========  =============  ==============
 
-Such a domain never waits for a credit while L is at most 64 frames (about
-150 m). A flood then raises its reply latency by the reply on the lane and
-the reply in the reply register only, as on a 1 m uplink today, which is
-within the limit of 8 frames at every length. A share below 4
-leaves more credits to the other domains and lowers the flood's own rate on
-long uplinks to share / L replies per frame.
+Of the stages that a reply passes inside the hub, only the wait of the
+upstream sender for its credit and its pace slot depends on the uplink
+length. The reply register and the send register are loaded by the round
+robin whatever the credit or pace state. Behind a flood, a reply of another
+domain therefore waits for the two flood replies loaded ahead of it and then
+for its own pace slot, about 3 x ceil(L / 8) frames.
 
-Before this change, the reply register and the send register were loaded by
-the round robin whatever the credit, and ``glb.reply_pace`` spaced every
-reply start by ceil(L / 8) frames. Behind a flood, a reply of another domain
-then waited for up to two flood replies that had been loaded ahead of it,
-each held for a pace of 6 frames at 100 m, so the added latency grew with the
-uplink length (Section 12).
+A flooding domain can therefore raise the 99th-percentile reply latency of
+another domain above 8 frames on a long uplink. The rise measured at 100 m is
+16 frames (Section 12). Closing it needs an uplink window of about L / 2
+entries (25 at 100 m), so that the flood cannot hold the whole window for a
+credit loop. That needs a wider credit count and sequence field than the
+frames carry, which is a change of the frame format.
+
+Per-domain shares of the upstream credits in place of the pace were
+specified and then rejected. As written they hung the upstream after a
+parent credit reset, still missed the figure at 73.5 m and 100 m because the
+window stays 8, and lost the weighted fairness beyond about 17 m
+(``doc/design_review.rst``, R-8).
 
 8.4 Credit reset from the parent
 --------------------------------
@@ -458,11 +442,14 @@ On a CREDIT_RESET with a new identifier the hub applies Section 6 as the far
 end. Requests not yet answered are marked as orphans. An orphan that has not
 been admitted is dropped, and the final reply of an orphan already sent
 downstream is discarded with its cells released. Replies already in the
-buffer are skipped by the reader without being sent. A reply whose head has
-left is completed with its body, and then CREDIT_ACK is sent. The reset
-clears ``up_held`` of every domain and sets ``up_picked`` and ``up_retired``
-to the base plus 8, so that no credit is free until the parent has seen the
-ack.
+buffer are skipped by the reader without being sent. A reply in the reply
+register or the send register whose head has not left is discarded in the
+same way. Its cell and reservation need no release, because both were
+released when the reply was loaded (Section 4.3). A reply whose head has left
+is completed with its body, and then CREDIT_ACK is sent. The reset sets the
+sent count to the base plus 8 and clears the sequence number, so that no
+credit is free until the parent has seen the ack and the first reply after it
+carries sequence number 0.
 
 8.5 Reset
 ---------
@@ -511,6 +498,10 @@ given below.
      - The reset is sent first. No request is admitted until the ack.
    * - CREDIT_RESET from the parent during a reply
      - The body follows, then CREDIT_ACK.
+   * - CREDIT_RESET from the parent with a reply loaded but its head not sent
+     - The reply is discarded as an orphan's. Its cell was released at the load.
+   * - Reply on a port whose staging is full
+     - Discarded and counted as freed. The port fails as on a lost reply.
 
 10 Software Rules
 =================
@@ -525,6 +516,11 @@ The settings below must hold for the guarantees of this chapter.
 * ``glb.sc_timeout`` must exceed the longest round trip of a request on any
   port, or CREDIT_RESET is repeated before its ack can arrive. A repeat is
   harmless but costs a round trip.
+* The far end of every port must use the staging window of that port as its
+  reply window, 8 on the large build and 4 on the small build. An endpoint
+  with a window of 8 must not be attached to a small-build hub.
+* A hub sends up to 8 replies upstream, so its parent must stage 8 on the
+  port that faces it. A small-build hub must not be the parent of a hub.
 
 11 Protocol Model Checking
 ==========================
@@ -564,7 +560,7 @@ the RTL was written.
    * - A relock during a reset toggled the identifier back, so the far end took the new reset for a repeat and kept its old count.
      - A new cause joins the reset in progress and keeps its identifier.
    * - A far end that answers an old request after the ack, with that late reply lost to CRC, left one credit missing with no timeout to restore it.
-     - The far end discards unanswered requests on CREDIT_RESET, and the hub does the same toward its parent (Section 8.3).
+     - The far end discards unanswered requests on CREDIT_RESET, and the hub does the same toward its parent (Section 8.4).
 
 The models treat a reply as one message. The unit testbench, with frame
 errors on every link, then found the two faults below in the split into head
@@ -647,50 +643,46 @@ Reply latency p99, with a flood       25 frames               23 frames
 The fairness and flood tests use a parent that returns credits at once, so the
 credit loop of a long uplink is not covered by them.
 
-The tests below are specified for the sequence modulus of Section 5.2 and the
-credit shares of Section 8.2. They are not written yet, and the figures above
-were measured before those changes.
+The tests below are specified for the sequence modulus of Section 5.2.
 
 =================  ===========================================================
 Test               Checks
 =================  ===========================================================
 reply_burst        On one port during a 16-word block read, k reply heads in
-                   a row lost, for k from 1 to the window, then k bodies in a
-                   row. Every word is at its place or the request ends with
-                   ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole window ends
-                   in ST_TIMEOUT, and clean traffic then completes (model
-                   counterexample 4).
+                   a row lost, for k from 1 to the window plus one, then k
+                   bodies in a row. Every word is at its place or the request
+                   ends with ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole
+                   window ends in ST_TIMEOUT, and clean traffic then
+                   completes (model counterexample 4).
 reply_burst_up     The parent model loses k upstream reply frames in a row
                    from the hub, k from 1 to 8, during block reads. The
                    parent model completes or fails each request as a hub
                    does, and no word is out of place.
-share              Shares 1 to 8 with a parent that returns credits after 40
-                   frames. No domain holds more credits than its share (bound
-                   checker), and a flooded and an idle domain both get
-                   replies through.
-uplink_lengths     The top-level flood test at 1, 20, 50, 73.5 and 100 m,
-                   added latency of domain 1 within 8 frames at each length.
+uplink_lengths     The top-level flood test at 1, 20, 50, 73.5 and 100 m with
+                   ``glb.reply_pace`` set from the credit loop, and the added
+                   latency of domain 1 at each length.
 =================  ===========================================================
 
 The latency of the top-level flood test counts from the request head at the
 hub's upstream pins to the reply body at the same pins, so the parent's
 request queue and the uplink fiber are outside it. Of the stages inside, only
-the wait of the upstream sender depends on the uplink length, through the
-credits and the pace. The added latency of domain 1 before the change of
-Section 8.2 was estimated from the pace (ceil(L / 8) frames, at least the
-2 frames of a reply) over the flood reply on the lane, the flood reply in the
-send register and its own start. The per-stage times were not measured,
-because the probe build did not finish on the shared machine.
+the wait of the upstream sender depends on the uplink length (Section 8.3).
+The estimate below takes the pace that the test writes, a flood reply on the
+lane, a flood reply in the send register and the reply's own start. The test
+computes the pace from the testbench loop without the hub's own pipelines
+(3 frames), so its pace is one frame below ceil(L / 8) of Section 8.3 at some
+lengths. The per-stage times were not measured, because the probe build did
+not finish on the shared machine.
 
-===========  ====  ===========================  ==================
-Uplink       Pace  Added latency, estimate      Measured p99 rise
-===========  ====  ===========================  ==================
-1 m          1     up to 6 frames               within 8
-20 m         2     up to 6 frames               not run
-50 m         4     up to 12 frames              not run
-73.5 m       5     up to 15 frames              not run
-100 m        6     up to 18 frames              16 frames
-===========  ====  ===========================  ==================
+===========  ==========  ===========================  ==================
+Uplink       Test pace   Added latency, estimate      Measured p99 rise
+===========  ==========  ===========================  ==================
+1 m          1           up to 6 frames               within 8
+20 m         2           up to 6 frames               not run
+50 m         4           up to 12 frames              not run
+73.5 m       5           up to 15 frames              not run
+100 m        6           up to 18 frames              16 frames
+===========  ==========  ===========================  ==================
 
 The measured column is the outcome of ``dv/tb/run.sh top_sc_uplink_short 1``
 and ``dv/tb/run.sh top_sc_uplink_long 1`` as recorded in
@@ -716,9 +708,19 @@ with the forwarder included, found the fault in the release count of a block
 read completed at once by the hub (Section 3.1), which is fixed and covered by
 the ``errors`` test.
 
-The credit shares of Section 8.2 sit in the sender and hold no cell, so the
-properties above do not change with them. The shares add two properties for
-the bound checker of ``nsk_sc_merge``: the sum of ``up_held`` over the domains
-equals (``up_picked`` - ``up_retired``) mod 16 and is at most 8, and no
-domain holds more than its share except after a lower share is written. These
-are not yet in the checker or the harness.
+The sequence numbers of Section 5.2 and the pace of Section 8.2 hold no cell,
+so the properties above do not depend on them. They are checked by concurrent
+assertions in the bound checker of ``nsk_sc_merge``, which runs in the unit
+and top-level testbenches and not in the formal harness. The properties are
+listed below.
+
+* A reply head taken outside a credit reset either carries the expected
+  sequence number or fails the port in the same cycle.
+* No port stages more replies than its window, and a reply that finds the
+  staging full fails the port.
+* The sender never has more than 8 replies started and not credited, and
+  none after a reset from the parent until the parent's credit moves.
+* The first reply head after a reset from the parent carries sequence
+  number 0, and each later head carries the previous number plus 1 modulo 8.
+* No reply head is offered in the cycle of a reset from the parent or while
+  CREDIT_ACK is due.
