@@ -38,6 +38,9 @@ rtl/units/nsk_dom.sv
 rtl/units/nsk_agg_max.sv
 rtl/units/nsk_agg.sv
 rtl/units/nsk_sc_fwd.sv
+rtl/units/nsk_sc_merge_rx.sv
+rtl/units/nsk_sc_merge_acct.sv
+rtl/units/nsk_sc_merge_send.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
 rtl/units/nsk_regs_port.sv

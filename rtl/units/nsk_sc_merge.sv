@@ -27,12 +27,9 @@ module nsk_sc_merge
   localparam int WORDS_W = 5;
   localparam int DOM_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
   localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int STAGE_W = $clog2(REPLY_WINDOW);
-  localparam int OCC_W = STAGE_W + 1;
+  localparam int OCC_W = $clog2(REPLY_WINDOW) + 1;
   localparam int CELLS_W = 12;
   localparam int DEFICIT_W = 7;
-  localparam int UP_WINDOW = 8;
-  localparam int SEQ_MOD_W = SEQ_W;
 
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
@@ -48,146 +45,36 @@ module nsk_sc_merge
   // Receive staging, credits and sequence numbers per port
   // ===========================================================================
 
-  logic    [  STAGE_W-1:0] stage_rd       [NUM_PORTS];
-  logic    [  STAGE_W-1:0] stage_wr       [NUM_PORTS];
   logic    [    OCC_W-1:0] stage_occ      [NUM_PORTS];
   logic    [NUM_PORTS-1:0] stage_pop;
   staged_t                 stage_head     [NUM_PORTS];
-
-  logic    [NUM_PORTS-1:0] head_held;
-  staged_t                 head_reply     [NUM_PORTS];
-  logic    [    SEQ_W-1:0] expect_seq     [NUM_PORTS];
-  logic    [ CREDIT_W-1:0] freed          [NUM_PORTS];
-  logic    [ CREDIT_W-1:0] base           [NUM_PORTS];
   logic    [NUM_PORTS-1:0] resetting;
   logic    [NUM_PORTS-1:0] reset_id;
-  logic    [NUM_PORTS-1:0] twice;
   logic    [NUM_PORTS-1:0] stage_overflow;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
-    // One small store per port, so no memory spans the ports
-    staged_t stage_mem [REPLY_WINDOW];
-
-    up_frame_t                frame;
-    logic                     frame_ok;
-    logic                     is_head;
-    logic                     is_body;
-    logic                     is_ack;
-    logic                     push;
-    logic                     head_drop;
-    logic                     ack_match;
-    logic      [   SEQ_W-1:0] gap;
-    logic      [CREDIT_W-1:0] freed_add;
-    logic      [   OCC_W-1:0] occ_next;
-
-    assign frame = dn_rx.frame[p];
-
-    logic unused_fields;
-    assign unused_fields = ^{frame.throttled, frame.fill, frame.fill_dom, frame.almost_full,
-                             frame.error};
-    assign frame_ok = dn_rx.eof[p] && dn_rx.crc_ok[p];
-    assign is_head = frame_ok && frame.kind == UP_KIND_REPLY_HEAD;
-    assign is_body = frame_ok && frame.kind == UP_KIND_REPLY_BODY;
-    assign is_ack = frame_ok && frame.kind == UP_KIND_CREDIT_ACK;
-    // A new cause in the cycle of the ack keeps the reset open for a retry
-    assign ack_match = is_ack && resetting[p] && frame.payload[21] == reset_id[p]
-                       && !alloc.reset_start[p];
-    // The body must come in the frame right after its head, so a head is
-    // never paired with the body of a later reply
-    assign push = is_body && head_held[p] && !dn_rx.lost[p];
-    assign head_drop = head_held[p] && ((dn_rx.eof[p] && !push) || dn_rx.lost[p]);
-    assign gap = frame.payload[15:14] - expect_seq[p];
-    assign stage_overflow[p] = push && stage_occ[p] == OCC_W'(REPLY_WINDOW);
-    assign stage_head[p] = stage_mem[stage_rd[p]];
-    // A reply lost to CRC shows as a sequence gap or a head without a body
-    assign alloc.reply_lost[p] = !resetting[p] && ((is_head && gap != '0) || head_drop);
-    assign occ_next = stage_occ[p] + OCC_W'(push && !stage_overflow[p]) - OCC_W'(stage_pop[p]);
-
-    // Entries freed in this cycle, written or discarded, lost to CRC, or a
-    // head whose body never came
-    always_comb begin
-      freed_add = CREDIT_W'(stage_pop[p]) + CREDIT_W'(stage_overflow[p]) + CREDIT_W'(head_drop);
-      if (is_head) begin
-        freed_add = freed_add + CREDIT_W'(gap);
-      end
-    end
-
-    always_ff @(posedge clk_core) begin
-      if (!rst_core_n) begin
-        stage_rd[p]   <= '0;
-        stage_wr[p]   <= '0;
-        stage_occ[p]  <= '0;
-        head_held[p]  <= 1'b0;
-        head_reply[p] <= '0;
-        expect_seq[p] <= '0;
-        freed[p]      <= '0;
-        base[p]       <= '0;
-        resetting[p]  <= 1'b0;
-        reset_id[p]   <= 1'b1;
-        twice[p]      <= 1'b1;
-      end else begin
-
-        // Head held until its body
-        if (dn_rx.lost[p] || ack_match) begin
-          head_held[p] <= 1'b0;
-        end else if (is_head) begin
-          head_held[p]         <= 1'b1;
-          head_reply[p].tag    <= frame.payload[21:18];
-          head_reply[p].gen    <= frame.payload[17:16];
-          head_reply[p].status <= sc_status_e'(frame.payload[13:10]);
-          head_reply[p].data   <= {frame.payload[9:0], 22'd0};
-        end else if (dn_rx.eof[p]) begin
-          head_held[p] <= 1'b0;
-        end
-
-        // Staging FIFO
-        if (push && !stage_overflow[p]) begin
-          stage_wr[p] <= stage_wr[p] + 1'b1;
-        end
-        if (stage_pop[p]) begin
-          stage_rd[p] <= stage_rd[p] + 1'b1;
-        end
-        stage_occ[p] <= occ_next;
-
-        // Credit count and credit reset
-        // The first reset after a core reset runs twice, with identifiers 0
-        // and 1, because the far end may still hold either from before
-        if (ack_match && twice[p]) begin
-          twice[p]    <= 1'b0;
-          reset_id[p] <= !reset_id[p];
-          base[p]     <= base[p] + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
-        end else if (ack_match) begin
-          resetting[p]  <= 1'b0;
-          expect_seq[p] <= '0;
-          freed[p]      <= base[p] + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
-        end else if (!resetting[p]) begin
-          freed[p] <= freed[p] + freed_add;
-          if (is_head) begin
-            expect_seq[p] <= frame.payload[15:14] + 1'b1;
-          end
-        end
-
-        if (alloc.reset_start[p] && !resetting[p]) begin
-          resetting[p] <= 1'b1;
-          reset_id[p]  <= !reset_id[p];
-          base[p]      <= freed[p] + freed_add;
-        end
-      end
-    end
-
-    // Entry storage needs no reset, an entry is read only after it is written
-    always_ff @(posedge clk_core) begin
-      if (push && !stage_overflow[p]) begin
-        stage_mem[stage_wr[p]] <= '{
-            tag: head_reply[p].tag,
-            gen: head_reply[p].gen,
-            status: head_reply[p].status,
-            data: {head_reply[p].data[31:22], frame.payload[21:0]}
-        };
-      end
-    end
-
-    assign credit.count[p] = resetting[p] ? base[p] : freed[p];
+    nsk_sc_merge_rx #(
+        .REPLY_WINDOW(REPLY_WINDOW)
+    ) u_rx (
+        .clk_core      (clk_core),
+        .rst_core_n    (rst_core_n),
+        .frame         (dn_rx.frame[p]),
+        .eof           (dn_rx.eof[p]),
+        .crc_ok        (dn_rx.crc_ok[p]),
+        .lost          (dn_rx.lost[p]),
+        .reset_start   (alloc.reset_start[p]),
+        .stage_pop     (stage_pop[p]),
+        .head_tag      (stage_head[p].tag),
+        .head_gen      (stage_head[p].gen),
+        .head_status   (stage_head[p].status),
+        .head_data     (stage_head[p].data),
+        .stage_occ     (stage_occ[p]),
+        .stage_overflow(stage_overflow[p]),
+        .reply_lost    (alloc.reply_lost[p]),
+        .resetting     (resetting[p]),
+        .reset_id      (reset_id[p]),
+        .credit_count  (credit.count[p])
+    );
   end
 
   assign alloc.reset_busy = resetting;
@@ -449,137 +336,42 @@ module nsk_sc_merge
   // Upstream sender
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    SEND_IDLE = 2'd0,
-    SEND_HEAD = 2'd1,
-    SEND_BODY = 2'd2
-  } send_state_e;
+  logic                parent_reset;
+  logic                head_taken;
+  logic [   DOM_W-1:0] cur_dom;
 
-  send_state_e                 send_state;
-  logic        [    DOM_W-1:0] cur_dom;
-  logic        [         31:0] cur_word0;
-  logic        [         31:0] cur_word1;
-  logic        [ CREDIT_W-1:0] up_sent;
-  logic        [ CREDIT_W-1:0] up_seen;
-  logic        [SEQ_MOD_W-1:0] up_seq;
-  logic                        up_last_id;
-  logic                        up_fresh;  // no reset from the parent since the core reset
-  logic                        ack_due;
-  logic                        ack_id;
-  logic        [          5:0] pace_count;
-  logic                        parent_reset;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                body_offer;
+  logic [CREDIT_W-1:0] up_sent;
+  logic [CREDIT_W-1:0] up_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                        up_frame_ok;
-  logic                        up_reset_frame;
-  logic                        credit_ok;
-  logic                        pace_ok;
-  logic                        head_offer;
-  logic                        ack_offer;
-  logic                        body_offer;
-
-  assign up_frame_ok    = up_rx.eof && up_rx.crc_ok;
-  assign up_reset_frame = up_frame_ok && up_rx.dn.kind == DN_KIND_CREDIT_RESET;
-  assign credit_ok      = (up_sent - up_seen) < CREDIT_W'(UP_WINDOW);
-  assign pace_ok        = pace_count >= cfg.glb.reply_pace;
-  assign body_offer     = send_state == SEND_BODY;
-  assign ack_offer      = ack_due && !body_offer;
-  assign head_offer     = send_state == SEND_HEAD && !ack_due && credit_ok && pace_ok;
-
-  always_comb begin
-    upreply.valid         = body_offer || ack_offer || head_offer;
-    upreply.frame.kind    = UP_KIND_IDLE;
-    upreply.frame.payload = '0;
-    if (body_offer) begin
-      upreply.frame.kind    = UP_KIND_REPLY_BODY;
-      upreply.frame.payload = cur_word0[21:0];
-    end else if (ack_offer) begin
-      upreply.frame.kind    = UP_KIND_CREDIT_ACK;
-      upreply.frame.payload = {ack_id, 21'd0};
-    end else if (head_offer) begin
-      upreply.frame.kind = UP_KIND_REPLY_HEAD;
-      upreply.frame.payload = {
-        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[25:22], cur_word0[31:22]
-      };
-    end
-  end
-
-  logic head_taken;
-  logic body_taken;
-  logic ack_taken;
-  assign body_taken = upreply.taken && body_offer;
-  assign ack_taken  = upreply.taken && ack_offer;
-  assign head_taken = upreply.taken && head_offer;
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      send_state   <= SEND_IDLE;
-      cur_dom      <= '0;
-      cur_word0    <= '0;
-      cur_word1    <= '0;
-      up_sent      <= '0;
-      up_seen      <= '0;
-      up_seq       <= '0;
-      up_last_id   <= 1'b0;
-      up_fresh     <= 1'b1;
-      ack_due      <= 1'b0;
-      ack_id       <= 1'b0;
-      pace_count   <= '1;
-      parent_reset <= 1'b0;
-    end else begin
-      parent_reset <= 1'b0;
-
-      // Count and reset from the parent
-      if (up_frame_ok) begin
-        up_seen <= up_rx.dn.credit;
-      end
-      if (up_reset_frame) begin
-        ack_due <= 1'b1;
-        ack_id  <= up_rx.dn.payload[36];
-        if (up_rx.dn.payload[36] != up_last_id || up_fresh) begin
-          up_fresh     <= 1'b0;
-          up_last_id   <= up_rx.dn.payload[36];
-          up_sent      <= up_rx.dn.credit + CREDIT_W'(UP_WINDOW);
-          up_seq       <= '0;
-          parent_reset <= 1'b1;
-        end
-      end else if (ack_taken) begin
-        ack_due <= 1'b0;
-      end
-
-      // Pacing in frames between reply starts
-      if (head_taken) begin
-        pace_count <= '0;
-      end else if (ftime.sel && pace_count != '1) begin
-        pace_count <= pace_count + 1'b1;
-      end
-
-      // Reply frames
-      if (head_taken) begin
-        send_state <= SEND_BODY;
-        if (!(up_reset_frame && (up_rx.dn.payload[36] != up_last_id || up_fresh))) begin
-          up_sent <= up_sent + 1'b1;
-          up_seq  <= up_seq + 1'b1;
-        end
-      end else if (body_taken) begin
-        send_state <= SEND_IDLE;
-        if (nxt_valid && !parent_reset) begin
-          send_state <= SEND_HEAD;
-          cur_dom    <= nxt_dom;
-          cur_word0  <= nxt_word0;
-          cur_word1  <= nxt_word1;
-        end
-      end else if (parent_reset && send_state == SEND_HEAD) begin
-        send_state <= SEND_IDLE;
-      end else if (send_state == SEND_IDLE && nxt_valid && !parent_reset) begin
-        send_state <= SEND_HEAD;
-        cur_dom    <= nxt_dom;
-        cur_word0  <= nxt_word0;
-        cur_word1  <= nxt_word1;
-      end
-    end
-  end
-
-  assign nxt_take = (send_state == SEND_IDLE || body_taken) && nxt_valid && !parent_reset;
+  nsk_sc_merge_send #(
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_send (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .up_eof      (up_rx.eof),
+      .up_crc_ok   (up_rx.crc_ok),
+      .up_dn       (up_rx.dn),
+      .frame_sel   (ftime.sel),
+      .reply_pace  (cfg.glb.reply_pace),
+      .nxt_valid   (nxt_valid),
+      .nxt_dom     (nxt_dom),
+      .nxt_word0   (nxt_word0),
+      .nxt_word1   (nxt_word1),
+      .nxt_take    (nxt_take),
+      .parent_reset(parent_reset),
+      .up_valid    (upreply.valid),
+      .up_frame    (upreply.frame),
+      .up_taken    (upreply.taken),
+      .head_taken  (head_taken),
+      .body_offer  (body_offer),
+      .cur_dom     (cur_dom),
+      .up_sent     (up_sent),
+      .up_seen     (up_seen)
+  );
 
   assign alloc.parent_reset = parent_reset;
 
@@ -686,86 +478,39 @@ module nsk_sc_merge
   // Write stage and accounting
   // ===========================================================================
 
+  logic [CELLS_W-1:0] pool_free;
+
+  // Read only by the bound checker and the formal harness
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CELLS_W-1:0] min_used[NUM_DOMAINS];
   logic [CELLS_W-1:0] pool_used[NUM_DOMAINS];
   logic [CELLS_W-1:0] pool_total;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Reservation check against the counts at the start of the cycle
-  logic [CELLS_W-1:0] rsv_min_free;
-  logic [CELLS_W-1:0] rsv_take_min;
-  logic [CELLS_W-1:0] rsv_take_pool;
-  logic [CELLS_W-1:0] pool_free;
-
-  always_comb begin
-    logic [DOM_W-1:0] d;
-    d = DOM_W'(alloc.rsv_domain);
-    rsv_min_free  = (CELLS_W'(cfg.dom[d].min_cells) > CELLS_W'(min_used[d]))
-                    ? CELLS_W'(cfg.dom[d].min_cells) - CELLS_W'(min_used[d]) : '0;
-    rsv_take_min  = (CELLS_W'(alloc.rsv_cells) < rsv_min_free)
-                    ? CELLS_W'(alloc.rsv_cells) : rsv_min_free;
-    rsv_take_pool = CELLS_W'(alloc.rsv_cells) - rsv_take_min;
-    pool_free = (cfg.glb.pool_cells > pool_total) ? cfg.glb.pool_cells - pool_total : '0;
-  end
-
-  assign alloc.rsv_ready = alloc.rsv_valid && 32'(alloc.rsv_domain) < NUM_DOMAINS
-                           && rsv_take_pool <= pool_free;
-
-  logic [CELLS_W-1:0] pool_delta[NUM_DOMAINS];
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_acct
-    logic [CELLS_W-1:0] release_cells;
-    logic [CELLS_W-1:0] release_pool;
-    logic [CELLS_W-1:0] take_min;
-    logic [CELLS_W-1:0] take_pool;
-
-    always_comb begin
-      release_cells = '0;
-      if (wr_valid && 32'(wr_dom) == d) begin
-        release_cells = CELLS_W'(wr_release) + CELLS_W'(wr_drop);
-      end
-      if (dom_load[d]) begin
-        release_cells = release_cells + 1'b1;
-      end
-      release_pool = (release_cells < pool_used[d]) ? release_cells : pool_used[d];
-      take_min     = '0;
-      take_pool    = '0;
-      if (alloc.rsv_ready && 32'(alloc.rsv_domain) == d) begin
-        take_min  = rsv_take_min;
-        take_pool = rsv_take_pool;
-      end
-    end
-
-    assign pool_delta[d] = take_pool - release_pool;
-
-    always_ff @(posedge clk_core) begin
-      if (!rst_core_n) begin
-        min_used[d]  <= '0;
-        pool_used[d] <= '0;
-      end else begin
-        min_used[d]  <= min_used[d] + take_min - (release_cells - release_pool);
-        pool_used[d] <= pool_used[d] + take_pool - release_pool;
-      end
-    end
-
-    assign stat.sc_dom_cells[d] = min_used[d] + pool_used[d];
-  end
-
-  logic [CELLS_W-1:0] pool_total_next;
-
-  always_comb begin
-    pool_total_next = pool_total;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      pool_total_next = pool_total_next + pool_delta[d];
-    end
-  end
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      pool_total <= '0;
-    end else begin
-      pool_total <= pool_total_next;
-    end
-  end
+  nsk_sc_merge_acct #(
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .WORDS_W    (WORDS_W),
+      .CELLS_W    (CELLS_W)
+  ) u_acct (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .dom_cfg   (cfg.dom),
+      .pool_cells(cfg.glb.pool_cells),
+      .rsv_valid (alloc.rsv_valid),
+      .rsv_domain(alloc.rsv_domain),
+      .rsv_cells (alloc.rsv_cells),
+      .rsv_ready (alloc.rsv_ready),
+      .wr_valid  (wr_valid),
+      .wr_drop   (wr_drop),
+      .wr_dom    (wr_dom),
+      .wr_release(wr_release),
+      .dom_load  (dom_load),
+      .min_used  (min_used),
+      .pool_used (pool_used),
+      .pool_total(pool_total),
+      .pool_free (pool_free),
+      .dom_cells (stat.sc_dom_cells)
+  );
 
   // Write stage register and select round robin
   always_ff @(posedge clk_core) begin
@@ -811,7 +556,6 @@ module nsk_sc_merge
 
   logic unused;
   assign unused = ^{alloc.complete_domain, alloc.lookup_domain, up_rx.sof, dn_rx.sof, dn_rx.up,
-                    dn_rx.relock, stage_overflow, ram_rdata1[11:0], ram_rdata1[31:22],
-                    cur_word1[21:0], up_rx.dn.fc};
+                    dn_rx.relock, stage_overflow, ram_rdata1[11:0], ram_rdata1[31:22]};
 
 endmodule

@@ -25,6 +25,9 @@ sources=(
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
   rtl/units/nsk_sc_fwd.sv
+  rtl/units/nsk_sc_merge_rx.sv
+  rtl/units/nsk_sc_merge_acct.sv
+  rtl/units/nsk_sc_merge_send.sv
   rtl/units/nsk_sc_merge.sv
   rtl/chk/nsk_sc_fwd_chk.sv
   rtl/chk/nsk_sc_merge_chk.sv
