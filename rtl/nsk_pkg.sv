@@ -208,7 +208,7 @@ package nsk_pkg;
   localparam logic [ROUTE_HOP_W-1:0] ROUTE_SELF = 6'd63;
   localparam int TAG_W                 = 4;
   localparam int GEN_W                 = 2;
-  localparam int SEQ_W                 = 2;
+  localparam int SEQ_W                 = 3;
   localparam int OP_W                  = 4;
   localparam int STATUS_W              = 4;
   localparam int SC_ADDR_W             = 32;
@@ -252,8 +252,8 @@ package nsk_pkg;
   } sc_req_t;
 
   // Reply as carried in two upstream frames
-  //   head [21:18] tag   [17:16] generation   [15:14] sequence
-  //        [13:10] status   [9:0] data [31:22]
+  //   head [21:18] tag   [17:16] generation   [15:13] sequence
+  //        [12:10] status (three bits on the wire)   [9:0] data [31:22]
   //   body [21:0]  data [21:0]
   typedef struct packed {
     logic [TAG_W-1:0]     tag;

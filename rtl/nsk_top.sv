@@ -361,14 +361,13 @@ module nsk_top
   // Upset pulses not yet driven by their units
   // ===========================================================================
 
-  // Tied low until the lane, calibration and slow-control units drive their
-  // own triplicated state. The time and domain pulses come from their units.
+  // Tied low until the lane, calibration and forwarder units drive their own
+  // triplicated state. The time, domain and merger pulses come from their
+  // units.
   assign stat.lane_upset           = '0;
   assign stat.lane_upset_fatal     = '0;
   assign stat.sc_fwd_upset         = '0;
   assign stat.sc_fwd_upset_fatal   = '0;
-  assign stat.sc_merge_upset       = '0;
-  assign stat.sc_merge_upset_fatal = '0;
   assign stat.cal_upset            = 1'b0;
   assign stat.cal_upset_fatal      = 1'b0;
 

@@ -5,31 +5,42 @@
 module nsk_sc_merge_chk
   import nsk_pkg::*;
 #(
-    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
-    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS,
-    parameter int NUM_CELLS   = 1024,
-    parameter int CELL_W      = 10
+    parameter int NUM_PORTS    = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS  = nsk_pkg::LARGE_NUM_DOMAINS,
+    parameter int NUM_CELLS    = 1024,
+    parameter int CELL_W       = 10,
+    parameter int REPLY_WINDOW = nsk_pkg::LARGE_REPLY_WINDOW,
+    parameter int OCC_W        = $clog2(REPLY_WINDOW) + 1
 ) (
-    input logic                     clk_core,
-    input logic                     rst_core_n,
-    input logic     [NUM_PORTS-1:0] stage_overflow,
-    input logic                     write_now,
-    input logic                     rd_issue,
-    input logic                     rd_pend,
-    input logic     [NUM_CELLS-1:0] free_map,
-    input logic     [   CELL_W-1:0] free_cell,
-    input logic     [         11:0] list_count    [NUM_DOMAINS],
-    input logic     [         11:0] min_used      [NUM_DOMAINS],
-    input logic     [         11:0] pool_used     [NUM_DOMAINS],
-    input logic     [         11:0] pool_total,
-    input dom_cfg_t                 dom_cfg       [NUM_DOMAINS],
-    input logic     [         11:0] pool_cells,
-    input logic     [          3:0] up_sent,
-    input logic     [          3:0] up_seen,
-    input logic                     head_taken,
-    input logic                     body_offer,
-    input logic                     up_valid,
-    input logic                     up_taken
+    input logic                       clk_core,
+    input logic                       rst_core_n,
+    input logic       [NUM_PORTS-1:0] stage_overflow,
+    input logic       [    OCC_W-1:0] stage_occ     [  NUM_PORTS],
+    input logic       [NUM_PORTS-1:0] resetting,
+    input logic       [NUM_PORTS-1:0] reply_lost,
+    input logic       [NUM_PORTS-1:0] dn_eof,
+    input logic       [NUM_PORTS-1:0] dn_crc_ok,
+    input up_frame_t                  dn_frame      [  NUM_PORTS],
+    input logic                       write_now,
+    input logic                       rd_issue,
+    input logic                       rd_pend,
+    input logic       [NUM_CELLS-1:0] free_map,
+    input logic       [   CELL_W-1:0] free_cell,
+    input logic       [         11:0] list_count    [NUM_DOMAINS],
+    input logic       [         11:0] min_used      [NUM_DOMAINS],
+    input logic       [         11:0] pool_used     [NUM_DOMAINS],
+    input logic       [         11:0] pool_total,
+    input dom_cfg_t                   dom_cfg       [NUM_DOMAINS],
+    input logic       [         11:0] pool_cells,
+    input logic       [          3:0] up_sent,
+    input logic       [          3:0] up_seen,
+    input logic                       head_taken,
+    input logic                       body_offer,
+    input logic                       up_valid,
+    input up_shared_t                 up_frame,
+    input logic                       up_taken,
+    input logic                       parent_reset,
+    input logic                       nxt_valid
 );
 
   default clocking cb @(posedge clk_core);
@@ -42,6 +53,30 @@ module nsk_sc_merge_chk
   // ===========================================================================
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [SEQ_W-1:0] expect_seq;
+    logic             is_head;
+    logic [SEQ_W-1:0] head_seq;
+
+    assign is_head  = dn_eof[p] && dn_crc_ok[p] && dn_frame[p].kind == UP_KIND_REPLY_HEAD;
+    assign head_seq = dn_frame[p].payload[15:13];
+
+    // Own count of the sequence, cleared while the port is in a credit reset
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n || resetting[p]) begin
+        expect_seq <= '0;
+      end else if (is_head) begin
+        expect_seq <= head_seq + 1'b1;
+      end
+    end
+
+    a_seq_gap_fails :
+    assert property (is_head && !resetting[p] && head_seq != expect_seq |-> reply_lost[p]);
+    a_stage_bound :
+    assert property (stage_occ[p] <= OCC_W'(REPLY_WINDOW));
+    a_overflow_fails :
+    assert property (stage_overflow[p] && !resetting[p] |-> reply_lost[p]);
+
+    // The far ends of the testbenches keep to the window
     a_no_overflow :
     assert property (!stage_overflow[p]);
   end
@@ -52,6 +87,24 @@ module nsk_sc_merge_chk
   assert property (up_taken |-> up_valid);
   a_body_offered :
   assert property (head_taken |=> body_offer);
+
+  // Upstream sequence, restarted by every reset from the parent
+  logic [SEQ_W-1:0] up_expect_seq;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n || parent_reset) begin
+      up_expect_seq <= '0;
+    end else if (head_taken) begin
+      up_expect_seq <= up_expect_seq + 1'b1;
+    end
+  end
+
+  a_up_seq :
+  assert property (head_taken |-> up_frame.payload[15:13] == up_expect_seq);
+  a_up_no_head_at_reset :
+  assert property (parent_reset |-> !(up_valid && up_frame.kind == UP_KIND_REPLY_HEAD));
+  a_up_register_dropped :
+  assert property (parent_reset |=> !nxt_valid);
 
   // ===========================================================================
   // Cells: nothing lost or duplicated, reservations cover held replies
@@ -116,14 +169,21 @@ module nsk_sc_merge_chk
 endmodule
 
 bind nsk_sc_merge nsk_sc_merge_chk #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_DOMAINS(NUM_DOMAINS),
-    .NUM_CELLS  (NUM_CELLS),
-    .CELL_W     (CELL_W)
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_DOMAINS (NUM_DOMAINS),
+    .NUM_CELLS   (NUM_CELLS),
+    .CELL_W      (CELL_W),
+    .REPLY_WINDOW(REPLY_WINDOW)
 ) u_chk (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
     .stage_overflow(stage_overflow),
+    .stage_occ     (stage_occ),
+    .resetting     (resetting),
+    .reply_lost    (alloc.reply_lost),
+    .dn_eof        (dn_rx.eof),
+    .dn_crc_ok     (dn_rx.crc_ok),
+    .dn_frame      (dn_rx.frame),
     .write_now     (write_now),
     .rd_issue      (rd_issue),
     .rd_pend       (rd_pend),
@@ -140,5 +200,8 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .head_taken    (head_taken),
     .body_offer    (body_offer),
     .up_valid      (upreply.valid),
-    .up_taken      (upreply.taken)
+    .up_frame      (upreply.frame),
+    .up_taken      (upreply.taken),
+    .parent_reset  (parent_reset),
+    .nxt_valid     (nxt_valid)
 );

@@ -73,7 +73,9 @@ module nsk_sc_merge
         .reply_lost    (alloc.reply_lost[p]),
         .resetting     (resetting[p]),
         .reset_id      (reset_id[p]),
-        .credit_count  (credit.count[p])
+        .credit_count  (credit.count[p]),
+        .upset         (stat.sc_merge_upset[p]),
+        .upset_fatal   (stat.sc_merge_upset_fatal[p])
     );
   end
 

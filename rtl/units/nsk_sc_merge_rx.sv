@@ -26,7 +26,9 @@ module nsk_sc_merge_rx
     output logic                       reply_lost,
     output logic                       resetting,
     output logic                       reset_id,
-    output logic       [ CREDIT_W-1:0] credit_count
+    output logic       [ CREDIT_W-1:0] credit_count,
+    output logic                       upset,
+    output logic                       upset_fatal
 );
 
   typedef struct packed {
@@ -40,7 +42,7 @@ module nsk_sc_merge_rx
   // Frame decode
   // ===========================================================================
 
-  staged_t                stage_mem     [REPLY_WINDOW];
+  staged_t                stage_mem      [REPLY_WINDOW];
   logic    [ STAGE_W-1:0] stage_rd;
   logic    [ STAGE_W-1:0] stage_wr;
   logic                   head_held;
@@ -49,6 +51,9 @@ module nsk_sc_merge_rx
   logic    [CREDIT_W-1:0] freed;
   logic    [CREDIT_W-1:0] base;
   logic                   twice;
+  logic                   resetting_next;
+  logic                   reset_id_next;
+  logic                   twice_next;
 
   logic                   frame_ok;
   logic                   is_head;
@@ -77,11 +82,12 @@ module nsk_sc_merge_rx
   // paired with the body of a later reply
   assign push = is_body && head_held && !lost;
   assign head_drop = head_held && ((eof && !push) || lost);
-  assign gap = frame.payload[15:14] - expect_seq;
+  assign gap = frame.payload[15:13] - expect_seq;
   assign stage_overflow = push && stage_occ == OCC_W'(REPLY_WINDOW);
 
-  // A reply lost to CRC shows as a sequence gap or a head without a body
-  assign reply_lost = !resetting && ((is_head && gap != '0) || head_drop);
+  // A reply lost to CRC shows as a sequence gap or a head without a body. A
+  // far end that overruns the window is treated the same way.
+  assign reply_lost = !resetting && ((is_head && gap != '0) || head_drop || stage_overflow);
   assign occ_next = stage_occ + OCC_W'(push && !stage_overflow) - OCC_W'(stage_pop);
 
   // Entries freed in this cycle, written or discarded, lost to CRC, or a head
@@ -107,9 +113,6 @@ module nsk_sc_merge_rx
       expect_seq <= '0;
       freed      <= '0;
       base       <= '0;
-      resetting  <= 1'b0;
-      reset_id   <= 1'b1;
-      twice      <= 1'b1;
     end else begin
 
       // Head held until its body
@@ -119,7 +122,7 @@ module nsk_sc_merge_rx
         head_held         <= 1'b1;
         head_reply.tag    <= frame.payload[21:18];
         head_reply.gen    <= frame.payload[17:16];
-        head_reply.status <= sc_status_e'(frame.payload[13:10]);
+        head_reply.status <= sc_status_e'(STATUS_W'(frame.payload[12:10]));
         head_reply.data   <= {frame.payload[9:0], 22'd0};
       end else if (eof) begin
         head_held <= 1'b0;
@@ -134,30 +137,58 @@ module nsk_sc_merge_rx
       end
       stage_occ <= occ_next;
 
-      // The first reset after a core reset runs twice, with identifiers 0 and
-      // 1, because the far end may still hold either from before
+      // Counts
       if (ack_match && twice) begin
-        twice    <= 1'b0;
-        reset_id <= !reset_id;
-        base     <= base + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
+        base <= base + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
       end else if (ack_match) begin
-        resetting  <= 1'b0;
         expect_seq <= '0;
         freed      <= base + CREDIT_W'(REPLY_WINDOW) - CREDIT_W'(occ_next);
       end else if (!resetting) begin
         freed <= freed + freed_add;
         if (is_head) begin
-          expect_seq <= frame.payload[15:14] + 1'b1;
+          expect_seq <= frame.payload[15:13] + 1'b1;
         end
       end
-
       if (reset_start && !resetting) begin
-        resetting <= 1'b1;
-        reset_id  <= !reset_id;
-        base      <= freed + freed_add;
+        base <= freed + freed_add;
       end
     end
   end
+
+  // ===========================================================================
+  // Credit reset state, triplicated
+  // ===========================================================================
+
+  // The first reset after a core reset runs twice, with identifiers 0 and 1,
+  // because the far end may still hold either from before
+  always_comb begin
+    resetting_next = resetting;
+    reset_id_next  = reset_id;
+    twice_next     = twice;
+    if (ack_match && twice) begin
+      twice_next    = 1'b0;
+      reset_id_next = !reset_id;
+    end else if (ack_match) begin
+      resetting_next = 1'b0;
+    end
+    if (reset_start && !resetting) begin
+      resetting_next = 1'b1;
+      reset_id_next  = !reset_id;
+    end
+  end
+
+  nsk_tmr_reg #(
+      .WIDTH      (3),
+      .RESET_VALUE(3'b011)
+  ) u_reset_state (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            ({resetting_next, reset_id_next, twice_next}),
+      .q            ({resetting, reset_id, twice}),
+      .mismatch     (upset),
+      .uncorrectable(upset_fatal)
+  );
 
   // Entry storage needs no reset, an entry is read only after it is written
   always_ff @(posedge clk_core) begin

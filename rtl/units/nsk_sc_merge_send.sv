@@ -32,7 +32,6 @@ module nsk_sc_merge_send
 );
 
   localparam int UP_WINDOW = 8;
-  localparam int SEQ_MOD_W = SEQ_W;
 
   typedef enum logic [1:0] {
     SEND_IDLE = 2'd0,
@@ -40,25 +39,25 @@ module nsk_sc_merge_send
     SEND_BODY = 2'd2
   } send_state_e;
 
-  send_state_e                 send_state;
-  logic        [         31:0] cur_word0;
-  logic        [         31:0] cur_word1;
-  logic        [SEQ_MOD_W-1:0] up_seq;
-  logic                        up_last_id;
-  logic                        up_fresh;  // no reset from the parent since the core reset
-  logic                        ack_due;
-  logic                        ack_id;
-  logic        [          5:0] pace_count;
+  send_state_e             send_state;
+  logic        [     31:0] cur_word0;
+  logic        [     31:0] cur_word1;
+  logic        [SEQ_W-1:0] up_seq;
+  logic                    up_last_id;
+  logic                    up_fresh;  // no reset from the parent since the core reset
+  logic                    ack_due;
+  logic                    ack_id;
+  logic        [      5:0] pace_count;
 
-  logic                        up_frame_ok;
-  logic                        up_reset_frame;
-  logic                        new_reset;
-  logic                        credit_ok;
-  logic                        pace_ok;
-  logic                        head_offer;
-  logic                        ack_offer;
-  logic                        body_taken;
-  logic                        ack_taken;
+  logic                    up_frame_ok;
+  logic                    up_reset_frame;
+  logic                    new_reset;
+  logic                    credit_ok;
+  logic                    pace_ok;
+  logic                    head_offer;
+  logic                    ack_offer;
+  logic                    body_taken;
+  logic                    ack_taken;
 
   // ===========================================================================
   // Offers
@@ -86,7 +85,7 @@ module nsk_sc_merge_send
     end else if (head_offer) begin
       up_frame.kind = UP_KIND_REPLY_HEAD;
       up_frame.payload = {
-        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[25:22], cur_word0[31:22]
+        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[24:22], cur_word0[31:22]
       };
     end
   end
@@ -171,6 +170,6 @@ module nsk_sc_merge_send
   assign nxt_take = (send_state == SEND_IDLE || body_taken) && nxt_valid && !parent_reset;
 
   logic unused;
-  assign unused = ^{cur_word1[21:0], up_dn.fc};
+  assign unused = ^{cur_word1[25], cur_word1[21:0], up_dn.fc};
 
 endmodule

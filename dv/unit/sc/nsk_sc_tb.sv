@@ -125,6 +125,8 @@ module nsk_sc_tb;
   bit ep_silent                                                           [NUM_PORTS];
   bit ep_no_flush                                                         [NUM_PORTS];
   int ep_extra_delay                                                      [NUM_PORTS];
+  int ep_lose_heads                                                       [NUM_PORTS];
+  int ep_lose_bodies                                                      [NUM_PORTS];
 
   function automatic bit chance_ppm(int ppm);
     return ppm > 0 && ($urandom % 1_000_000) < ppm;
@@ -208,7 +210,7 @@ module nsk_sc_tb;
   up_out_t       ep_out     [NUM_PORTS] [$];
   logic    [3:0] ep_sent    [NUM_PORTS];
   logic    [3:0] ep_seen    [NUM_PORTS];
-  logic    [1:0] ep_seq     [NUM_PORTS];
+  logic    [2:0] ep_seq     [NUM_PORTS];
   logic          ep_last_id [NUM_PORTS];
   int            ep_asm     [NUM_PORTS];
   sc_req_t       ep_asm_req [NUM_PORTS];
@@ -299,7 +301,7 @@ module nsk_sc_tb;
       d  = (r.op == OP_WRITE) ? 32'd0 : ep_data(p, r.addr + 32'(4 * r.next_word));
       st = (r.next_word + 1 < r.words) ? ST_OK_MORE : ST_OK;
       ep_out[p].push_back('{kind: UP_KIND_REPLY_HEAD,
-                          payload: {r.tag, r.gen, ep_seq[p], st, d[31:22]}});
+                          payload: {r.tag, r.gen, ep_seq[p], st[2:0], d[31:22]}});
       ep_out[p].push_back('{kind: UP_KIND_REPLY_BODY, payload: d[21:0]});
       ep_sent[p] = ep_sent[p] + 1'b1;
       ep_seq[p]  = ep_seq[p] + 1'b1;
@@ -341,17 +343,28 @@ module nsk_sc_tb;
           ep_start_reply(p);
         end else begin
           up_frame_t f;
-          f = '0;
+          bit        lose;
+          f    = '0;
+          lose = chance_ppm(up_err_ppm);
           dn_rx.sof[p] <= lane_up[p];
           if (ep_out[p].size() != 0) begin
             up_out_t o;
             o = ep_out[p].pop_front();
             f.kind    = o.kind;
             f.payload = o.payload;
+            // Bursts of lost reply frames
+            if (o.kind == UP_KIND_REPLY_HEAD && ep_lose_heads[p] > 0) begin
+              ep_lose_heads[p]--;
+              lose = 1'b1;
+            end
+            if (o.kind == UP_KIND_REPLY_BODY && ep_lose_bodies[p] > 0) begin
+              ep_lose_bodies[p]--;
+              lose = 1'b1;
+            end
           end
           dn_rx.frame[p]  <= f;
           dn_rx.eof[p]    <= lane_up[p];
-          dn_rx.crc_ok[p] <= !chance_ppm(up_err_ppm);
+          dn_rx.crc_ok[p] <= !lose;
         end
       end
     end
@@ -383,13 +396,14 @@ module nsk_sc_tb;
   parent_req_t                 ptag                    [   NUM_TAGS];
   logic            [GEN_W-1:0] parent_gen = '0;
   logic            [      3:0] parent_freed = '0;
-  logic            [      1:0] parent_expect_seq = '0;
+  logic            [      2:0] parent_expect_seq = '0;
   bit                          parent_counting = 1'b1;
   bit                          parent_reset_id = 1'b0;
   logic            [      3:0] parent_base = '0;
   bit                          parent_head_held = 1'b0;
   logic            [     21:0] parent_head;
   int                          parent_done = 0;
+  sc_status_e                  final_status            [   NUM_TAGS];
   int                          hub_stale = 0;
   int                          hub_timeouts = 0;
   int                          parent_stale = 0;
@@ -486,7 +500,7 @@ module nsk_sc_tb;
     int                w;
     tag  = head[21:18];
     gen  = head[17:16];
-    st   = sc_status_e'(head[13:10]);
+    st   = sc_status_e'({1'b0, head[12:10]});
     data = {head[9:0], body};
     if (!ptag[tag].busy || gen != ptag[tag].gen) begin
       parent_stale++;
@@ -530,6 +544,7 @@ module nsk_sc_tb;
     end
     if (int'(ptag[tag].domain) < NUM_DOMAINS) dom_replies[ptag[tag].domain]++;
     if (!ptag[tag].busy) begin
+      final_status[tag] = st;
       parent_done++;
       lat_hist.push_back(frame_no - ptag[tag].issue_frame);
       lat_domain.push_back(ptag[tag].domain);
@@ -589,8 +604,8 @@ module nsk_sc_tb;
         UP_KIND_REPLY_HEAD: begin
           if (parent_head_held && parent_counting) parent_freed = parent_freed + 1'b1;
           if (parent_counting) begin
-            parent_freed      = parent_freed + 4'(2'(pl[15:14] - parent_expect_seq));
-            parent_expect_seq = pl[15:14] + 1'b1;
+            parent_freed      = parent_freed + 4'(3'(pl[15:13] - parent_expect_seq));
+            parent_expect_seq = pl[15:13] + 1'b1;
           end
           parent_head_held = 1'b1;
           parent_head      = pl;
@@ -644,6 +659,8 @@ module nsk_sc_tb;
       ep_silent[p]       = 1'b0;
       ep_no_flush[p]     = 1'b0;
       ep_extra_delay[p]  = 0;
+      ep_lose_heads[p]   = 0;
+      ep_lose_bodies[p]  = 0;
       lane_up[p]         = 1'b1;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin

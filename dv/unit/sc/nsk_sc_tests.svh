@@ -329,6 +329,42 @@ task automatic test_flood();
   if (flood_p99 > base_p99 + 8) fail("flooding domain adds more than 8 frames at p99");
 endtask
 
+// Bursts of 1 to window plus one lost reply heads, then bodies, from the first
+// word of a block read on an idle port. A burst of a whole window leaves the
+// endpoint without credit, so only the timer can end the read.
+task automatic test_reply_burst();
+  cfg.glb.sc_timeout = 20'd600;
+  for (int body = 0; body < 2; body++) begin
+    for (int k = 1; k <= REPLY_WINDOW + 1; k++) begin
+      int         t;
+      sc_status_e want;
+      if (body != 0) ep_lose_bodies[0] = k;
+      else ep_lose_heads[0] = k;
+      t = issue(1, 0, OP_READ_BLOCK, 32'h400, 16);
+      if (t < 0) begin
+        fail("reply_burst: no free tag");
+        return;
+      end
+      ptag[t].any_final = 1'b1;
+      drain(3000, $sformatf("reply_burst %s %0d", (body != 0) ? "bodies" : "heads", k));
+      want = (body == 0 && k >= REPLY_WINDOW) ? ST_TIMEOUT : ST_LINK_DOWN;
+      if (final_status[t] != want) begin
+        fail($sformatf("reply_burst: %0d %s lost, read ended with %s, want %s", k,
+                       (body != 0) ? "bodies" : "heads", final_status[t].name(), want.name()));
+      end
+      ep_lose_heads[0]  = 0;
+      ep_lose_bodies[0] = 0;
+
+      // Clean traffic once the credit reset is over
+      frames(800);
+      for (int i = 0; i < 8; i++) begin
+        issue_wait(i % NUM_DOMAINS, 0, OP_READ_BLOCK, 32'h800 + 32'(64 * i), 4);
+      end
+      drain(3000, "reply_burst after");
+    end
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":          test_basic();
@@ -344,6 +380,7 @@ task automatic run_test(string name);
     "parent_reset":   test_parent_reset();
     "fairness":       test_fairness();
     "flood":          test_flood();
+    "reply_burst":    test_reply_burst();
     default:          fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -51,11 +51,13 @@ tests=(
   "small parent_reset 1"
   "small fairness 1"
   "small flood 1"
+  "small reply_burst 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
   "large fairness 1"
   "large flood 1"
+  "large reply_burst 1"
 )
 
 passed=0
