@@ -4,6 +4,10 @@
 
 class nsk_ref_sc;
 
+  localparam int     SC_TIMEOUT   = 2;
+  localparam int     SC_LINK_DOWN = 3;
+  localparam int     SC_PORT_DOWN = 4;
+
   string             name;
   int                errors;
   int                print_limit;
@@ -11,6 +15,8 @@ class nsk_ref_sc;
   nsk_ref_sc_request outstanding[int];
   int                replies_matched;
   int                requests_done;
+  int                requests_ended;
+  int                requests_withdrawn;
 
   // Reply share and latency per domain
   longint            share_start;
@@ -25,6 +31,8 @@ class nsk_ref_sc;
     print_limit      = 20;
     replies_matched  = 0;
     requests_done    = 0;
+    requests_ended   = 0;
+    requests_withdrawn = 0;
     share_start      = 0;
     share_stop       = -1;
     for (int d = 0; d < MAX_DOMAINS; d++) begin
@@ -40,6 +48,16 @@ class nsk_ref_sc;
 
   function int key(int tag, int generation);
     return tag * 4 + generation;
+  endfunction
+
+  // Byte address of word n of a READ_BLOCK
+  static function logic [31:0] block_address(logic [31:0] base, int word);
+    return base + 32'(4 * word);
+  endfunction
+
+  // Statuses a hub makes when it ends a request early
+  static function bit hub_status(int status);
+    return status inside {SC_TIMEOUT, SC_LINK_DOWN, SC_PORT_DOWN};
   endfunction
 
   // ===========================================================================
@@ -77,6 +95,19 @@ class nsk_ref_sc;
     end
 
     request = outstanding[k];
+    request.replies_seen++;
+
+    // A request allowed to fail may end early, keeping the words before it
+    if (request.hub_may_end && hub_status(status)) begin
+      request.status.delete();
+      request.data.delete();
+      request.data_valid.delete();
+      replies_matched++;
+      outstanding.delete(k);
+      requests_ended++;
+      return;
+    end
+
     if (request.status.size() == 0) begin
       error($sformatf("reply tag %0d generation %0d has no predicted reply left", tag, generation));
       return;
@@ -86,8 +117,8 @@ class nsk_ref_sc;
                       tag, generation, status, request.status[0]));
     end
     if (request.data_valid[0] && data != request.data[0]) begin
-      error($sformatf("reply tag %0d generation %0d: data %08h, expected %08h",
-                      tag, generation, data, request.data[0]));
+      error($sformatf("reply tag %0d generation %0d word %0d: data %08h, expected %08h",
+                      tag, generation, request.replies_seen - 1, data, request.data[0]));
     end
     void'(request.status.pop_front());
     void'(request.data.pop_front());
@@ -103,6 +134,16 @@ class nsk_ref_sc;
       outstanding.delete(k);
       requests_done++;
     end
+  endfunction
+
+  // A request the parent gave up before the hub answered it. The hub drops
+  // it on the parent's credit reset, so no final reply is due.
+  function void withdraw(int tag, int generation);
+    int k;
+    k = key(tag, generation);
+    if (!outstanding.exists(k)) return;
+    outstanding.delete(k);
+    requests_withdrawn++;
   endfunction
 
   // ===========================================================================
@@ -153,8 +194,8 @@ class nsk_ref_sc;
                       outstanding[k].tag, outstanding[k].generation, outstanding[k].domain,
                       outstanding[k].issued, outstanding[k].status.size()));
     end
-    $display("%s: %0d replies matched, %0d requests complete, %0d errors",
-             name, replies_matched, requests_done, errors);
+    $display("%s: %0d replies matched, %0d requests complete, %0d ended by the hub, %0d withdrawn, %0d errors",
+             name, replies_matched, requests_done, requests_ended, requests_withdrawn, errors);
     return errors;
   endfunction
 

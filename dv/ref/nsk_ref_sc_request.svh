@@ -13,6 +13,8 @@ class nsk_ref_sc_request;
   int          status[$];
   logic [31:0] data[$];
   bit          data_valid[$];
+  bit          hub_may_end;
+  int          replies_seen;
 
   function new(int request_domain, int request_port, int request_tag, int request_generation,
                longint issue_frame);
@@ -22,6 +24,8 @@ class nsk_ref_sc_request;
     generation = request_generation;
     issued     = issue_frame;
     arrived    = 1'b0;
+    hub_may_end = 1'b0;
+    replies_seen = 0;
   endfunction
 
   function void add_reply(int reply_status, logic [31:0] reply_data, bit check_data);

@@ -44,6 +44,8 @@ localparam int OP_READ_BLOCK = 3;
 
 localparam int ST_OK         = 0;
 localparam int ST_OK_MORE    = 1;
+localparam int ST_TIMEOUT    = 2;
+localparam int ST_LINK_DOWN  = 3;
 localparam int ST_BAD_ROUTE  = 5;
 localparam int ST_BAD_OP     = 7;
 
@@ -126,6 +128,11 @@ class nsk_tb_endpoint;
   tb_sc_reply_t   body_reply;
   longint         requests_seen;
 
+  // Reply heads sent with a broken CRC, so the hub loses whole replies
+  int             drop_replies;
+  longint         replies_dropped;
+  longint         replies_started;
+
   function new(int port, int num_domains, int window, nsk_tb_fiber from_hub,
                nsk_tb_fiber to_hub);
     this.port        = port;
@@ -174,6 +181,9 @@ class nsk_tb_endpoint;
     trace            = $test$plusargs("sc_trace");
     body_pending     = 0;
     requests_seen    = 0;
+    drop_replies     = 0;
+    replies_dropped  = 0;
+    replies_started  = 0;
   endfunction
 
   // Register contents before any write
@@ -386,7 +396,7 @@ class nsk_tb_endpoint;
       OP_READ_BLOCK: begin
         words = int'(req.data[3:0]) + 1;
         for (int index = 0; index < words; index++) begin
-          reply.data   = register_value(req.addr + 32'(index));
+          reply.data   = register_value(req.addr + 32'(4 * index));
           reply.status = 4'(index == words - 1 ? ST_OK : ST_OK_MORE);
           replies.push_back(reply);
         end
@@ -425,7 +435,10 @@ class nsk_tb_endpoint;
     int          fill_domain;
     logic [7:0]  full;
     realtime     turnaround;
-    fields = '0;
+    bit          corrupt;
+    logic [79:0] frame;
+    fields  = '0;
+    corrupt = 0;
     tx_frames++;
     update_buffer();
 
@@ -489,9 +502,20 @@ class nsk_tb_endpoint;
                    credit_freed);
         reply_seq++;
         replies_sent++;
+        replies_started++;
         body_pending   = 1;
+        if (drop_replies > 0) begin
+          drop_replies--;
+          replies_dropped++;
+          corrupt = 1;
+        end
       end
     end
-    return up_encode(fields);
+
+    // Only the head is broken. Its body then arrives without a held head and
+    // is ignored, and the lane never sees four bad frames in a row.
+    frame = up_encode(fields);
+    if (corrupt) frame[0] = !frame[0];
+    return frame;
   endfunction
 endclass

@@ -8,7 +8,17 @@ typedef struct {
   tb_sc_reply_t reply;
   realtime      t_sent;
   realtime      t_done;
+  bit           sent;
+  longint       sent_frame;
+  bit           ended_here;
+  int           completions;
 } parent_req_t;
+
+// Reply word taken by the parent, with the request it belongs to
+typedef struct {
+  int           owner;
+  tb_sc_reply_t reply;
+} parent_word_t;
 
 typedef struct {
   logic [3:0]  id;
@@ -41,6 +51,7 @@ class nsk_tb_parent;
   tb_dn_t         raw_queue[$];
   logic [36:0]    sc_frames[$];
   logic [2:0]     sc_kinds[$];
+  int             sc_owners[$];
   bit             credit_reset_pending;
   bit             echo_request_pending;
   logic [3:0]     echo_next_id;
@@ -69,6 +80,15 @@ class nsk_tb_parent;
   longint         split_replies;
   longint         lost_replies;
   logic [1:0]     expect_seq;
+  parent_word_t   words[$];
+  bit             keep_words;
+
+  // Request timeout in frames from the head sent (0 stops the timer)
+  longint         timeout_frames;
+  longint         timeouts;
+  longint         link_downs;
+  longint         completed_here;
+  longint         double_completions;
 
   // Credit reset toward the hub
   bit             reset_id;
@@ -137,6 +157,12 @@ class nsk_tb_parent;
     free_delay         = 2;
     freed              = '0;
     window_overruns    = 0;
+    keep_words         = 0;
+    timeout_frames     = 16000;
+    timeouts           = 0;
+    link_downs         = 0;
+    completed_here     = 0;
+    double_completions = 0;
   endfunction
 
   task start();
@@ -194,6 +220,7 @@ class nsk_tb_parent;
     // Resend an unanswered reset
     if (!counting && !credit_reset_pending && frame_count - reset_sent_at >= reset_repeat)
       credit_reset_pending = 1;
+    check_timer();
 
     if (fc_queue.size() > 0) begin
       fields.fc = fc_queue.pop_front();
@@ -228,6 +255,8 @@ class nsk_tb_parent;
       // is open when a repeated CREDIT_RESET reaches it first
       fields.kind    = sc_kinds.pop_front();
       fields.payload = sc_frames.pop_front();
+      if (int'(fields.kind) == DN_SC_HEAD) request_sent(sc_owners[0]);
+      void'(sc_owners.pop_front());
     end
     return fields;
   endfunction
@@ -249,16 +278,11 @@ class nsk_tb_parent;
     reset_id = !reset_id;
     credit_resets++;
     if (trace) $display("[%0.3f us] parent: CREDIT_RESET %0d, base %0d", $realtime / 1.0e6, reset_id, base);
-    foreach (tag_owner[index]) begin
-      if (tag_owner[index] >= 0) begin
-        orphan_owner[index] = tag_owner[index];
-        tag_owner[index]    = -1;
-        orphans++;
-      end
-    end
+    end_outstanding(ST_LINK_DOWN);
     generation++;
     sc_frames.delete();
     sc_kinds.delete();
+    sc_owners.delete();
   endfunction
 
   function void credit_ack(bit id);
@@ -295,7 +319,8 @@ class nsk_tb_parent;
     if (free_tag < 0) return -1;
     request            = '{hop0, hop1, domain, 4'(free_tag), generation, op, addr, data};
     tag_owner[free_tag] = next_request;
-    requests[next_request] = '{request, 0, '{default: '0}, $realtime, real'(0)};
+    requests[next_request] = '{request, 0, '{default: '0}, $realtime, real'(0), 0, 0, 0, 0};
+    repeat (3) sc_owners.push_back(next_request);
     sc_kinds.push_back(3'(DN_SC_HEAD));
     sc_frames.push_back({hop0, hop1, domain, 4'(free_tag), generation, op, addr[31:20]});
     sc_kinds.push_back(3'(DN_SC_BODY));
@@ -303,6 +328,65 @@ class nsk_tb_parent;
     sc_kinds.push_back(3'(DN_SC_BODY));
     sc_frames.push_back({1'b1, data[15:0], 20'd0});
     return next_request++;
+  endfunction
+
+  // ===========================================================================
+  // Request timer and completions made by the parent
+  // ===========================================================================
+
+  function void request_sent(int owner);
+    requests[owner].sent       = 1;
+    requests[owner].sent_frame = frame_count;
+  endfunction
+
+  function bit any_expired();
+    int owner;
+    foreach (tag_owner[index]) begin
+      owner = tag_owner[index];
+      if (owner >= 0 && requests[owner].sent && frame_count - requests[owner].sent_frame >= timeout_frames)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // One expiry ends every open request with ST_TIMEOUT and resets the
+  // link's credits, because the hub must drop a request before its tag can
+  // be used again
+  function void check_timer();
+    if (timeout_frames == 0 || !counting || !any_expired()) return;
+    if (trace) $display("[%0.3f us] parent: request timer expired", $realtime / 1.0e6);
+    end_outstanding(ST_TIMEOUT);
+    credit_reset_pending = 1;
+  endfunction
+
+  function void complete(int owner, tb_sc_reply_t reply, bit here);
+    if (requests[owner].completions > 0) double_completions++;
+    requests[owner].completions++;
+    requests[owner].done       = 1;
+    requests[owner].ended_here = here;
+    requests[owner].reply      = reply;
+    requests[owner].t_done     = $realtime;
+  endfunction
+
+  // Open requests end with a status of the parent's own. Their tags are held
+  // as orphans until the ack, because a reply whose head has already left the
+  // hub still arrives before it.
+  function void end_outstanding(int status);
+    tb_sc_reply_t reply;
+    foreach (tag_owner[index]) begin
+      if (tag_owner[index] < 0) continue;
+      reply        = '{default: '0};
+      reply.tag    = 4'(index);
+      reply.gen    = requests[tag_owner[index]].request.gen;
+      reply.status = 4'(status);
+      complete(tag_owner[index], reply, 1);
+      completed_here++;
+      if (status == ST_TIMEOUT) timeouts++;
+      else link_downs++;
+      orphan_owner[index] = tag_owner[index];
+      tag_owner[index]    = -1;
+      orphans++;
+    end
   endfunction
 
   // ===========================================================================
@@ -329,7 +413,7 @@ class nsk_tb_parent;
           end else begin
             crc_errors++;
             frame_failed();
-            if (++bad_frames >= 4) aligned = 0;
+            if (++bad_frames >= 4) lane_lost();
           end
         end
       end else if (frame_ok(frame)) begin
@@ -343,6 +427,15 @@ class nsk_tb_parent;
       prev_edge    = edge_time;
     end
   endtask
+
+  // Loss of the upstream lane ends every open request, and the credit reset
+  // follows when the lane realigns
+  function void lane_lost();
+    aligned    = 0;
+    head_valid = 0;
+    if (trace) $display("[%0.3f us] parent: receive lane lost", $realtime / 1.0e6);
+    end_outstanding(ST_LINK_DOWN);
+  endfunction
 
   // A held head whose next frame fails CRC is discarded
   function void frame_failed();
@@ -413,11 +506,13 @@ class nsk_tb_parent;
       unmatched_replies++;
       return;
     end
-    requests[owner].reply  = reply;
-    requests[owner].t_done = $realtime;
+    if (keep_words) words.push_back('{owner, reply});
     if (reply.status != 4'(ST_OK_MORE)) begin
-      requests[owner].done = 1;
+      complete(owner, reply, 0);
       tag_owner[reply.tag] = -1;
+    end else begin
+      requests[owner].reply  = reply;
+      requests[owner].t_done = $realtime;
     end
   endfunction
 

@@ -247,7 +247,8 @@ class nsk_top_base extends nsk_tb_test;
           OP_READ:       request.add_reply(ST_OK, env.endpoints[hop0].register_value(addr), 1);
           OP_WRITE:      request.add_reply(ST_OK, '0, 0);
           OP_READ_BLOCK: request.add_reply(i == words - 1 ? ST_OK : ST_OK_MORE,
-                                           env.endpoints[hop0].register_value(addr + 32'(i)), 1);
+                                           env.endpoints[hop0].register_value(
+                                             nsk_ref_pkg::nsk_ref_sc::block_address(addr, i)), 1);
           default:       request.add_reply(ST_BAD_OP, '0, 0);
         endcase
       end
