@@ -28,6 +28,15 @@ test:
 	dv/run_tests.sh
 
 # =============================================================================
+# Flood sweep: reply latency rise per uplink length, outside CI
+# =============================================================================
+
+.PHONY: flood_sweep
+
+flood_sweep:
+	dv/tests/top_sc/flood_sweep.sh
+
+# =============================================================================
 # Elaboration: latches, loops, undriven and multiply driven nets
 # =============================================================================
 

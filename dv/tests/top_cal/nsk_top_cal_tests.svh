@@ -45,6 +45,14 @@ function automatic nsk_tb_test make_top_cal_test(string test_name, nsk_tb_env en
       nsk_sc_errors test = new(env);
       return test;
     end
+    "top_sc_lost_burst": begin
+      nsk_sc_lost_burst test = new(env);
+      return test;
+    end
+    "top_sc_flood": begin
+      nsk_sc_uplink test = new(env, "top_sc_flood", 73.5);
+      return test;
+    end
     "top_sc_uplink_short": begin
       nsk_sc_uplink test = new(env, "top_sc_uplink_short", 1.0);
       return test;

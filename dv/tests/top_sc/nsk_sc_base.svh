@@ -116,7 +116,14 @@ class nsk_sc_expect;
   bit          done;
   bit          any_final;
   bit          hub_may_end;
+  int          final_status;
   longint      issued;
+  nsk_ref_pkg::nsk_ref_sc_request model_request;
+
+  // Replies as sent, kept for the parent's side
+  int          sent_status[$];
+  logic [31:0] sent_data[$];
+  bit          sent_known[$];
 
   function new(int request_index, string text);
     index     = request_index;
@@ -125,6 +132,7 @@ class nsk_sc_expect;
     done        = 0;
     any_final   = 0;
     hub_may_end = 0;
+    final_status = -1;
   endfunction
 
   function void add(int reply_status, logic [31:0] reply_data, bit known);
@@ -148,6 +156,12 @@ class nsk_sc_base extends nsk_tb_test;
   int                  wrong;
   int                  reply_cursor;
   bit                  matching;
+  nsk_ref_pkg::nsk_ref_sc model;
+
+  // Requests the parent ended itself leave the pin check after its ack
+  bit                  parent_view;
+  int                  withdrawn;
+  nsk_sc_expect        by_index[int];
 
   // Set once requests stop completing, so the rest of the run fails fast
   bit                  stalled;
@@ -166,6 +180,9 @@ class nsk_sc_base extends nsk_tb_test;
     reply_cursor = 0;
     matching     = 0;
     stalled      = 0;
+    parent_view  = 0;
+    withdrawn    = 0;
+    model        = new(env.num_domains, "sc_model");
   endfunction
 
   // ===========================================================================
@@ -242,8 +259,15 @@ class nsk_sc_base extends nsk_tb_test;
     item.tag    = int'(env.parent.requests[index].request.tag);
     item.gen    = int'(env.parent.requests[index].request.gen);
     item.issued = core_cycle;
+    item.sent_status   = item.status;
+    item.sent_data     = item.data;
+    item.sent_known    = item.data_known;
+    item.model_request = new(domain, hop0, item.tag, item.gen, core_cycle / 2);
+    foreach (item.status[n]) item.model_request.add_reply(item.status[n], item.data[n], item.data_known[n]);
+    model.expect_request(item.model_request);
     open_requests.push_back(item);
     all_requests.push_back(item);
+    by_index[index] = item;
   endtask
 
   task read_port(int port, logic [31:0] addr, output nsk_sc_expect item);
@@ -262,7 +286,7 @@ class nsk_sc_base extends nsk_tb_test;
   task block_port(int port, logic [31:0] addr, int words, output nsk_sc_expect item);
     item = new(-1, $sformatf("block read of %0d words of port %0d at %08h", words, port, addr));
     for (int word = 0; word < words; word++) begin
-      item.add(word == words - 1 ? SC_ST_OK : SC_ST_OK_MORE, endpoint_value(port, addr + 32'(word)), 1);
+      item.add(word == words - 1 ? SC_ST_OK : SC_ST_OK_MORE, endpoint_value(port, nsk_ref_pkg::nsk_ref_sc::block_address(addr, word)), 1);
     end
     send(port, SC_HOP_HUB, port % env.num_domains, OP_READ_BLOCK, addr, 32'(words - 1), item);
   endtask
@@ -295,6 +319,8 @@ class nsk_sc_base extends nsk_tb_test;
         end
       end
     end
+    if (found >= 0) open_requests[found].model_request.hub_may_end = open_requests[found].hub_may_end;
+    model.observe_reply(reply.tag, reply.gen, reply.status, reply.data, reply.cycle / 2);
     if (found < 0) begin
       unmatched++;
       void'(check(0, $sformatf("reply tag %0d gen %0d status %0d data %08h at cycle %0d matches no request",
@@ -326,6 +352,7 @@ class nsk_sc_base extends nsk_tb_test;
       void'(item.data_known.pop_front());
     end
     if (reply.status != SC_ST_OK_MORE) begin
+      item.final_status = reply.status;
       item.done      = 1;
       item.any_final = 1;
       open_requests.delete(found);
@@ -339,8 +366,23 @@ class nsk_sc_base extends nsk_tb_test;
         match(replies.replies[reply_cursor]);
         reply_cursor++;
       end
+      if (parent_view) withdraw_ended();
     end
   endtask
+
+  // A request the parent ended with its own status, once its tag is free
+  // again, will get no further reply from the hub
+  function void withdraw_ended();
+    nsk_sc_expect item;
+    for (int i = open_requests.size() - 1; i >= 0; i--) begin
+      item = open_requests[i];
+      if (!env.parent.requests[item.index].done || !env.parent.requests[item.index].ended_here) continue;
+      if (env.parent.orphan_owner[item.tag] == item.index) continue;
+      model.withdraw(item.tag, item.gen);
+      open_requests.delete(i);
+      withdrawn++;
+    end
+  endfunction
 
   // A request that may end with the answer or with a status made by the hub
   function void allow_final(nsk_sc_expect item, int status);
@@ -366,6 +408,44 @@ class nsk_sc_base extends nsk_tb_test;
     open_requests.delete();
   endtask
 
+  // Every request ends once at the parent, and every word it took is the
+  // word sent for that place of the request
+  function void check_parent();
+    int           position[int];
+    int           words_bad;
+    int           open_count;
+    int           owner;
+    int           place;
+    tb_sc_reply_t reply;
+    nsk_sc_expect item;
+    words_bad  = 0;
+    open_count = 0;
+    foreach (env.parent.words[n]) begin
+      owner = env.parent.words[n].owner;
+      reply = env.parent.words[n].reply;
+      if (!by_index.exists(owner)) continue;
+      item  = by_index[owner];
+      place = position.exists(owner) ? position[owner] : 0;
+      position[owner] = place + 1;
+      if (item.hub_may_end && int'(reply.status) inside {SC_ST_TIMEOUT, SC_ST_LINK_DOWN, SC_ST_PORT_DOWN})
+        continue;
+      if (place >= item.sent_status.size() || int'(reply.status) != item.sent_status[place] ||
+          (item.sent_known[place] && reply.data != item.sent_data[place])) begin
+        words_bad++;
+        if (words_bad <= 10)
+          void'(check(0, $sformatf("parent: %s word %0d status %0d data %08h", item.what, place, reply.status,
+                                   reply.data)));
+      end
+    end
+    foreach (env.parent.requests[index]) if (!env.parent.requests[index].done) open_count++;
+    void'(check(words_bad == 0, $sformatf("parent: %0d of %0d words wrong", words_bad, env.parent.words.size())));
+    void'(check(open_count == 0 && env.parent.double_completions == 0,
+                $sformatf("parent: %0d requests never completed, %0d completed twice", open_count,
+                          env.parent.double_completions)));
+    note($sformatf("%s: parent ended %0d requests by its timer and %0d by link loss, %0d withdrawn at the pins", name,
+                   env.parent.timeouts, env.parent.link_downs, withdrawn));
+  endfunction
+
   // Replies expected but not received, and the parent's own view
   function void final_report();
     int missing;
@@ -382,6 +462,7 @@ class nsk_sc_base extends nsk_tb_test;
     void'(check(env.parent.window_overruns == 0,
                 $sformatf("parent: %0d replies beyond its window of %0d", env.parent.window_overruns,
                           env.parent.window)));
+    void'(check(model.final_check() == 0, "replies against the reference model"));
     $display("%s: %0d requests, %0d replies matched, reply heads at least %0d cycles apart", name,
              all_requests.size(), matched, replies.min_head_gap);
   endfunction

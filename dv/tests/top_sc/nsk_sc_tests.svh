@@ -207,8 +207,8 @@ class nsk_sc_timeout extends nsk_sc_base;
 endclass
 
 // =============================================================================
-// Bit errors on every downstream link under request load, with relocks and
-// equalization changes (DR-3)
+// Bit errors on every link under request load, with relocks and equalization
+// changes (DR-3)
 // =============================================================================
 
 class nsk_sc_errors extends nsk_sc_base;
@@ -241,6 +241,8 @@ class nsk_sc_errors extends nsk_sc_base;
     eq_update(7, 2);
     env.wait_cycles(window / 5);
     env.relock(9, 60);
+    env.wait_cycles(window / 10);
+    env.relock(env.up_lane, 80);
   endtask
 
   virtual task run();
@@ -254,15 +256,19 @@ class nsk_sc_errors extends nsk_sc_base;
     if (!ok) return;
     frames = plusarg_int("frames", 50000);
 
-    // A short timeout frees the parent's tags of lost requests sooner
+    // Short timeouts free the tags of lost requests sooner. The parent's
+    // must exceed the hub's plus the drain of the reply buffer.
     write_reg(SC_REG_TIMEOUT, 32'd1500);
+    env.parent.timeout_frames = 3000;
+    env.parent.keep_words     = 1;
+    parent_view               = 1;
 
-    // About one frame in 200 corrupted in each direction of every port
-    for (int p = 0; p < env.num_ports; p++) begin
-      tx_fiber[p].ber = 1.25e-4;
-      rx_fiber[p].ber = 1.25e-4;
+    // About one frame in 200 corrupted in each direction of every link
+    for (int lane = 0; lane <= env.num_ports; lane++) begin
+      tx_fiber[lane].ber = 1.25e-4;
+      rx_fiber[lane].ber = 1.25e-4;
     end
-    note($sformatf("%s: bit errors on every downstream link for %0d frames", name, frames));
+    note($sformatf("%s: bit errors on every link for %0d frames", name, frames));
 
     // Reads and block reads to random ports; each may also end in a timeout
     // or a link loss made by the hub
@@ -277,11 +283,11 @@ class nsk_sc_errors extends nsk_sc_base;
       item.hub_may_end = 1;
       env.wait_cycles($urandom_range(12, 4));
     end
-    for (int p = 0; p < env.num_ports; p++) begin
-      tx_fiber[p].ber = 0.0;
-      rx_fiber[p].ber = 0.0;
+    for (int lane = 0; lane <= env.num_ports; lane++) begin
+      tx_fiber[lane].ber = 0.0;
+      rx_fiber[lane].ber = 0.0;
     end
-    wait_all(40000, "after the errors");
+    wait_all(60000, "after the errors");
 
     // Throughput recovers: every port answers a full window again
     env.wait_lanes_up(60000, ok);
@@ -291,8 +297,9 @@ class nsk_sc_errors extends nsk_sc_base;
     end
     wait_all(40000, "recovery");
     read_reg(SC_REG_TIMEOUTS, value);
-    note($sformatf("%s: %0d requests completed by timeout, %0d flipped bits on port 0", name,
-                   value[15:0], tx_fiber[0].flips + rx_fiber[0].flips));
+    note($sformatf("%s: %0d requests completed by timeout, %0d flipped bits on port 0, %0d on the uplink", name,
+                   value[15:0], tx_fiber[0].flips + rx_fiber[0].flips,
+                   tx_fiber[env.up_lane].flips + rx_fiber[env.up_lane].flips));
     read_reg(lane_reg(7, env.num_ports, CAL_PORT_EQ), value);
     void'(check(value[5:0] == 6'd2, $sformatf("port 7 PORT_EQ %08h after the decrease", value)));
     final_report_errors();
@@ -308,7 +315,11 @@ class nsk_sc_errors extends nsk_sc_base;
                           replies.orphan_bodies, replies.lost_heads, replies.split_replies)));
     void'(check(env.parent.window_overruns == 0,
                 $sformatf("parent: %0d replies beyond its window", env.parent.window_overruns)));
+    void'(check(model.final_check() == 0, "replies against the reference model"));
+    check_parent();
     $display("%s: %0d requests, %0d replies matched", name, all_requests.size(), matched);
   endfunction
 
 endclass
+
+`include "nsk_sc_lost_burst.svh"

@@ -1,19 +1,63 @@
 // =============================================================================
-// nsk_sc_uplink.svh : flooding domain with a short and a long uplink
+// nsk_sc_uplink.svh : flooding domain over uplinks of 1 m to 100 m
 // =============================================================================
 
 // DR-6: a domain flooding replies raises another domain's 99th-percentile
-// reply latency by at most 8 frames, on a 1 m and on a 100 m uplink, with
-// REPLY_PACE set from the uplink's credit loop
+// reply latency by at most 8 frames, with REPLY_PACE set from the uplink's
+// credit loop. The uplink length comes from the test or from +uplink_m.
 class nsk_sc_uplink extends nsk_top_fair;
+
+  localparam real RISE_LIMIT = 8.0;
 
   real meters;
 
   function new(nsk_tb_env environment, string test_name, real uplink_meters);
+    real from_plusarg;
     super.new(environment);
     name   = test_name;
     meters = uplink_meters;
+    if ($value$plusargs("uplink_m=%f", from_plusarg)) meters = from_plusarg;
   endfunction
+
+  // Domain 1 alone, then beside domain 0 flooding. The rise goes out on one
+  // line for make flood_sweep.
+  task flood_rise(int frames);
+    real alone;
+    real flooded;
+    nsk_ref_pkg::nsk_ref_figure figure;
+    figure = bench.sc.latency[1];
+
+    figure.values.delete();
+    stimulus_on = 1;
+    fork
+      trickle(1, 16);
+    join_none
+    env.wait_cycles(2 * frames);
+    stimulus_on = 0;
+    env.wait_cycles(2000);
+    alone = figure.percentile(99.0);
+    void'(check(figure.count() > 10, "domain 1 replies alone"));
+    figure.report();
+
+    figure.values.delete();
+    stimulus_on = 1;
+    fork
+      trickle(1, 16);
+      backlog(8'h01, 12);
+    join_none
+    env.wait_cycles(2 * frames);
+    stimulus_on = 0;
+    env.wait_cycles(4000);
+    flooded = figure.percentile(99.0);
+    void'(check(figure.count() > 10, "domain 1 replies beside the flood"));
+    figure.report();
+
+    $display("FLOOD_RISE uplink_m=%0.1f seed=%0d alone=%0.1f flooded=%0.1f rise=%0.1f", meters,
+             plusarg_int("seed", 1), alone, flooded, flooded - alone);
+    void'(check(flooded - alone <= RISE_LIMIT,
+                $sformatf("flood raises domain 1 p99 reply latency by %0.1f frames on a %0.1f m uplink, limit %0.0f",
+                          flooded - alone, meters, RISE_LIMIT)));
+  endtask
 
   // Reply to the parent, staging for free_delay frames, credit back to the
   // hub: both fiber passes plus the fixed serializer and deserializer delays
@@ -51,14 +95,14 @@ class nsk_sc_uplink extends nsk_top_fair;
     bench.expect_commands = 0;
     bench.read_paths();
     pace = pace_frames();
-    note($sformatf("%s: %0.0f m uplink, REPLY_PACE %0d", name, meters, pace));
+    note($sformatf("%s: %0.1f m uplink, REPLY_PACE %0d", name, meters, pace));
     write_reg(12'h090, 32'(pace));
     for (int d = 0; d < env.num_domains; d++) begin
       weight[d]    = d + 1;
       next_port[d] = 0;
       write_reg(domain_addr(d, 'h00), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
     end
-    flood(plusarg_int("flood_frames", 3000));
+    flood_rise(plusarg_int("flood_frames", 3000));
     finish_checks();
   endtask
 
