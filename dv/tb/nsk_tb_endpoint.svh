@@ -117,7 +117,7 @@ class nsk_tb_endpoint;
   tb_sc_reply_t   replies[$];
   logic [3:0]     credit_freed;
   logic [3:0]     replies_sent;
-  logic [1:0]     reply_seq;
+  logic [2:0]     reply_seq;
   bit             reset_id;
   bit             ack_pending;
   bit             ack_sent;
@@ -488,13 +488,13 @@ class nsk_tb_endpoint;
       body_reply.tag = 4'($urandom);
       body_reply.gen = 2'($urandom);
       fields.kind    = 3'(UP_REPLY_HEAD);
-      fields.payload = {body_reply.tag, body_reply.gen, reply_seq, 4'(ST_OK), 10'h0};
+      fields.payload = {body_reply.tag, body_reply.gen, reply_seq, 3'(ST_OK), 10'h0};
       body_pending   = 1;
     end else if (replies.size() > 0 && !(echo_pending && echo_due <= frame_index + 2)) begin
       if (credit_available()) begin
         body_reply     = replies.pop_front();
         fields.kind    = 3'(UP_REPLY_HEAD);
-        fields.payload = {body_reply.tag, body_reply.gen, reply_seq, body_reply.status,
+        fields.payload = {body_reply.tag, body_reply.gen, reply_seq, body_reply.status[2:0],
                           body_reply.data[31:22]};
         if (trace)
           $display("[%0.3f us] endpoint %0d: reply tag %0d sequence %0d status %0d, sent %0d, credit %0d",
