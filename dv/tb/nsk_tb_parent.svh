@@ -79,7 +79,7 @@ class nsk_tb_parent;
   longint         acks;
   longint         split_replies;
   longint         lost_replies;
-  logic [1:0]     expect_seq;
+  logic [2:0]     expect_seq;
   parent_word_t   words[$];
   bit             keep_words;
 
@@ -470,12 +470,12 @@ class nsk_tb_parent;
       end
       UP_REPLY_HEAD: begin
         if (counting) begin
-          reply_lost(int'(2'(fields.payload[15:14] - expect_seq)));
-          expect_seq = fields.payload[15:14] + 2'd1;
+          reply_lost(int'(3'(fields.payload[15:13] - expect_seq)));
+          expect_seq = fields.payload[15:13] + 3'd1;
         end
         head.tag    = fields.payload[21:18];
         head.gen    = fields.payload[17:16];
-        head.status = fields.payload[13:10];
+        head.status = {1'b0, fields.payload[12:10]};
         head.data   = {fields.payload[9:0], 22'd0};
         head_valid  = 1;
       end
