@@ -7,6 +7,7 @@ class nsk_ref_sc;
   localparam int     SC_TIMEOUT   = 2;
   localparam int     SC_LINK_DOWN = 3;
   localparam int     SC_PORT_DOWN = 4;
+  localparam int     SEQ_MODULUS  = 8;
 
   string             name;
   int                errors;
@@ -53,6 +54,26 @@ class nsk_ref_sc;
   // Byte address of word n of a READ_BLOCK
   static function logic [31:0] block_address(logic [31:0] base, int word);
     return base + 32'(4 * word);
+  endfunction
+
+  // Reply head, alike on every link: tag, generation, sequence number modulo
+  // 8, a three-bit status and data [31:22]
+  static function void head_fields(logic [21:0] payload, output int tag, output int generation,
+                                   output int seq_number, output int status, output logic [31:0] data);
+    tag        = int'(payload[21:18]);
+    generation = int'(payload[17:16]);
+    seq_number = int'(payload[15:13]);
+    status     = int'(payload[12:10]);
+    data       = {payload[9:0], 22'd0};
+  endfunction
+
+  // Final status of a request on a port that loses a burst of replies in a
+  // row while more replies are due. A burst shorter than the window shows as
+  // a sequence gap on the next reply and fails the port. A whole window
+  // leaves the far end without credit, so the port timer ends it. The window
+  // never exceeds SEQ_MODULUS.
+  static function int burst_status(int burst, int window);
+    return burst < window ? SC_LINK_DOWN : SC_TIMEOUT;
   endfunction
 
   // Statuses a hub makes when it ends a request early

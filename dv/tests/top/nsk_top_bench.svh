@@ -235,12 +235,17 @@ class nsk_top_bench extends nsk_tb_listener;
 
   // Replies at the upstream pins. Other kinds may stand between head and body.
   function void upstream_reply(tb_up_t status, longint cycle);
+    int          tag;
+    int          generation;
+    int          seq_number;
+    int          reply_status;
+    logic [31:0] data;
     if (int'(status.kind) == UP_REPLY_HEAD) begin
       reply_head       = status.payload;
       reply_head_valid = 1;
     end else if (int'(status.kind) == UP_REPLY_BODY && reply_head_valid) begin
-      sc.observe_reply(int'(reply_head[21:18]), int'(reply_head[17:16]), int'(reply_head[13:10]),
-                       {reply_head[9:0], status.payload}, cycle / 2);
+      nsk_ref_pkg::nsk_ref_sc::head_fields(reply_head, tag, generation, seq_number, reply_status, data);
+      sc.observe_reply(tag, generation, reply_status, {data[31:22], status.payload}, cycle / 2);
       reply_head_valid = 0;
     end
   endfunction

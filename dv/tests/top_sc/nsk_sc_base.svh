@@ -74,11 +74,8 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
     case (int'(fields.kind))
       UP_REPLY_HEAD: begin
         if (head_valid) lost_heads++;
-        head.tag    = int'(fields.payload[21:18]);
-        head.gen    = int'(fields.payload[17:16]);
-        head.seq    = int'(fields.payload[15:14]);
-        head.status = int'(fields.payload[13:10]);
-        head.data   = {fields.payload[9:0], 22'd0};
+        nsk_ref_pkg::nsk_ref_sc::head_fields(fields.payload, head.tag, head.gen, head.seq, head.status,
+                                             head.data);
         head.cycle  = cycle;
         head_valid  = 1;
         heads++;
