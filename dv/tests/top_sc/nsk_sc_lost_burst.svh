@@ -48,6 +48,7 @@ class nsk_sc_lost_burst extends nsk_sc_base;
     longint       dropped;
     longint       waited;
     bit           ok;
+    int           expected;
     first         = all_requests.size();
     model_errors  = model.errors;
     failed_before = int'(failed);
@@ -85,8 +86,12 @@ class nsk_sc_lost_burst extends nsk_sc_base;
     note($sformatf("%s: burst %0d, %0d replies lost, final status/replies per request %s, %0d wrong words", name,
                    burst, env.endpoints[PORT].replies_dropped - dropped, finals_from(first),
                    model.errors - model_errors));
-    if (int'(failed) != failed_before || model.errors != model_errors) bursts_failed++;
+    expected = nsk_ref_pkg::nsk_ref_sc::burst_status(burst, env.reply_window);
+    void'(check(all_requests[first].final_status == expected && all_requests[first].replies == 4,
+                $sformatf("burst %0d: block read ended with status %0d after %0d replies, expected %0d after 3 words",
+                          burst, all_requests[first].final_status, all_requests[first].replies, expected)));
     void'(check(model.errors == model_errors, $sformatf("burst %0d: every word at its address", burst)));
+    if (int'(failed) != failed_before) bursts_failed++;
   endtask
 
   virtual task run();
