@@ -13,6 +13,7 @@ sources=(
   rtl/nsk_pkg.sv
   rtl/lib/nsk_ram_sp.sv
   rtl/lib/nsk_ram_dp.sv
+  rtl/lib/nsk_tmr_reg.sv
   rtl/if/nsk_cfg_if.sv
   rtl/if/nsk_stat_if.sv
   rtl/if/nsk_lane_rx_if.sv
