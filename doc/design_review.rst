@@ -179,7 +179,9 @@ The cases of the second review are listed in the table below.
      - High
      - Not fixed. Per-domain upstream credit shares were specified in place
        of the pace and rejected after review (F1 to F4, F8, F9). The pace
-       stays, and the rise on long uplinks is stated as a limit. Closing it
+       stays, and the reader binds a reply to the sender only when its slot
+       is near, which lowers the rise at 100 m to 11 frames. The rest is
+       stated as a limit. Closing it
        needs an uplink window of about 25 entries at 100 m, which the frame
        format cannot count (``doc/slow_control.rst`` Section 8.3)
      - ``top_sc_uplink_long`` (known failure), ``top_sc_uplink_short``,

@@ -417,14 +417,19 @@ Uplink       Credit loop L  ceil(L / 8)
 
 Of the stages that a reply passes inside the hub, only the wait of the
 upstream sender for its credit and its pace slot depends on the uplink
-length. The reply register and the send register are loaded by the round
-robin whatever the credit or pace state. Behind a flood, a reply of another
-domain therefore waits for the two flood replies loaded ahead of it and then
-for its own pace slot, about 3 x ceil(L / 8) frames.
+length. The reader therefore binds a reply to the sender late. It picks the
+next reply only when the reply register is empty and the send slot of that
+reply, by credit and pace, is due within 3 frames, the time from a pick to
+the send register. At a pace of 3 or less a reply may also be picked while
+the send register waits for the lane, so a 1 m uplink keeps line rate.
+Behind a flood, a reply of another domain waits for the slot of the flood
+reply already in the send register and then for its own. When both registers
+were loaded by the round robin whatever the credit or pace state, it also
+waited behind a second flood reply, about 3 x ceil(L / 8) frames in all.
 
-A flooding domain can therefore raise the 99th-percentile reply latency of
+A flooding domain can still raise the 99th-percentile reply latency of
 another domain above 8 frames on a long uplink. The rise measured at 100 m is
-16 frames (Section 12). Closing it needs an uplink window of about L / 2
+11 frames with late binding and was 16 frames without it (Section 12). Closing it needs an uplink window of about L / 2
 entries (25 at 100 m), so that the flood cannot hold the whole window for a
 credit loop. That needs a wider credit count and sequence field than the
 frames carry, which is a change of the frame format.
@@ -674,29 +679,35 @@ hub's upstream pins to the reply body at the same pins, so the parent's
 request queue and the uplink fiber are outside it. Of the stages inside, only
 the wait of the upstream sender depends on the uplink length (Section 8.3).
 The estimate below takes the pace that the test writes, a flood reply on the
-lane, a flood reply in the send register and the reply's own start. The test
+lane, a flood reply in the send register and the reply's own start, which is
+the sender without late binding. The test
 computes the pace from the testbench loop without the hub's own pipelines
 (3 frames), so its pace is one frame below ceil(L / 8) of Section 8.3 at some
 lengths. The per-stage times were not measured, because the probe build did
 not finish on the shared machine.
 
-===========  ==========  ===========================  ==================
-Uplink       Test pace   Added latency, estimate      Measured p99 rise
-===========  ==========  ===========================  ==================
-1 m          1           up to 6 frames               2 frames
-20 m         2           up to 6 frames               not run
-50 m         4           up to 12 frames              not run
-73.5 m       5           up to 15 frames              8 frames
-100 m        6           up to 18 frames              16 frames
-===========  ==========  ===========================  ==================
+===========  ==========  ========================  ============  ============
+Uplink       Test pace   Added latency, estimate   Rise, early   Rise, late
+                                                   binding       binding
+===========  ==========  ========================  ============  ============
+1 m          1           up to 6 frames            2 frames      2 frames
+20 m         2           up to 6 frames            not run       not run
+50 m         4           up to 12 frames           not run       not run
+73.5 m       5           up to 15 frames           8 frames      8 frames
+100 m        6           up to 18 frames           16 frames     11 frames
+===========  ==========  ========================  ============  ============
 
-The measured column comes from ``dv/tb/run.sh top_sc_uplink_short 1`` (p99
-of domain 1 from 38 to 40 frames), ``dv/tb/run.sh top_fair 2 +flood=1``
-(51 to 59 frames) and ``dv/tb/run.sh top_sc_uplink_long 1`` (38 to 54
-frames), run on the sequence modulo 8 with the models written for it. The
-lengths of 20 m and 50 m were not run.
+The rises are measured by ``dv/tb/run.sh top_sc_uplink_short 1``,
+``dv/tb/run.sh top_fair 2 +flood=1`` and ``dv/tb/run.sh top_sc_uplink_long
+1``, on the sequence modulo 8 with the models written for it. The p99 of
+domain 1 went from 38 to 40 frames at 1 m in both runs, from 51 to 59 frames
+at 73.5 m in both runs, and from 38 to 54 frames at 100 m without late
+binding and 38 to 49 frames with it. The lengths of 20 m and 50 m were not
+run.
 
 The runs on the sequence modulo 8 are listed below (seed 1, small build).
+Every run except ``top_sc_lost_burst`` was repeated with late binding and
+gave the same result, apart from the rise at 100 m.
 
 ========================================  ============================
 Command                                   Result
@@ -704,12 +715,12 @@ Command                                   Result
 ``dv/unit/sc/run.sh``                     22 passed, 0 failed, both
                                           builds, with ``reply_burst``
 ``dv/tb/run.sh top_sc 1``                 580 checks passed
-``dv/tb/run.sh top_sc_lost_burst 1``      Passed
+``dv/tb/run.sh top_sc_lost_burst 1``      426 checks passed
 ``dv/tb/run.sh top_sc_uplink_short 1``    623 checks passed
 ``dv/tb/run.sh top_fair 1``               296 checks passed
 ``dv/tb/run.sh top_fair 2 +flood=1``      303 checks passed
 ``dv/tb/run.sh top_sc_uplink_long 1``     310 passed, 1 failed (rise
-                                          of 16 frames, known failure)
+                                          above 8 frames, known failure)
 ========================================  ============================
 
 13 Formal Check

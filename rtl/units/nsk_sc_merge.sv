@@ -329,8 +329,9 @@ module nsk_sc_merge
   logic refill_now;
   logic nxt_take;
   logic nxt_free;
+  logic send_soon;
   assign nxt_free   = !nxt_valid || nxt_take;
-  assign pick_now   = nxt_free && !rd_want && !rd_pend && dom_found;
+  assign pick_now   = !nxt_valid && send_soon && !rd_want && !rd_pend && dom_found;
   assign refill_now = nxt_free && !rd_want && !rd_pend && !dom_found && |backlog;
   assign rd_issue   = rd_want && !wr_valid;
 
@@ -364,6 +365,7 @@ module nsk_sc_merge
       .nxt_word0   (nxt_word0),
       .nxt_word1   (nxt_word1),
       .nxt_take    (nxt_take),
+      .send_soon   (send_soon),
       .parent_reset(parent_reset),
       .up_valid    (upreply.valid),
       .up_frame    (upreply.frame),

@@ -20,6 +20,7 @@ module nsk_sc_merge_send
     input  logic       [        31:0] nxt_word0,
     input  logic       [        31:0] nxt_word1,
     output logic                      nxt_take,
+    output logic                      send_soon,
     output logic                      parent_reset,
     output logic                      up_valid,
     output up_shared_t                up_frame,
@@ -32,6 +33,7 @@ module nsk_sc_merge_send
 );
 
   localparam int UP_WINDOW = 8;
+  localparam int READ_LEAD = 3;  // frames from a pick to the send register
 
   typedef enum logic [1:0] {
     SEND_IDLE = 2'd0,
@@ -89,6 +91,32 @@ module nsk_sc_merge_send
       };
     end
   end
+
+  // ===========================================================================
+  // Late binding of the next reply
+  // ===========================================================================
+
+  // The reader picks a reply only when its send slot is due within the read
+  // latency. Replies picked earlier would sit in front of a later pick of
+  // another domain for a whole pace slot each.
+  logic                cur_waits;
+  logic [CREDIT_W-1:0] sent_ahead;
+  logic                credit_soon;
+  logic                pace_soon;
+
+  assign cur_waits   = send_state == SEND_HEAD;
+  assign sent_ahead  = up_sent + CREDIT_W'(cur_waits);
+  assign credit_soon = (sent_ahead - up_seen) < CREDIT_W'(UP_WINDOW);
+
+  always_comb begin
+    if (cur_waits) begin
+      pace_soon = head_offer && 7'(reply_pace) <= 7'(READ_LEAD);
+    end else begin
+      pace_soon = 7'(pace_count) + 7'(READ_LEAD) >= 7'(reply_pace);
+    end
+  end
+
+  assign send_soon  = credit_soon && pace_soon && !ack_due;
 
   assign body_taken = up_taken && body_offer;
   assign ack_taken  = up_taken && ack_offer;
