@@ -133,6 +133,10 @@ class nsk_tb_endpoint;
   longint         replies_dropped;
   longint         replies_started;
 
+  // Requests taken in and never answered, as if lost on the way
+  int             ignore_requests;
+  longint         requests_ignored;
+
   function new(int port, int num_domains, int window, nsk_tb_fiber from_hub,
                nsk_tb_fiber to_hub);
     this.port        = port;
@@ -184,6 +188,8 @@ class nsk_tb_endpoint;
     drop_replies     = 0;
     replies_dropped  = 0;
     replies_started  = 0;
+    ignore_requests  = 0;
+    requests_ignored = 0;
   endfunction
 
   // Register contents before any write
@@ -321,7 +327,10 @@ class nsk_tb_endpoint;
           if (trace)
             $display("[%0.3f us] endpoint %0d: request tag %0d generation %0d operation %0d, credit %0d",
                      $realtime / 1.0e6, port, request.tag, request.gen, request.op, fields.credit);
-          if (mode != EP_SILENT) begin
+          if (mode != EP_SILENT && ignore_requests > 0) begin
+            ignore_requests--;
+            requests_ignored++;
+          end else if (mode != EP_SILENT) begin
             executing.push_back(request);
             execute_at.push_back(frame_index + reply_delay);
           end

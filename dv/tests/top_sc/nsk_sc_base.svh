@@ -114,6 +114,7 @@ class nsk_sc_expect;
   bit          any_final;
   bit          hub_may_end;
   int          final_status;
+  realtime     final_time;
   longint      issued;
   nsk_ref_pkg::nsk_ref_sc_request model_request;
 
@@ -350,6 +351,7 @@ class nsk_sc_base extends nsk_tb_test;
     end
     if (reply.status != SC_ST_OK_MORE) begin
       item.final_status = reply.status;
+      item.final_time   = rise_time[reply.cycle % RING];
       item.done      = 1;
       item.any_final = 1;
       open_requests.delete(found);

@@ -106,38 +106,114 @@ endclass
 class nsk_sc_timeout extends nsk_sc_base;
 
   localparam int TIMEOUT_CYCLES = 3000;
+  localparam int BOUND_CYCLES   = TIMEOUT_CYCLES + 40;
+
+  // The bound runs from admission to the write into the reply buffer. The
+  // pins add the request's assembly and admission before it and the reader
+  // and upstream lane after it, which on an otherwise quiet hub stay well
+  // within this margin.
+  localparam int PIN_MARGIN     = 64;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_sc_timeout");
   endfunction
 
-  task counter(logic [11:0] addr, int expected, string what);
-    logic [31:0] value;
-    read_reg(addr, value);
-    void'(check(int'(value[15:0]) == expected, $sformatf("%s %0d, expected %0d", what, value[15:0], expected)));
+  task counter(logic [11:0] addr, output int value);
+    logic [31:0] data;
+    read_reg(addr, data);
+    value = int'(data[15:0]);
   endtask
 
-  // A silent port: every request ends with ST_TIMEOUT
+  function int finals_with(int status, int first);
+    int count;
+    count = 0;
+    for (int i = first; i < all_requests.size(); i++) if (all_requests[i].final_status == status) count++;
+    return count;
+  endfunction
+
+  // Cycles from the last request frame at the hub's input to its final
+  // reply head at up_tx_word
+  function real completion_cycles(nsk_sc_expect item);
+    realtime arrival;
+    arrival = env.parent.requests[item.index].t_last_frame + rx_fiber[env.up_lane].delay + T_CORE +
+              40.0 * T_UI + D_DES;
+    return (item.final_time - arrival) / T_CORE;
+  endfunction
+
+  function void check_bounds(int first);
+    real cycles;
+    for (int i = first; i < all_requests.size(); i++) begin
+      if (!all_requests[i].done) continue;
+      cycles = completion_cycles(all_requests[i]);
+      void'(check(cycles <= real'(BOUND_CYCLES + PIN_MARGIN),
+                  $sformatf("%s ended with status %0d after %0.0f cycles, bound %0d plus %0d at the pins",
+                            all_requests[i].what, all_requests[i].final_status, cycles, BOUND_CYCLES,
+                            PIN_MARGIN)));
+    end
+  endfunction
+
+  // A silent port: every request ends with ST_TIMEOUT, counted per request
   task silent_port(int port);
     nsk_sc_expect first;
     nsk_sc_expect second;
     logic [31:0]  irq_status;
+    int           timeouts_before;
+    int           timeouts_after;
+    int           start;
+    counter(SC_REG_TIMEOUTS, timeouts_before);
+    start = all_requests.size();
     env.endpoints[port].mode = EP_SILENT;
     status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h40, 0, SC_ST_TIMEOUT,
                    $sformatf("read of silent port %0d", port), first);
-    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h41, 0, SC_ST_TIMEOUT,
+    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h44, 0, SC_ST_TIMEOUT,
                    $sformatf("second read of silent port %0d", port), second);
     wait_all(4 * TIMEOUT_CYCLES, "silent port");
-    counter(SC_REG_TIMEOUTS, 2, "SC_TIMEOUTS");
+    check_bounds(start);
+    counter(SC_REG_TIMEOUTS, timeouts_after);
+    void'(check(timeouts_after - timeouts_before == 2,
+                $sformatf("SC_TIMEOUTS rose by %0d for two timed-out requests", timeouts_after - timeouts_before)));
     read_reg(SC_REG_IRQ_STATUS, irq_status);
     void'(check(irq_status[SC_IRQ_TIMEOUT], $sformatf("SC_TIMEOUT raised, IRQ_STATUS %08h", irq_status)));
     write_reg(SC_REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
     // The port answers again after its credit reset
     env.endpoints[port].mode = EP_NORMAL;
-    read_port(port, 32'h42, first);
+    read_port(port, 32'h48, first);
     wait_all(4 * TIMEOUT_CYCLES, "silent port back");
     void'(check(env.endpoints[port].ack_sent, $sformatf("port %0d endpoint got CREDIT_RESET", port)));
+  endtask
+
+  // A port that keeps answering other reads must not hold off the timeout of
+  // the one it dropped
+  task dropped_request(int port);
+    nsk_sc_expect dropped;
+    nsk_sc_expect item;
+    int           timeouts_before;
+    int           timeouts_after;
+    int           start;
+    longint       waited;
+    counter(SC_REG_TIMEOUTS, timeouts_before);
+    start = all_requests.size();
+    env.endpoints[port].ignore_requests = 1;
+    status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h80, 0, SC_ST_TIMEOUT,
+                   $sformatf("read of port %0d that its endpoint drops", port), dropped);
+    waited = 0;
+    while (!dropped.done && waited < 3 * BOUND_CYCLES && !stalled) begin
+      env.wait_cycles(200);
+      waited += 200;
+      read_port(port, 32'h84 + 32'(4 * (waited / 200)), item);
+      item.hub_may_end = 1;
+    end
+    wait_all(4 * TIMEOUT_CYCLES, "dropped request");
+    void'(check(dropped.final_status == SC_ST_TIMEOUT,
+                $sformatf("dropped read ended with status %0d under traffic", dropped.final_status)));
+    check_bounds(start);
+    counter(SC_REG_TIMEOUTS, timeouts_after);
+    void'(check(timeouts_after - timeouts_before == finals_with(SC_ST_TIMEOUT, start),
+                $sformatf("SC_TIMEOUTS rose by %0d for %0d requests ended with ST_TIMEOUT",
+                          timeouts_after - timeouts_before, finals_with(SC_ST_TIMEOUT, start))));
+    read_port(port, 32'hC0, item);
+    wait_all(4 * TIMEOUT_CYCLES, "port answers after the dropped request");
   endtask
 
   // Quota 1: a reply that comes after its request timed out must not be
@@ -148,9 +224,15 @@ class nsk_sc_timeout extends nsk_sc_base;
   task late_reply(int port);
     nsk_sc_expect late;
     nsk_sc_expect next;
-    logic [31:0]  stale_before;
+    int           stale_before;
+    int           stale_after;
+    int           timeouts_before;
+    int           timeouts_after;
     int           fiber_frames;
-    read_reg(SC_REG_STALE, stale_before);
+    int           start;
+    counter(SC_REG_STALE, stale_before);
+    counter(SC_REG_TIMEOUTS, timeouts_before);
+    start = all_requests.size();
     set_port(port, 1, 0, 1);
     fiber_frames = int'(tx_fiber[port].delay / (2.0 * T_CORE)) + 2;
     env.endpoints[port].reply_delay = TIMEOUT_CYCLES / 2 + 8 - (fiber_frames + 6);
@@ -158,27 +240,39 @@ class nsk_sc_timeout extends nsk_sc_base;
                    $sformatf("read of port %0d answered after the timeout", port), late);
     wait_all(2 * TIMEOUT_CYCLES, "late reply timeout");
     env.endpoints[port].reply_delay = 4;
-    read_port(port, 32'h51, next);
+    read_port(port, 32'h54, next);
     wait_all(4 * TIMEOUT_CYCLES, "request after the late reply");
-    counter(SC_REG_STALE, int'(stale_before[15:0]) + 1, "SC_STALE after the late reply");
+    check_bounds(start);
+    counter(SC_REG_STALE, stale_after);
+    counter(SC_REG_TIMEOUTS, timeouts_after);
+    void'(check(stale_after - stale_before == 1, $sformatf("SC_STALE rose by %0d for the late reply",
+                                                           stale_after - stale_before)));
+    void'(check(timeouts_after - timeouts_before == 1,
+                $sformatf("SC_TIMEOUTS rose by %0d for one timed-out request", timeouts_after - timeouts_before)));
     set_port(port, 1, 0, 4);
   endtask
 
   // Link loss with requests outstanding, then relock and full credit
   task link_loss(int port);
     nsk_sc_expect item;
-    logic [31:0]  link_downs_before;
+    int           link_downs_before;
+    int           link_downs_after;
+    int           start;
     bit           ok;
-    read_reg(SC_REG_LINK_DOWNS, link_downs_before);
+    counter(SC_REG_LINK_DOWNS, link_downs_before);
+    start = all_requests.size();
     env.endpoints[port].reply_delay = 400;
     for (int n = 0; n < 3; n++) begin
-      status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h60 + 32'(n), 0,
+      status_request(port, SC_HOP_HUB, port % env.num_domains, OP_READ, 32'h60 + 32'(4 * n), 0,
                      SC_ST_LINK_DOWN, $sformatf("read %0d of port %0d before its link loss", n, port), item);
     end
     env.wait_cycles(200);
     serdes[port].drop_lock();
     wait_all(2000, "link loss");
-    counter(SC_REG_LINK_DOWNS, int'(link_downs_before[15:0]) + 3, "SC_LINK_DOWNS");
+    check_bounds(start);
+    counter(SC_REG_LINK_DOWNS, link_downs_after);
+    void'(check(link_downs_after - link_downs_before == 3,
+                $sformatf("SC_LINK_DOWNS rose by %0d for three requests", link_downs_after - link_downs_before)));
     env.wait_cycles(100);
     serdes[port].restore_lock();
     env.endpoints[port].reply_delay = 4;
@@ -186,8 +280,10 @@ class nsk_sc_timeout extends nsk_sc_base;
     void'(check(ok, $sformatf("port %0d up after its relock", port)));
 
     // Twice the window of reads in a row, which needs every credit back (R-2)
-    for (int n = 0; n < 2 * env.reply_window; n++) read_port(port, 32'h70 + 32'(n), item);
+    start = all_requests.size();
+    for (int n = 0; n < 2 * env.reply_window; n++) read_port(port, 32'h70 + 32'(4 * n), item);
     wait_all(4 * TIMEOUT_CYCLES, "after the relock");
+    check_bounds(start);
   endtask
 
   virtual task run();
@@ -199,6 +295,7 @@ class nsk_sc_timeout extends nsk_sc_base;
     write_reg(SC_REG_TIMEOUT, 32'(TIMEOUT_CYCLES));
     write_reg(SC_REG_IRQ_STATUS, 32'hFFFF_FFFF);
     silent_port(2);
+    dropped_request(8);
     late_reply(4);
     link_loss(6);
     final_report();
