@@ -25,6 +25,9 @@ sources=(
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
   rtl/units/nsk_sc_fwd.sv
+  rtl/units/nsk_sc_merge_rx.sv
+  rtl/units/nsk_sc_merge_acct.sv
+  rtl/units/nsk_sc_merge_send.sv
   rtl/units/nsk_sc_merge.sv
   rtl/chk/nsk_sc_fwd_chk.sv
   rtl/chk/nsk_sc_merge_chk.sv
@@ -48,11 +51,13 @@ tests=(
   "small parent_reset 1"
   "small fairness 1"
   "small flood 1"
+  "small reply_burst 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
   "large fairness 1"
   "large flood 1"
+  "large reply_burst 1"
 )
 
 passed=0
