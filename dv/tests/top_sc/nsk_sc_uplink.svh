@@ -59,14 +59,16 @@ class nsk_sc_uplink extends nsk_top_fair;
                           flooded - alone, meters, RISE_LIMIT)));
   endtask
 
-  // Reply to the parent, staging for free_delay frames, credit back to the
-  // hub: both fiber passes plus the fixed serializer and deserializer delays
+  // Credit loop of the uplink: both fiber passes, the serializer and
+  // deserializer delays of both ends, the parent's staging and the hub's own
+  // pipelines, which slow control 8.3 takes as 3 frames
   function int pace_frames();
+    localparam real HUB_PIPELINE_FRAMES = 3.0;
     realtime loop;
     int      loop_frames;
     loop        = 2.0 * (meters * PS_PER_METER + D_SER + 40.0 * T_UI + D_DES + T_CORE) +
                   real'(env.parent.free_delay + 2) * 2.0 * T_CORE;
-    loop_frames = int'($ceil(loop / (2.0 * T_CORE)));
+    loop_frames = int'($ceil(loop / (2.0 * T_CORE) + HUB_PIPELINE_FRAMES));
     return (loop_frames + 7) / 8;
   endfunction
 
