@@ -374,3 +374,247 @@ The following parts of the plan do not exist yet:
 * make targets that collect every figure. ``make latency`` and
   ``make cal_spread`` print theirs, the others are read from the test logs;
 * tests of the large build, which runs only the harness smoke test.
+
+9 Slow-Control Tests
+====================
+
+9.1 Bench
+---------
+
+The slow-control tests in ``dv/tests/top_sc`` share the base class
+``nsk_sc_base``. Requests are sent through the parent model, and replies are
+decoded at ``up_tx_word``. Each reply is matched by tag and generation to
+exactly one open request, and every request and reply is also passed to the
+reference model ``nsk_ref_sc``, which holds the status and data expected for
+every word. An endpoint register that was never written reads as its address
+XOR (port << 24) XOR 0x005A0000, so a word taken from a wrong address shows
+as a data mismatch. A request marked as allowed to fail may end with
+ST_TIMEOUT, ST_LINK_DOWN or ST_PORT_DOWN after any number of correct words.
+
+The model rules that the tests depend on are given below.
+
+.. list-table:: Model rules for slow control
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Model
+     - Rule
+   * - Endpoint
+     - Word n of a READ_BLOCK is read at the request address plus 4n
+   * - Endpoint
+     - ``drop_replies`` breaks the CRC of the next n reply heads. The bodies
+       are sent unchanged, so the lane never sees four bad frames in a row
+   * - Endpoint
+     - ``ignore_requests`` takes the next n requests in and never answers
+       them
+   * - Parent
+     - A request still open ``timeout_frames`` frames (16,000 by default)
+       after its head was sent ends with ST_TIMEOUT, together with every
+       other open request, and a credit reset follows
+   * - Parent
+     - A credit reset of any other cause, and the loss of the receive lane,
+       end every open request with ST_LINK_DOWN
+   * - Parent
+     - The tags of requests ended by the parent are held until the matching
+       CREDIT_ACK
+
+Under uplink errors the parent can end a request that the hub still holds.
+Such a request leaves the check at the pins once the parent has received the
+ack, because the hub drops it on the credit reset (slow control 8.4) and no
+reply may follow. The parent's own view is then checked separately. Every
+request must be completed once, and every word it took must be the word sent
+for that place of the request.
+
+9.2 Tests
+---------
+
+The slow-control tests are listed below. Each is run with
+``dv/tb/run.sh [--large] <test> <seed> [plusargs]``.
+
+.. list-table:: Slow-control tests
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_sc_writes``
+     - Writes to every endpoint and to the hub, read back by block reads,
+       operations 4, 9 and 14 to the hub, hop 62, a disabled and a fenced
+       port, ``REPLY_PACE`` of 6
+     - Data read back, statuses made by the hub, ``SC_REJECTS``, reply heads
+       at least the pace apart
+   * - ``top_sc_timeout``
+     - A silent port, a port that drops one read while answering a read
+       every 200 cycles, a reply after its timeout on quota 1 over 100 m, and
+       a lock loss with three reads outstanding followed by a relock.
+       ``SC_TIMEOUT`` is 3,000 cycles
+     - Every request ends once with the status of slow control 7, within
+       ``SC_TIMEOUT`` + 40 cycles of admission (measured at the pins with a
+       margin of 64 cycles), and ``SC_TIMEOUTS``, ``SC_LINK_DOWNS`` and
+       ``SC_STALE`` rise by one per request
+   * - ``top_sc_errors``
+     - Bit error rate 1.25e-4 on both directions of every link including the
+       uplink for 50,000 frames, reads and 3-word block reads to random
+       ports, two equalization updates, relocks of two ports and of the
+       uplink, parent timeout of 3,000 frames
+     - Every word at the pins and at the parent is the word sent, every
+       request completes once at the parent, and after the errors a full
+       window of reads completes on every port
+   * - ``top_sc_lost_burst``
+     - Three 16-word block reads on port 1, and from the fourth reply on a
+       burst of 1 to window + 1 reply heads lost, then a clean block read.
+       Small build (window 4) and large build (window 8,
+       ``top_sc_lost_large``)
+     - Every word at its address, every reply matched to one request, every
+       request ended once. The block read hit by the burst ends after its
+       three words with ST_LINK_DOWN for a burst shorter than the window and
+       with ST_TIMEOUT otherwise (slow control 5.2)
+   * - ``top_sc_flood``
+     - Domain 1 reads single words every 16 frames, alone and then beside
+       domain 0 keeping twelve 16-word block reads open, 3,000 frames each,
+       uplink length from ``+uplink_m``
+     - Rise of the 99th-percentile reply latency of domain 1 within 8
+       frames, printed on a ``FLOOD_RISE`` line
+   * - ``top_sc_uplink_short``, ``top_sc_uplink_long``
+     - ``top_sc_flood`` at 1 m and at 100 m
+     - As ``top_sc_flood``
+
+CI runs ``top_sc_flood`` on seed 1 at 20 m, 50 m and 73.5 m as
+``top_sc_flood_20m``, ``top_sc_flood_50m`` and ``top_sc_flood_73m``, besides
+the 1 m and 100 m cases above.
+
+9.3 Flood Sweep
+---------------
+
+``make flood_sweep`` runs ``top_sc_flood`` one run at a time, on seeds 1 to 5
+at uplink lengths of 1, 20, 50, 73.5 and 100 m on the small build and at
+100 m on the large build. It prints the rise of every run and the worst rise
+per build and length, and it fails when a worst rise is above 8 frames or a
+run printed no figure. The logs are kept in ``build/flood_sweep``.
+
+The rise measured on the small build is given below for each uplink length
+and seed. The runs used the testbench binary built from commit ``1c63c7d``
+(reply sequence modulo 4, ``REPLY_PACE`` set from the credit loop without
+the 3 frames of the hub's pipelines), each started as
+``dv/tb/run.sh top_sc_flood <seed> +uplink_m=<length>``.
+
+.. list-table:: Flood rise in frames, small build, limit 8
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 24
+
+   * - Uplink
+     - Seed 1
+     - Seed 2
+     - Seed 3
+     - Seed 4
+     - Seed 5
+     - Worst, pace
+   * - 1 m
+     - 2
+     - 2
+     - 2
+     - 4
+     - 2
+     - 4, pace 1
+   * - 20 m
+     - 3
+     - 3
+     - 3
+     - 5
+     - 3
+     - 5, pace 2
+   * - 50 m
+     - 9
+     - 9
+     - 9
+     - 14
+     - 9
+     - 14 (missed), pace 4
+   * - 73.5 m
+     - 11
+     - 8
+     - 8
+     - 17
+     - 9
+     - 17 (missed), pace 5
+   * - 100 m
+     - 16
+     - 15
+     - 15
+     - 22
+     - 12
+     - 22 (missed), pace 6
+
+The large build at 100 m was not measured, because its testbench build did
+not finish in the time available. In four of the runs at 50 m, 73.5 m and
+100 m (seeds 3 and 4) the bound checker of the upstream receive lane also
+reported ``a_slip_settles`` at 298 us to 415 us, which is not a slow-control
+check and is reported to the lane owner.
+
+9.4 Results
+-----------
+
+The slow-control tests were run on seed 1 with the reply path of the
+modulo-8 sequence (merged from the merger redesign) and the forwarder as it
+stands on this branch, unless stated otherwise. The results are listed
+below.
+
+.. list-table:: Slow-control results
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Result
+     - Figures and reason
+   * - ``top_sc``, ``top_sc_writes``, ``top_fair``
+     - pass
+     - 580, 651 and 296 checks
+   * - ``top_sc_errors``
+     - pass
+     - 6,758 requests, 7,625 replies matched, 1,008 bits flipped on the
+       uplink. The parent ended 27 requests by its timer and 1,868 by link
+       loss, and 1,563 of them were withdrawn at the pins
+   * - ``top_sc_lost_burst``
+     - pass
+     - Bursts 1 to 3 end the block read with ST_LINK_DOWN after its three
+       words, bursts 4 and 5 with ST_TIMEOUT
+   * - ``top_sc_lost_large``
+     - not run
+     - On the modulo-4 reply path (commit ``1c63c7d``) a burst of 4 put
+       11 words of the block read 4 places early (word 3 carried address
+       0x0400001C), bursts 1 to 3 and 5 to 7 ended with ST_LINK_DOWN and
+       bursts 8 and 9 with ST_TIMEOUT
+   * - ``top_sc_timeout``
+     - fail
+     - The read dropped on a busy port ended with ST_TIMEOUT after 12,275
+       cycles, and ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` rose once per
+       event. With the forwarder of the timeout redesign the test passed
+       (463 checks)
+   * - ``top_sc_uplink_short``, ``top_sc_flood`` at 20 m,
+       ``top_sc_uplink_long``
+     - pass, pass, fail
+     - Rise 3, 5 and 17 frames with ``REPLY_PACE`` 2, 3 and 7
+
+9.5 Readings of the Specification
+---------------------------------
+
+The tests rest on the readings below where slow control leaves room.
+
+.. list-table:: Readings taken by the slow-control tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Reading
+   * - Timer of the parent
+     - Per request from its head, and an expiry ends every open request
+       with ST_TIMEOUT, as a hub does on a port (slow control 7)
+   * - Status of requests ended by a lost reply
+     - ST_LINK_DOWN, as for a link loss
+   * - Burst of lost replies with no reply after it
+     - Found only by the timeout, so the requests end with ST_TIMEOUT
+   * - Completion bound at the pins
+     - The bound of slow control 7.3 ends at the reply buffer. The test
+       measures to ``up_tx_word`` on a quiet hub and allows 64 cycles for
+       assembly, admission, the reader and the lane
