@@ -583,8 +583,9 @@ below.
      - not run
      - On the modulo-4 reply path (commit ``1c63c7d``) a burst of 4 put
        11 words of the block read 4 places early (word 3 carried address
-       0x0400001C), bursts 1 to 3 and 5 to 7 ended with ST_LINK_DOWN and
-       bursts 8 and 9 with ST_TIMEOUT
+       0x0400001C), bursts 1 to 3, 6 and 7 ended with ST_LINK_DOWN, and
+       bursts 5, 8 and 9 with ST_TIMEOUT. The four credits lost in burst 4
+       were still missing at burst 5
    * - ``top_sc_timeout``
      - fail
      - The read dropped on a busy port ended with ST_TIMEOUT after 12,275
