@@ -546,11 +546,63 @@ the 3 frames of the hub's pipelines), each started as
      - 12
      - 22 (missed), pace 6
 
-The large build at 100 m was not measured, because its testbench build did
-not finish in the time available. In four of the runs at 50 m, 73.5 m and
-100 m (seeds 3 and 4) the bound checker of the upstream receive lane also
-reported ``a_slip_settles`` at 298 us to 415 us, which is not a slow-control
-check and is reported to the lane owner.
+The sweep was then run with the reply path of the modulo-8 sequence and
+``REPLY_PACE`` from the credit loop of slow control 8.3, on the small build
+only, as ``FLOOD_LARGE_LENGTHS=" " make flood_sweep``. The rise is given
+below.
+
+.. list-table:: Flood rise in frames, modulo-8 reply path, small build, limit 8
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 24
+
+   * - Uplink
+     - Seed 1
+     - Seed 2
+     - Seed 3
+     - Seed 4
+     - Seed 5
+     - Worst, pace
+   * - 1 m
+     - 3
+     - 3
+     - 3
+     - 5
+     - 3
+     - 5, pace 2
+   * - 20 m
+     - 5
+     - 6
+     - 6
+     - 7
+     - 6
+     - 7, pace 3
+   * - 50 m
+     - 9
+     - 9
+     - 9
+     - 14
+     - 9
+     - 14 (missed), pace 4
+   * - 73.5 m
+     - 11
+     - 8
+     - 8
+     - 17
+     - 9
+     - 17 (missed), pace 5
+   * - 100 m
+     - 17
+     - 14
+     - 14
+     - 23
+     - 15
+     - 23 (missed), pace 7
+
+The large build at 100 m was not measured in either sweep, because its
+testbench build did not finish in the time available. In the runs at 50 m, 73.5 m and
+100 m on seeds 3 and 4 of both sweeps, the bound checker of the upstream receive lane also
+reported ``a_slip_settles`` at 298 us to 545 us. It is not a slow-control
+check, and its cause has not been analysed.
 
 9.4 Results
 -----------
