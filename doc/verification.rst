@@ -599,10 +599,10 @@ below.
      - 23 (missed), pace 7
 
 The large build at 100 m was not measured in either sweep, because its
-testbench build did not finish in the time available. In the runs at 50 m, 73.5 m and
-100 m on seeds 3 and 4 of both sweeps, the bound checker of the upstream receive lane also
-reported ``a_slip_settles`` at 298 us to 545 us. It is not a slow-control
-check, and its cause has not been analysed.
+testbench build did not finish in the time available. In the runs at 50 m,
+73.5 m and 100 m on seeds 3 and 4 of both sweeps, the bound checker of the
+upstream receive lane also reported ``a_slip_settles`` at 298 us to 545 us.
+It is not a slow-control check, and its cause has not been analysed.
 
 9.4 Results
 -----------
