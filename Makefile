@@ -6,7 +6,7 @@ BUILD_DIR ?= $(CURDIR)/build
 BUILDS    := large small
 export BUILD_DIR
 
-.PHONY: all lint test elab cal_spread latency model synth pnr coverage formal mutants clean
+.PHONY: all lint test elab cal_spread latency latency_large model synth pnr coverage formal mutants clean
 
 all: lint test elab
 
@@ -48,6 +48,9 @@ cal_spread:
 
 latency:
 	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000
+
+latency_large:
+	dv/tb/run.sh --large top_latency 1 +relocks=200 +watchdog=100000000
 
 synth:
 	syn/synth.sh large

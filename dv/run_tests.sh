@@ -20,15 +20,21 @@ if [ "${#entries[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# CPU time (user and system, build included) goes beside the wall time, so
+# that the cost of each test on a smaller machine can be read from the log
 run_one() {
   local name=$1; shift
   local log=$BUILD/logs/$name.log
+  local cpu_file=$BUILD/logs/$name.cpu
   local start=$(date +%s)
-  if (cd "$ROOT" && BUILD_DIR="$BUILD" timeout "${TEST_TIMEOUT:-1800}" bash -c "$*") >"$log" 2>&1; then
-    echo "PASS $name $(( $(date +%s) - start ))s"
-  else
-    echo "FAIL $name $(( $(date +%s) - start ))s"
+  local verdict=FAIL
+  if (cd "$ROOT" && BUILD_DIR="$BUILD" /usr/bin/time -f '%U %S' -o "$cpu_file" \
+        timeout "${TEST_TIMEOUT:-1800}" bash -c "$*") >"$log" 2>&1; then
+    verdict=PASS
   fi
+  local cpu
+  cpu=$(awk 'END { if (NF == 2) printf "%.0f", $1 + $2; else print "?" }' "$cpu_file" 2>/dev/null)
+  echo "$verdict $name $(( $(date +%s) - start ))s ${cpu:-?}"
 }
 export -f run_one
 export ROOT=$root BUILD=$build
@@ -40,9 +46,11 @@ results=$(for e in "${entries[@]}"; do
   printf '%s\0%s\0' "$name" "$cmd"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_one "$0" "$1"')
 
-pass=0; fail=0; xfail=0; xpass=0
-while read -r verdict name secs; do
+pass=0; fail=0; xfail=0; xpass=0; cpu_total=0
+while read -r verdict name secs cpu; do
   [ -z "$verdict" ] && continue
+  [[ "$cpu" =~ ^[0-9]+$ ]] && cpu_total=$((cpu_total + cpu))
+  secs="$secs, cpu ${cpu}s"
   expected_fail=0
   if [ -f "$known" ] && grep -qx "$name" <(grep -v '^\s*#' "$known" | awk '{print $1}'); then
     expected_fail=1
@@ -65,5 +73,6 @@ if [ $((pass + fail + xfail)) -eq 0 ]; then
   exit 1
 fi
 echo "known issues: $xfail listed test(s) failed as expected (see doc/known_issues.rst)"
+echo "cpu time of the tests run: ${cpu_total}s"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
