@@ -18,15 +18,36 @@ shift $(( $# >= 2 ? 2 : 1 ))
 build=${BUILD_DIR:-$root/build}/tb_$size
 cov_flags=""
 cov_run=""
+cov_file=""
+
+# With NSK_TB_SHARED_COVERAGE=1 (set by CI) every small-build run uses the
+# coverage model, so that the tests and the coverage run share one build
+shared=0
+[ "${NSK_TB_SHARED_COVERAGE:-0}" = 1 ] && [ "$size" = small ] && shared=1
+
 # A separate coverage model, with one data file per run
-if [ "${COVERAGE:-0}" = 1 ]; then
+if [ "${COVERAGE:-0}" = 1 ] || [ $shared = 1 ]; then
   build=${build}_cov
   cov_flags="--coverage-line --coverage-user"
-  mkdir -p "${BUILD_DIR:-$root/build}/cov"
-  cov_run="+verilator+coverage+file+${BUILD_DIR:-$root/build}/cov/${test}_${seed}.dat"
 fi
 binary=$build/Vnsk_tb_top
 mkdir -p "$build"
+if [ "${COVERAGE:-0}" = 1 ]; then
+  mkdir -p "${BUILD_DIR:-$root/build}/cov"
+  cov_file=${BUILD_DIR:-$root/build}/cov/${test}_${seed}.dat
+fi
+
+# Runs on the shared model are kept by test, seed and plusargs. The model is
+# seeded by +verilator+seed and has no other input, so a run repeated on the
+# same binary gives the same log and coverage, and is taken from the store.
+run_key=""
+if [ $shared = 1 ]; then
+  run_key=$build/runs/$test.$seed.$(printf '%s\n' "$@" | md5sum | cut -c1-12)
+  mkdir -p "$build/runs"
+  cov_run="+verilator+coverage+file+$run_key.dat"
+elif [ -n "$cov_file" ]; then
+  cov_run="+verilator+coverage+file+$cov_file"
+fi
 cd "$root"
 
 # Bound checkers come from their own file list, when the design has one
@@ -72,8 +93,17 @@ fi
 flock -u 9
 
 log=$build/$test.$seed.log
-"$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-  +verilator+error+limit+1000 $cov_run "$@" 2>&1 | tee "$log"
+if [ -n "$run_key" ] && [ -f "$run_key.log" ] && [ -f "$run_key.dat" ] && [ "$run_key.log" -nt "$binary" ]; then
+  echo "run.sh: $test seed $seed already run on this binary, log and coverage taken from $run_key.log"
+  cp "$run_key.log" "$log"
+  cat "$log"
+else
+  rm -f "$run_key.log" "$run_key.dat"
+  "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+error+limit+1000 $cov_run "$@" 2>&1 | tee "$log"
+  [ -n "$run_key" ] && [ -f "$run_key.dat" ] && cp "$log" "$run_key.log"
+fi
+[ -n "$run_key" ] && [ -n "$cov_file" ] && [ -f "$run_key.dat" ] && cp "$run_key.dat" "$cov_file"
 
 # Failed assertions count as failures; the run goes on after them
 summary=$(grep -E "^checks of $test: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
