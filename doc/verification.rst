@@ -166,7 +166,9 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Requirement 2
      - Random commands in all three positions for 600 frames, trunk ports
        with overlapping masks, one domain refusing broadcasts, slow-control
-       reads to every port, one port babbling and one stuck at almost-full
+       reads to every port, one port babbling and one stuck at almost-full.
+       With ``+babbler_sc=1`` the babbling port also gets requests once its
+       lane has left ``UP``, and each must end with ``PORT_DOWN``
    * - ``top_dr1``
      - DR-1
      - Local throttle of domain 0 raised at 12 offsets against an upstream
@@ -224,6 +226,17 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - 300 requests of every kind: reads and block reads of endpoints,
        reads of the hub's ``ID`` and of an unaligned hub address, routes
        between ``NUM_PORTS`` and 62, and a hop 1 that the endpoint rejects
+   * - ``top_reset_inband``
+     - Section 3.2 of the interface
+     - Each reset alone under tagged frames and a stream of in-band reads
+       of ``ID``, ``CAL_TARGET`` and one endpoint. ``rst_helper_n`` is
+       released 0 to 7 cycles after the capture of a request's last frame,
+       eight times. One downstream lane and the upstream lane drop their
+       lock, and ``rst_core_n`` is asserted once. Each release is followed
+       by an APB access in its first cycle. Replies must be correct, except
+       that requests to a lane out of ``UP`` must end with ``PORT_DOWN``,
+       requests outstanding at a lane loss may end with ``LINK_DOWN``, and
+       requests in flight at an upstream loss or a core reset may be lost
    * - ``top_fair``
      - Requirement 4
      - Weights 1 to ``NUM_DOMAINS``, every domain backlogged with 16-word

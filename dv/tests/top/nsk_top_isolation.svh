@@ -8,6 +8,17 @@ class nsk_top_isolation extends nsk_top_base;
     super.new(environment, "top_isolation");
   endfunction
 
+  task wait_lane_down(int port, output bit ok);
+    logic [31:0] status;
+    ok = 0;
+    for (int waited = 0; waited < 4000 && !ok; waited += 50) begin
+      env.wait_cycles(50);
+      read_reg(port_addr(port, 'h0C), status);
+      ok = status[2:0] != 3'(LANE_UP_STATE);
+    end
+    if (ok) bench.lane_state[port] = int'(status[2:0]);
+  endtask
+
   virtual task run();
     bit          ok;
     int          frames;
@@ -35,9 +46,16 @@ class nsk_top_isolation extends nsk_top_base;
     env.endpoints[babbler].mode   = EP_GARBAGE;
     env.endpoints[full_port].mode = EP_FULL;
 
-    // Slow control to every port but the babbler
+    // Slow control to every port but the babbler. With +babbler_sc=1 the
+    // babbler gets requests too, once its lane has left UP, and each must
+    // complete with PORT_DOWN.
     sc_ports          = env.all_ports();
     sc_ports[babbler] = 1'b0;
+    if (plusarg_int("babbler_sc", 0) != 0) begin
+      wait_lane_down(babbler, ok);
+      if (!check(ok, $sformatf("babbling port %0d out of UP", babbler))) return;
+      sc_ports[babbler] = 1'b1;
+    end
     stimulus_on       = 1;
     fork
       sc_load(sc_ports);
