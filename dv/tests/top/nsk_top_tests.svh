@@ -17,6 +17,7 @@
 `include "nsk_top_cal.svh"
 `include "nsk_top_sc.svh"
 `include "nsk_top_fair.svh"
+`include "nsk_top_reset_inband.svh"
 
 // Test by name, or null
 function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
@@ -71,6 +72,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_fair": begin
       nsk_top_fair test = new(env);
+      return test;
+    end
+    "top_reset_inband": begin
+      nsk_top_reset_inband test = new(env);
       return test;
     end
     default: return null;
