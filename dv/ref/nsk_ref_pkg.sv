@@ -2,6 +2,8 @@
 // nsk_ref_pkg.sv : reference model, scoreboard and figure collectors
 // =============================================================================
 
+// verilator coverage_off
+
 package nsk_ref_pkg;
 
   // ===========================================================================
@@ -134,3 +136,4 @@ package nsk_ref_pkg;
   `include "nsk_ref_time.svh"
 
 endpackage
+// verilator coverage_on

@@ -2,6 +2,8 @@
 // nsk_tb_clocks.sv : core clock and helper PLL model
 // =============================================================================
 
+// verilator coverage_off
+
 module nsk_tb_clocks (
   output logic clk_core,
   output logic clk_helper
@@ -65,3 +67,4 @@ module nsk_tb_clocks (
     end
   end
 endmodule
+// verilator coverage_on

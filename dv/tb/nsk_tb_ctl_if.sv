@@ -2,6 +2,8 @@
 // nsk_tb_ctl_if.sv : testbench resets, APB4 bus and interrupt
 // =============================================================================
 
+// verilator coverage_off
+
 interface nsk_tb_ctl_if (
   input logic clk_core,
   input logic clk_helper
@@ -22,3 +24,4 @@ interface nsk_tb_ctl_if (
 
   logic        irq;
 endinterface
+// verilator coverage_on

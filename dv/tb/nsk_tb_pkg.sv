@@ -2,6 +2,10 @@
 // nsk_tb_pkg.sv : top-level testbench models, checkers and tests
 // =============================================================================
 
+// Coverage is measured on the RTL alone, so the testbench is compiled
+// without coverage points.
+// verilator coverage_off
+
 package nsk_tb_pkg;
   timeunit 1ps;
   timeprecision 1fs;
@@ -132,3 +136,4 @@ package nsk_tb_pkg;
 `endif
 
 endpackage
+// verilator coverage_on

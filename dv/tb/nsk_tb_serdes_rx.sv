@@ -2,6 +2,8 @@
 // nsk_tb_serdes_rx.sv : clock-slip deserializer model of one lane
 // =============================================================================
 
+// verilator coverage_off
+
 module nsk_tb_serdes_rx (
   input  int          lane,
   output logic        rx_clk,
@@ -124,3 +126,4 @@ module nsk_tb_serdes_rx (
     end
   end
 endmodule
+// verilator coverage_on

@@ -2,6 +2,8 @@
 // nsk_tb_serdes_tx.sv : serializer and interpolator model of one lane
 // =============================================================================
 
+// verilator coverage_off
+
 module nsk_tb_serdes_tx (
   input int          lane,
   input logic        clk_core,
@@ -24,3 +26,4 @@ module nsk_tb_serdes_tx (
     end
   end
 endmodule
+// verilator coverage_on

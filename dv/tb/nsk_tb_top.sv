@@ -2,6 +2,8 @@
 // nsk_tb_top.sv : top-level testbench harness around nsk_top
 // =============================================================================
 
+// verilator coverage_off
+
 module nsk_tb_top;
   timeunit 1ps;
   timeprecision 1fs;
@@ -213,3 +215,4 @@ module nsk_tb_top;
     end
   end
 endmodule
+// verilator coverage_on
