@@ -19,6 +19,11 @@
 `include "nsk_top_fair.svh"
 `include "nsk_top_reset_inband.svh"
 
+// The upset tests need the injection hook of the bound checkers
+`ifdef NSK_UPSET_HOOK
+`include "nsk_top_upset.svh"
+`endif
+
 // Test by name, or null
 function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
   case (test_name)
@@ -78,6 +83,16 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       nsk_top_reset_inband test = new(env);
       return test;
     end
+`ifdef NSK_UPSET_HOOK
+    "top_upset": begin
+      nsk_top_upset test = new(env, "top_upset", 0);
+      return test;
+    end
+    "top_upset_double": begin
+      nsk_top_upset test = new(env, "top_upset_double", 1);
+      return test;
+    end
+`endif
     default: return null;
   endcase
 endfunction
