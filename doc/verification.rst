@@ -246,6 +246,13 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        which its request reaches the hub, is measured alone and beside
        domain 0 flooding
 
+The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
+``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
+``dv/tb/run.sh --large``, under the names ending in ``_large`` in
+``dv/tests.list``. On the large build ``top_all_full`` puts all 47 ports at
+almost-full in one frame, and ``top_timed`` relocks port 0 while a timed
+command for its domain is pending.
+
 Every test checks the invariants of Section 3 in addition to the checks
 named above. The reference model has its own self-test, ``dv/ref/run.sh``,
 which runs hand-worked cases through the model and makes sure that the
@@ -329,6 +336,13 @@ listed below.
      - frames
      - ``top_fair +flood=1``
 
+The hub latency over 200 upstream relocks and 200 relocks of every
+downstream port, each at a random bit offset and so at a random recovered
+phase, is measured by ``make latency`` on the small build and by
+``make latency_large`` on the large build. Both run ``top_latency`` with
+``+relocks=200`` and are kept out of continuous integration because of
+their length.
+
 7 Results
 =========
 
@@ -368,6 +382,13 @@ stood while this plan was written. The results are listed below.
      - pass
      - 667, 1333, 2000 and 2666 replies for weights 1 to 4 over 20,000
        frames
+   * - ``top_all_full_large``
+     - pass
+     - 47 ports at almost-full in one frame, three times, 1137 checks
+   * - ``top_reaction_large``
+     - pass
+     - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 5 to
+       6 over 277 samples
    * - ``top_fair`` with ``+flood=1``, seeds 2 and 5
      - pass
      - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
@@ -384,6 +405,109 @@ The following parts of the plan do not exist yet:
   R-6), which use the same model and bench and are listed in
   ``dv/tests.list``. Those that fail are listed in ``doc/known_issues.rst``;
 * covergroups, so the cover points are the event checks of Section 5 only;
-* make targets that collect every figure. ``make latency`` and
-  ``make cal_spread`` print theirs, the others are read from the test logs;
-* tests of the large build, which runs only the harness smoke test.
+* make targets that collect every figure. ``make latency``,
+  ``make latency_large`` and ``make cal_spread`` print theirs, the others
+  are read from the test logs.
+
+10 Continuous Integration
+=========================
+
+10.1 Stages
+-----------
+
+``.ci/run`` installs what it needs, checks that every tool is present and
+then runs the stages listed below. Each stage writes its log, its wall time
+and its CPU time (user and system over every child process) to
+``build/ci``, and the run ends with a table of the three per stage.
+
+.. list-table:: CI stages
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Stage
+     - Command
+     - Notes
+   * - ``lint``
+     - ``make lint``
+     - Both builds, Verilator and slang
+   * - ``test``
+     - ``make test``
+     - Every line of ``dv/tests.list``, one job per core
+   * - ``elab``
+     - ``make elab``
+     - Both builds
+   * - ``coverage``
+     - ``make coverage``
+     - Takes the runs of the test stage from the run store
+   * - ``formal``
+     - ``make formal``
+     - Runs beside ``lint``, ``test``, ``elab`` and ``coverage``
+   * - ``mutants``
+     - ``dv/mutants/run_mutants.sh ci``
+     - One mutant per core
+
+Three measures keep the run short. With ``NSK_TB_SHARED_COVERAGE=1`` every
+small-build run of ``dv/tb/run.sh`` uses the coverage model in
+``build/tb_small_cov``, so the small testbench is built once for the tests
+and the coverage run. Each run on that model keeps its log and coverage
+data under ``build/tb_small_cov/runs``, keyed by test, seed and plusargs,
+and a later run with the same key on the same binary takes both from there
+instead of simulating again. The key is complete because the model's only
+inputs are the seed and the plusargs. Every Verilator build compiles
+through ccache (``OBJCACHE=ccache``, cache in ``build/ccache``), so the
+Verilator runtime is compiled once per run and a mutant recompiles only its
+own module. The testbench sources carry ``verilator coverage_off``, because
+``make coverage`` counts the RTL alone.
+
+CPU time of every test is printed by ``dv/run_tests.sh`` beside its wall
+time, and the total at the end, with the build counted in the first test
+that needs it.
+
+10.2 Time on Two Cores
+----------------------
+
+A run of the previous ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
+took 4143 s and passed. The stages took the wall times below, read from
+the file times of that run.
+
+.. list-table:: Previous CI on two cores
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Stage
+     - Wall time
+     - Largest parts
+   * - lint
+     - about 65 s
+     -
+   * - test
+     - 2044 s
+     - Large testbench build 970 s (``top_smoke_large`` 1050 s in all),
+       small build 563 s, unit tests with their builds 1489 s
+   * - elab
+     - 68 s
+     -
+   * - formal
+     - 204 s
+     -
+   * - coverage
+     - 954 s
+     - Coverage build 853 s, seven runs 100 s
+   * - mutants
+     - about 810 s
+     - 18 rows, one at a time
+
+The tests added in this plan cost the CPU times below on the large build,
+measured on a loaded machine. The time of the small-build tests is given
+in Section 7.
+
+.. list-table:: CPU time of the large-build tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - CPU time
+   * - ``top_all_full_large``
+     - 20 s
+   * - ``top_reaction_large``
+     - 111 s
