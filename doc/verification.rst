@@ -237,6 +237,25 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        that requests to a lane out of ``UP`` must end with ``PORT_DOWN``,
        requests outstanding at a lane loss may end with ``LINK_DOWN``, and
        requests in flight at an upstream loss or a core reset may be lost
+   * - ``top_upset``
+     - Registers Section 3
+     - Commands in all three positions, time messages, slow-control reads
+       to every port and an equalization update on port 0, with
+       ``POS_LIMIT``, trunk masks, broadcast accept and thresholds away from
+       their reset values. At 24 random times one bit of one copy of a
+       random voted register is flipped through the hook of Section 9, in
+       the register block, the time unit or a domain controller. Each
+       upset must raise ``VOTE_REPAIRS`` by exactly one, leave
+       ``VOTE_FATALS`` alone and set its group bit in ``UPSET_STATUS`` and
+       the ``VOTE_REPAIR`` interrupt. The written registers must read back
+       unchanged and the scoreboard must stay clean. The bound checker
+       asserts the repair at the next rising edge
+   * - ``top_upset_double``
+     - Registers Section 3
+     - The same traffic, with two copies of one register flipped at
+       different bits, eight times. Each event must raise ``VOTE_FATALS``
+       by one, leave ``VOTE_REPAIRS`` alone, set the fatal bit of its group
+       and the ``VOTE_FATAL`` interrupt, and leave the value unchanged
    * - ``top_fair``
      - Requirement 4
      - Weights 1 to ``NUM_DOMAINS``, every domain backlogged with 16-word
@@ -389,6 +408,10 @@ stood while this plan was written. The results are listed below.
      - pass
      - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 5 to
        6 over 277 samples
+   * - ``top_timed_large``
+     - pass
+     - 2667 checks, port 0 relocked while a command for domain 0 was
+       pending
    * - ``top_fair`` with ``+flood=1``, seeds 2 and 5
      - pass
      - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
@@ -511,3 +534,5 @@ in Section 7.
      - 20 s
    * - ``top_reaction_large``
      - 111 s
+   * - ``top_timed_large``
+     - 63 s
