@@ -60,6 +60,9 @@ extra=""
 [ -f dv/tests/top/nsk_top_tests.svh ] && extra="$extra +incdir+dv/tests/top +define+NSK_TOP_TESTS"
 [ -f dv/tests/top_cal/nsk_top_cal_tests.svh ] && extra="$extra +incdir+dv/tests/top_cal +incdir+dv/tests/top_sc +define+NSK_TOP_CAL_TESTS"
 
+# Upset tests, when the bound checkers carry the injection hook
+[ -f rtl/chk/nsk_upset_pkg.sv ] && grep -q nsk_upset_pkg rtl/nsk_chk.f 2>/dev/null && extra="$extra +define+NSK_UPSET_HOOK"
+
 sources="rtl/nsk_$size.f dv/tb/*.sv dv/tb/*.svh dv/tb/tests/*.svh $(ls dv/ref/* dv/tests/top/* dv/tests/top_cal/* dv/tests/top_sc/* 2>/dev/null)"
 
 # Build once per size, again only when a source is newer than the binary.
