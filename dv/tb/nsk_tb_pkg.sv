@@ -56,6 +56,7 @@ package nsk_tb_pkg;
 
   function automatic void note(string what);
     $display("[%0.3f us] %s", $realtime / 1.0e6, what);
+    $fflush();
   endfunction
 
   // ===========================================================================

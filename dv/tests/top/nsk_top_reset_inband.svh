@@ -155,8 +155,14 @@ class nsk_top_reset_inband extends nsk_tb_test;
         bad++;
       else replies_ok++;
     end
-    note($sformatf("%s: replies checked, %0d lost where allowed, %0d wrong", phase, lost, bad));
+    note($sformatf("%s: replies checked, %0d lost where allowed, %0d wrong, %s", phase, lost, bad, parent_state()));
   endtask
+
+  function string parent_state();
+    return $sformatf("parent: %0d credit resets, %0d acks, counting %0d, %0d lost and %0d split replies, %0d queued frames",
+                     env.parent.credit_resets, env.parent.acks, env.parent.counting, env.parent.lost_replies,
+                     env.parent.split_replies, env.parent.sc_frames.size());
+  endfunction
 
   // Waits for the parent's replies to drain, then checks them
   task drain(string phase);
@@ -252,10 +258,12 @@ class nsk_top_reset_inband extends nsk_tb_test;
       env.bus.rst_helper_n = 1'b0;
       env.wait_cycles($urandom_range(30, 4));
       wait_request_capture(capture);
-      if (!check(capture >= 0, "a request reached the hub while rst_helper_n was low")) break;
-      while (core_cycle < capture + offset) @(posedge env.bus.clk_core);
+      void'(check(capture >= 0, $sformatf("a request reached the hub while rst_helper_n was low (%s)",
+                                          parent_state())));
+      while (capture >= 0 && core_cycle < capture + offset) @(posedge env.bus.clk_core);
       @(negedge env.bus.clk_helper);
       env.bus.rst_helper_n = 1'b1;
+      if (capture < 0) break;
 
       // APB access in the first core cycle after the release
       @(negedge env.bus.clk_core);
