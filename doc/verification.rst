@@ -412,6 +412,27 @@ stood while this plan was written. The results are listed below.
      - pass
      - 2667 checks, port 0 relocked while a command for domain 0 was
        pending
+   * - ``top_isolation`` on the large build
+     - pass
+     - 2462 checks, run without ``+babbler_sc=1``. The run with it has
+       not been made
+   * - ``top_latency`` with ``+relocks=200`` on the large build
+       (``make latency_large``)
+     - incomplete
+     - 38 of 200 upstream relocks, each with a relock of every downstream
+       port, with no latency error when the run was last read. The run
+       takes several hours on a loaded machine
+   * - ``top_reset_inband``
+     - fail
+     - First run failed. The test left ``rst_helper_n`` low after a wait
+       for a request frame timed out, so port 5 stayed in ``PHASE`` and
+       its requests were answered ``PORT_DOWN``. That wait timed out
+       because the parent sent no request frame for 4000 cycles after
+       five hub reads that got no reply, which is not explained yet. The
+       test is corrected and listed in ``dv/known_failures.txt``
+   * - ``top_upset``, ``top_upset_double``, ``top_isolation_sc``
+     - not run
+     - The injection hook is not yet on this branch
    * - ``top_fair`` with ``+flood=1``, seeds 2 and 5
      - pass
      - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
@@ -536,3 +557,5 @@ in Section 7.
      - 111 s
    * - ``top_timed_large``
      - 63 s
+   * - ``top_isolation`` on the large build
+     - 38 s
