@@ -122,6 +122,8 @@ module nsk_top
   assign stat.lane_relock[UP_LANE]     = up_rx.relock;
   assign stat.lane_lost[UP_LANE]       = up_rx.lost;
   assign stat.lane_cap_switch[UP_LANE] = up_rx.cap_switch;
+  assign stat.lane_upset[UP_LANE]       = up_rx.upset || up_tx.upset;
+  assign stat.lane_upset_fatal[UP_LANE] = up_rx.upset_fatal || up_tx.upset_fatal;
 
   // ===========================================================================
   // Downstream lanes
@@ -181,6 +183,8 @@ module nsk_top
     assign stat.lane_relock[p]     = rx.relock;
     assign stat.lane_lost[p]       = rx.lost;
     assign stat.lane_cap_switch[p] = rx.cap_switch;
+    assign stat.lane_upset[p]       = rx.upset || tx.upset;
+    assign stat.lane_upset_fatal[p] = rx.upset_fatal || tx.upset_fatal;
 
     // Frame contents
     assign tx.valid       = slot.valid;
@@ -361,16 +365,12 @@ module nsk_top
   // Upset pulses not yet driven by their units
   // ===========================================================================
 
-  // Tied low until the lane, calibration and slow-control units drive their
-  // own triplicated state. The time and domain pulses come from their units.
-  assign stat.lane_upset           = '0;
-  assign stat.lane_upset_fatal     = '0;
+  // Tied low until the slow-control units drive their own triplicated state.
+  // The lane, time, calibration and domain pulses come from their units.
   assign stat.sc_fwd_upset         = '0;
   assign stat.sc_fwd_upset_fatal   = '0;
   assign stat.sc_merge_upset       = '0;
   assign stat.sc_merge_upset_fatal = '0;
-  assign stat.cal_upset            = 1'b0;
-  assign stat.cal_upset_fatal      = 1'b0;
 
   // ===========================================================================
   // Registers
