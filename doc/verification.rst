@@ -424,12 +424,13 @@ stood while this plan was written. The results are listed below.
        takes several hours on a loaded machine
    * - ``top_reset_inband``
      - fail
-     - First run failed. The test left ``rst_helper_n`` low after a wait
-       for a request frame timed out, so port 5 stayed in ``PHASE`` and
-       its requests were answered ``PORT_DOWN``. That wait timed out
-       because the parent sent no request frame for 4000 cycles after
-       five hub reads that got no reply, which is not explained yet. The
-       test is corrected and listed in ``dv/known_failures.txt``
+     - Five reads of ``ID`` and ``CAL_TARGET`` sent in band just before the
+       first ``rst_helper_n`` get no reply, and with six requests
+       outstanding the stream sends nothing more, so no request frame
+       reaches the hub while the reset is low. The parent was not in a
+       credit reset and had lost no reply. All 2797 requests before them
+       were answered correctly. The first run also left ``rst_helper_n``
+       low after this, which the test now avoids
    * - ``top_upset``, ``top_upset_double``, ``top_isolation_sc``
      - not run
      - The injection hook is not yet on this branch
