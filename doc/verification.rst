@@ -424,13 +424,14 @@ stood while this plan was written. The results are listed below.
        takes several hours on a loaded machine
    * - ``top_reset_inband``
      - fail
-     - Five reads of ``ID`` and ``CAL_TARGET`` sent in band just before the
-       first ``rst_helper_n`` get no reply, and with six requests
-       outstanding the stream sends nothing more, so no request frame
-       reaches the hub while the reset is low. The parent was not in a
-       credit reset and had lost no reply. All 2797 requests before them
-       were answered correctly. The first run also left ``rst_helper_n``
-       low after this, which the test now avoids
+     - 1,689,593 checks passed and 21 failed, all from two testbench
+       faults. The watch of request frames kept a capped queue whose size
+       stopped changing, so the first wait for a request under
+       ``rst_helper_n`` timed out, and each phase checked its replies
+       while the last five requests were still in flight. Both are
+       corrected and the test has not been run since. Every reply checked
+       was right, ``LINK_DOWN`` and ``PORT_DOWN`` included, and every
+       tagged frame left with latency 16
    * - ``top_upset``, ``top_upset_double``, ``top_isolation_sc``
      - not run
      - The injection hook is not yet on this branch

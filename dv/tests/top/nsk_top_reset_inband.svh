@@ -10,7 +10,8 @@ localparam int          RESET_ST_PORT_DOWN = 4;
 // Upstream request frames as the hub's input register takes them
 class nsk_top_request_watch extends nsk_tb_listener;
   int      up_lane;
-  realtime final_body[$];
+  longint  bodies;
+  realtime last_body;
 
   // Downstream frames from a cycle on, and the first with a command or time
   longint  quiet_from;
@@ -19,6 +20,7 @@ class nsk_top_request_watch extends nsk_tb_listener;
 
   function new(int up_lane);
     this.up_lane = up_lane;
+    bodies       = 0;
     quiet_from   = -1;
     quiet_frames = 0;
     first_busy   = -1;
@@ -44,8 +46,10 @@ class nsk_top_request_watch extends nsk_tb_listener;
     tb_dn_t fields;
     if (lane != up_lane) return;
     fields = dn_decode(frame);
-    if (int'(fields.kind) == DN_SC_BODY && fields.payload[36]) final_body.push_back(r);
-    if (final_body.size() > 64) void'(final_body.pop_front());
+    if (int'(fields.kind) == DN_SC_BODY && fields.payload[36]) begin
+      bodies++;
+      last_body = r;
+    end
   endfunction
 endclass
 
@@ -165,14 +169,20 @@ class nsk_top_reset_inband extends nsk_tb_test;
   endfunction
 
   // Waits for the parent's replies to drain, then checks them
+  // The stream is held meanwhile, so that no request is still in flight
+  // when the replies are checked
   task drain(string phase);
     int waited;
-    waited = 0;
+    bit paused;
+    paused        = stream_paused;
+    stream_paused = 1;
+    waited        = 0;
     while (outstanding() > 0 && waited < 20000) begin
       env.wait_cycles(100);
       waited += 100;
     end
     check_replies(core_cycle, phase);
+    stream_paused = paused;
   endtask
 
   // Lost requests hold their tags at the parent until it gives up on them
@@ -217,18 +227,18 @@ class nsk_top_reset_inband extends nsk_tb_test;
   // Waits until the hub has taken the last frame of a request, and returns
   // the core cycle of that capture
   task wait_request_capture(output longint capture);
-    int      seen;
+    longint  seen;
     int      waited;
     realtime r;
-    seen   = watch.final_body.size();
-    waited = 0;
+    seen    = watch.bodies;
+    waited  = 0;
     capture = -1;
-    while (watch.final_body.size() == seen && waited < 4000) begin
+    while (watch.bodies == seen && waited < 4000) begin
       env.wait_cycles(1);
       waited++;
     end
-    if (watch.final_body.size() == seen) return;
-    r = watch.final_body[$];
+    if (watch.bodies == seen) return;
+    r = watch.last_body;
     while (capture < 0) begin
       @(negedge env.bus.clk_core);
       capture = capture_cycle(r, up_path);
