@@ -419,7 +419,7 @@ stood while this plan was written. The results are listed below.
    * - ``top_latency`` with ``+relocks=200`` on the large build
        (``make latency_large``)
      - incomplete
-     - 45 of 200 upstream relocks, each with a relock of every downstream
+     - 70 of 200 upstream relocks, each with a relock of every downstream
        port, with no latency error when the run was last read. The run
        takes several hours on a loaded machine
    * - ``top_reset_inband``
