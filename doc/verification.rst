@@ -166,7 +166,9 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Requirement 2
      - Random commands in all three positions for 600 frames, trunk ports
        with overlapping masks, one domain refusing broadcasts, slow-control
-       reads to every port, one port babbling and one stuck at almost-full
+       reads to every port, one port babbling and one stuck at almost-full.
+       With ``+babbler_sc=1`` the babbling port also gets requests once its
+       lane has left ``UP``, and each must end with ``PORT_DOWN``
    * - ``top_dr1``
      - DR-1
      - Local throttle of domain 0 raised at 12 offsets against an upstream
@@ -224,6 +226,36 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - 300 requests of every kind: reads and block reads of endpoints,
        reads of the hub's ``ID`` and of an unaligned hub address, routes
        between ``NUM_PORTS`` and 62, and a hop 1 that the endpoint rejects
+   * - ``top_reset_inband``
+     - Section 3.2 of the interface
+     - Each reset alone under tagged frames and a stream of in-band reads
+       of ``ID``, ``CAL_TARGET`` and one endpoint. ``rst_helper_n`` is
+       released 0 to 7 cycles after the capture of a request's last frame,
+       eight times. One downstream lane and the upstream lane drop their
+       lock, and ``rst_core_n`` is asserted once. Each release is followed
+       by an APB access in its first cycle. Replies must be correct, except
+       that requests to a lane out of ``UP`` must end with ``PORT_DOWN``,
+       requests outstanding at a lane loss may end with ``LINK_DOWN``, and
+       requests in flight at an upstream loss or a core reset may be lost
+   * - ``top_upset``
+     - Registers Section 3
+     - Commands in all three positions, time messages, slow-control reads
+       to every port and an equalization update on port 0, with
+       ``POS_LIMIT``, trunk masks, broadcast accept and thresholds away from
+       their reset values. At 24 random times one bit of one copy of a
+       random voted register is flipped through the hook of Section 9, in
+       the register block, the time unit or a domain controller. Each
+       upset must raise ``VOTE_REPAIRS`` by exactly one, leave
+       ``VOTE_FATALS`` alone and set its group bit in ``UPSET_STATUS`` and
+       the ``VOTE_REPAIR`` interrupt. The written registers must read back
+       unchanged and the scoreboard must stay clean. The bound checker
+       asserts the repair at the next rising edge
+   * - ``top_upset_double``
+     - Registers Section 3
+     - The same traffic, with two copies of one register flipped at
+       different bits, eight times. Each event must raise ``VOTE_FATALS``
+       by one, leave ``VOTE_REPAIRS`` alone, set the fatal bit of its group
+       and the ``VOTE_FATAL`` interrupt, and leave the value unchanged
    * - ``top_fair``
      - Requirement 4
      - Weights 1 to ``NUM_DOMAINS``, every domain backlogged with 16-word
@@ -232,6 +264,13 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        99th-percentile reply latency of domain 1, counted from the frame in
        which its request reaches the hub, is measured alone and beside
        domain 0 flooding
+
+The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
+``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
+``dv/tb/run.sh --large``, under the names ending in ``_large`` in
+``dv/tests.list``. On the large build ``top_all_full`` puts all 47 ports at
+almost-full in one frame, and ``top_timed`` relocks port 0 while a timed
+command for its domain is pending.
 
 Every test checks the invariants of Section 3 in addition to the checks
 named above. The reference model has its own self-test, ``dv/ref/run.sh``,
@@ -403,6 +442,13 @@ listed below.
      - frames
      - ``top_fair +flood=1``
 
+The hub latency over 200 upstream relocks and 200 relocks of every
+downstream port, each at a random bit offset and so at a random recovered
+phase, is measured by ``make latency`` on the small build and by
+``make latency_large`` on the large build. Both run ``top_latency`` with
+``+relocks=200`` and are kept out of continuous integration because of
+their length.
+
 7 Results
 =========
 
@@ -442,6 +488,40 @@ stood while this plan was written. The results are listed below.
      - pass
      - 667, 1333, 2000 and 2666 replies for weights 1 to 4 over 20,000
        frames
+   * - ``top_all_full_large``
+     - pass
+     - 47 ports at almost-full in one frame, three times, 1137 checks
+   * - ``top_reaction_large``
+     - pass
+     - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 5 to
+       6 over 277 samples
+   * - ``top_timed_large``
+     - pass
+     - 2667 checks, port 0 relocked while a command for domain 0 was
+       pending
+   * - ``top_isolation`` on the large build
+     - pass
+     - 2462 checks, run without ``+babbler_sc=1``. The run with it has
+       not been made
+   * - ``top_latency`` with ``+relocks=200`` on the large build
+       (``make latency_large``)
+     - incomplete
+     - 70 of 200 upstream relocks, each with a relock of every downstream
+       port, with no latency error when the run was last read. The run
+       takes several hours on a loaded machine
+   * - ``top_reset_inband``
+     - fail
+     - 1,689,593 checks passed and 21 failed, all from two testbench
+       faults. The watch of request frames kept a capped queue whose size
+       stopped changing, so the first wait for a request under
+       ``rst_helper_n`` timed out, and each phase checked its replies
+       while the last five requests were still in flight. Both are
+       corrected and the test has not been run since. Every reply checked
+       was right, ``LINK_DOWN`` and ``PORT_DOWN`` included, and every
+       tagged frame left with latency 16
+   * - ``top_upset``, ``top_upset_double``, ``top_isolation_sc``
+     - not run
+     - The injection hook is not yet on this branch
    * - ``top_fair`` with ``+flood=1``, seeds 2 and 5
      - pass
      - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
@@ -547,9 +627,9 @@ The following parts of the plan do not exist yet:
   in ``dv/tests/top_cal`` and ``dv/tests/top_sc`` (DR-3, DR-4, DR-6, R-2 and
   R-6), which use the same model and bench and are listed in
   ``dv/tests.list``. Those that fail are listed in ``doc/known_issues.rst``;
-* make targets that collect every figure. ``make latency`` and
-  ``make cal_spread`` print theirs, the others are read from the test logs;
-* tests of the large build, which runs only the harness smoke test.
+* make targets that collect every figure. ``make latency``,
+  ``make latency_large`` and ``make cal_spread`` print theirs, the others
+  are read from the test logs.
 
 9 Upset Injection
 ==========
@@ -952,3 +1032,110 @@ The tests rest on the readings below where slow control leaves room.
      - The bound of slow control 7.3 ends at the reply buffer. The test
        measures to ``up_tx_word`` on a quiet hub and allows 64 cycles for
        assembly, admission, the reader and the lane
+
+10 Continuous Integration
+=========================
+
+10.1 Stages
+-----------
+
+``.ci/run`` installs what it needs, checks that every tool is present and
+then runs the stages listed below. Each stage writes its log, its wall time
+and its CPU time (user and system over every child process) to
+``build/ci``, and the run ends with a table of the three per stage.
+
+.. list-table:: CI stages
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Stage
+     - Command
+     - Notes
+   * - ``lint``
+     - ``make lint``
+     - Both builds, Verilator and slang
+   * - ``test``
+     - ``make test``
+     - Every line of ``dv/tests.list``, one job per core
+   * - ``elab``
+     - ``make elab``
+     - Both builds
+   * - ``coverage``
+     - ``make coverage``
+     - Takes the runs of the test stage from the run store
+   * - ``formal``
+     - ``make formal``
+     - Runs beside ``lint``, ``test``, ``elab`` and ``coverage``
+   * - ``mutants``
+     - ``dv/mutants/run_mutants.sh ci``
+     - One mutant per core
+
+Three measures keep the run short. With ``NSK_TB_SHARED_COVERAGE=1`` every
+small-build run of ``dv/tb/run.sh`` uses the coverage model in
+``build/tb_small_cov``, so the small testbench is built once for the tests
+and the coverage run. Each run on that model keeps its log and coverage
+data under ``build/tb_small_cov/runs``, keyed by test, seed and plusargs,
+and a later run with the same key on the same binary takes both from there
+instead of simulating again. The key is complete because the model's only
+inputs are the seed and the plusargs. Every Verilator build compiles
+through ccache (``OBJCACHE=ccache``, cache in ``build/ccache``), so the
+Verilator runtime is compiled once per run and a mutant recompiles only its
+own module. The testbench sources carry ``verilator coverage_off``, because
+``make coverage`` counts the RTL alone.
+
+CPU time of every test is printed by ``dv/run_tests.sh`` beside its wall
+time, and the total at the end, with the build counted in the first test
+that needs it.
+
+10.2 Time on Two Cores
+----------------------
+
+A run of the previous ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
+took 4143 s and passed. The stages took the wall times below, read from
+the file times of that run.
+
+.. list-table:: Previous CI on two cores
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Stage
+     - Wall time
+     - Largest parts
+   * - lint
+     - about 65 s
+     -
+   * - test
+     - 2044 s
+     - Large testbench build 970 s (``top_smoke_large`` 1050 s in all),
+       small build 563 s, unit tests with their builds 1489 s
+   * - elab
+     - 68 s
+     -
+   * - formal
+     - 204 s
+     -
+   * - coverage
+     - 954 s
+     - Coverage build 853 s, seven runs 100 s
+   * - mutants
+     - about 810 s
+     - 18 rows, one at a time
+
+The tests added in this plan cost the CPU times below on the large build,
+measured on a loaded machine. The time of the small-build tests is given
+in Section 7.
+
+.. list-table:: CPU time of the large-build tests
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - CPU time
+   * - ``top_all_full_large``
+     - 20 s
+   * - ``top_reaction_large``
+     - 111 s
+   * - ``top_timed_large``
+     - 63 s
+   * - ``top_isolation`` on the large build
+     - 38 s
