@@ -22,9 +22,7 @@ module nsk_sc_fwd_chk
     input logic                     complete_ready,
     input logic                     lookup_valid,
     input logic                     lookup_hit,
-    input logic                     admit_valid,
-    input logic     [          5:0] admit_port,
-    input logic                     admit_forward
+    input logic     [NUM_PORTS-1:0] admit
 );
 
   default clocking cb @(posedge clk_core);
@@ -43,7 +41,12 @@ module nsk_sc_fwd_chk
     assert property (scdn_valid[p] && !scdn_taken[p] && !port_fail[p] |=> scdn_valid[p]);
     a_out_range :
     assert property (port_out[p] <= 5'd16);
+    a_admit_port_idle :
+    assert property (admit[p] |-> !reset_busy[p] && !ser_busy[p]);
   end
+
+  a_admit_one :
+  assert property ($onehot0(admit));
 
   a_inband_held :
   assert property (inband_valid && !inband_ready |=> inband_valid && $stable(inband_req));
@@ -51,19 +54,6 @@ module nsk_sc_fwd_chk
   assert property (complete_valid && !complete_ready |=> complete_valid);
   a_hit_valid :
   assert property (lookup_hit |-> lookup_valid);
-
-  // ===========================================================================
-  // Admission
-  // ===========================================================================
-
-  logic [$clog2(NUM_PORTS)-1:0] port;
-  assign port = $bits(port)'(admit_port);
-
-  a_admit_port_idle :
-  assert property (admit_valid && admit_forward |-> !reset_busy[port] && !ser_busy[port]);
-
-  logic unused_port;
-  assign unused_port = ^admit_port;
 
 endmodule
 
@@ -85,7 +75,5 @@ bind nsk_sc_fwd nsk_sc_fwd_chk #(
     .complete_ready(alloc.complete_ready),
     .lookup_valid  (alloc.lookup_valid),
     .lookup_hit    (alloc.lookup_hit),
-    .admit_valid   (action_go),
-    .admit_port    (head_port),
-    .admit_forward (action == ACT_FORWARD && !head_orphan)
+    .admit         (admit)
 );

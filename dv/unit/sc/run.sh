@@ -24,6 +24,9 @@ sources=(
   rtl/if/nsk_inband_if.sv
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
+  rtl/lib/nsk_tmr_reg.sv
+  rtl/units/nsk_sc_fwd_pool.sv
+  rtl/units/nsk_sc_fwd_port.sv
   rtl/units/nsk_sc_fwd.sv
   rtl/units/nsk_sc_merge.sv
   rtl/chk/nsk_sc_fwd_chk.sv

@@ -1,0 +1,477 @@
+// =============================================================================
+// nsk_sc_fwd_pool.sv : request pool, admission and completions
+// =============================================================================
+
+module nsk_sc_fwd_pool
+  import nsk_pkg::*;
+#(
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS,
+    parameter int IDX_W       = 4,
+    parameter int WORDS_W     = 5,
+    parameter int COUNT_W     = 5
+) (
+    input  logic                               clk_core,
+    input  logic                               rst_core_n,
+    input  logic                               new_valid,
+    input  sc_req_t                            new_req,
+    input  logic               [NUM_PORTS-1:0] lane_up,
+    input  logic               [NUM_PORTS-1:0] port_active,
+    input  logic               [NUM_PORTS-1:0] port_ready,
+    input  logic               [NUM_PORTS-1:0] port_fail,
+    input  logic               [NUM_PORTS-1:0] fail_timeout,
+    input  logic               [    GEN_W-1:0] port_gen    [NUM_PORTS],
+    input  logic               [NUM_PORTS-1:0] reset_start,
+    input  logic               [    IDX_W-1:0] ser_idx     [NUM_PORTS],
+    output sc_req_t                            ser_req     [NUM_PORTS],
+    output logic               [NUM_PORTS-1:0] admit,
+    output logic               [    IDX_W-1:0] admit_idx,
+    output logic               [NUM_PORTS-1:0] reply,
+    output logic               [NUM_PORTS-1:0] reply_last,
+    output logic                               reject,
+           nsk_sc_alloc_if.fwd                 alloc,
+           nsk_inband_if.sc                    inband
+);
+
+  localparam int POOL = REQ_POOL;
+  localparam int DOM_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
+  localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  typedef enum logic [2:0] {
+    ENT_FREE = 3'd0,
+    ENT_WAIT = 3'd1,  // in its domain FIFO
+    ENT_SENT = 3'd2,  // outstanding on a port
+    ENT_SELF = 3'd3,  // register access in progress
+    ENT_DONE = 3'd4   // completion by the hub pending
+  } ent_state_e;
+
+  typedef enum logic [1:0] {
+    ACT_NONE     = 2'd0,
+    ACT_FORWARD  = 2'd1,
+    ACT_SELF     = 2'd2,
+    ACT_COMPLETE = 2'd3
+  } action_e;
+
+  // ===========================================================================
+  // Request pool
+  // ===========================================================================
+
+  ent_state_e                   ent_state  [POOL];
+  logic       [ROUTE_HOP_W-1:0] ent_hop0   [POOL];
+  logic       [ROUTE_HOP_W-1:0] ent_hop1   [POOL];
+  logic       [  DOM_IDX_W-1:0] ent_dom    [POOL];
+  logic       [      TAG_W-1:0] ent_tag    [POOL];
+  logic       [      GEN_W-1:0] ent_gen    [POOL];
+  sc_op_e                       ent_op     [POOL];
+  logic       [  SC_ADDR_W-1:0] ent_addr   [POOL];
+  logic       [  SC_DATA_W-1:0] ent_data   [POOL];
+  logic       [    WORDS_W-1:0] ent_words  [POOL];
+  sc_status_e                   ent_status [POOL];
+  logic       [       POOL-1:0] ent_orphan;
+
+  // ===========================================================================
+  // Free entry for a new request
+  // ===========================================================================
+
+  logic                         free_found;
+  logic       [      IDX_W-1:0] free_idx;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int e = POOL - 1; e >= 0; e--) begin
+      if (ent_state[e] == ENT_FREE) begin
+        free_found = 1'b1;
+        free_idx   = IDX_W'(e);
+      end
+    end
+  end
+
+  logic new_accept;
+  assign new_accept = new_valid && free_found && (32'(new_req.domain) < NUM_DOMAINS);
+
+  // ===========================================================================
+  // Domain FIFOs of pool indices
+  // ===========================================================================
+
+  logic [  IDX_W-1:0] fifo_mem  [NUM_DOMAINS] [POOL];
+  logic [  IDX_W-1:0] fifo_rd   [NUM_DOMAINS];
+  logic [  IDX_W-1:0] fifo_wr   [NUM_DOMAINS];
+  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
+  logic [  IDX_W-1:0] fifo_head [NUM_DOMAINS];
+  logic               fifo_pop;
+  logic [  DOM_W-1:0] pop_dom;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fifo
+    assign fifo_head[d] = fifo_mem[d][fifo_rd[d]];
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        fifo_rd[d]    <= '0;
+        fifo_wr[d]    <= '0;
+        fifo_count[d] <= '0;
+      end else begin
+        if (new_accept && 32'(new_req.domain) == d) begin
+          fifo_wr[d] <= fifo_wr[d] + 1'b1;
+        end
+        if (fifo_pop && 32'(pop_dom) == d) begin
+          fifo_rd[d] <= fifo_rd[d] + 1'b1;
+        end
+        fifo_count[d] <= fifo_count[d]
+                         + COUNT_W'(new_accept && 32'(new_req.domain) == d)
+                         - COUNT_W'(fifo_pop && 32'(pop_dom) == d);
+      end
+    end
+
+    // Index storage needs no reset, an index is read only after it is written
+    always_ff @(posedge clk_core) begin
+      if (new_accept && 32'(new_req.domain) == d) begin
+        fifo_mem[d][fifo_wr[d]] <= free_idx;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+
+  // A candidate domain is registered in one cycle and decided in the next,
+  // which keeps the reservation off the domain search path.
+  logic             cand_valid;
+  logic [DOM_W-1:0] cand_dom;
+  logic [DOM_W-1:0] rr_dom;
+
+  logic             pick_found;
+  logic [DOM_W-1:0] pick_dom;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_dom   = '0;
+    for (int k = NUM_DOMAINS; k >= 1; k--) begin
+      int d;
+      d = (int'(rr_dom) + k) % NUM_DOMAINS;
+      if (fifo_count[d] != '0 && !(cand_valid && int'(cand_dom) == d)) begin
+        pick_found = 1'b1;
+        pick_dom   = DOM_W'(d);
+      end
+    end
+  end
+
+  // Decision for the candidate's head entry
+  logic       [      IDX_W-1:0] head_idx;
+  logic       [ROUTE_HOP_W-1:0] head_hop0;
+  logic       [ PORT_IDX_W-1:0] head_port;
+  logic       [    WORDS_W-1:0] head_words;
+  logic                         head_self;
+  logic                         head_bad_route;
+  logic                         head_port_down;
+  logic                         head_orphan;
+  action_e                      action;
+  sc_status_e                   action_status;
+  logic                         action_go;
+
+  assign head_idx = fifo_head[cand_dom];
+  assign head_hop0 = ent_hop0[head_idx];
+  assign head_port = PORT_IDX_W'(head_hop0);
+  assign head_words     = (ent_op[head_idx] == OP_READ_BLOCK)
+                          ? WORDS_W'(ent_data[head_idx][3:0]) + 1'b1 : WORDS_W'(1);
+  assign head_self = (head_hop0 == ROUTE_SELF);
+  assign head_bad_route = !head_self && (32'(head_hop0) >= NUM_PORTS);
+  assign head_orphan = ent_orphan[head_idx];
+
+  always_comb begin
+    head_port_down = 1'b0;
+    if (!head_self && !head_bad_route) begin
+      head_port_down = !port_active[PORT_W'(head_port)] || !lane_up[PORT_W'(head_port)];
+    end
+  end
+
+  logic self_busy;
+
+  always_comb begin
+    action           = ACT_NONE;
+    action_status    = ST_OK;
+    alloc.rsv_valid  = 1'b0;
+    alloc.rsv_domain = DOM_IDX_W'(cand_dom);
+    alloc.rsv_cells  = WORDS_W'(1);
+    action_go        = 1'b0;
+
+    if (cand_valid) begin
+      if (head_orphan) begin
+        action_go = 1'b1;
+      end else if (head_bad_route) begin
+        action          = ACT_COMPLETE;
+        action_status   = ST_BAD_ROUTE;
+        alloc.rsv_valid = 1'b1;
+      end else if (head_self) begin
+        if (!self_busy) begin
+          action          = ACT_SELF;
+          alloc.rsv_valid = 1'b1;
+          alloc.rsv_cells = head_words;
+        end
+      end else if (head_port_down) begin
+        action          = ACT_COMPLETE;
+        action_status   = ST_PORT_DOWN;
+        alloc.rsv_valid = 1'b1;
+      end else if (port_ready[PORT_W'(head_port)]) begin
+        action          = ACT_FORWARD;
+        alloc.rsv_valid = 1'b1;
+        alloc.rsv_cells = head_words;
+      end
+
+      if (alloc.rsv_valid && alloc.rsv_ready) begin
+        action_go = 1'b1;
+      end
+    end
+  end
+
+  assign fifo_pop = action_go;
+  assign pop_dom  = cand_dom;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      cand_valid <= 1'b0;
+      cand_dom   <= '0;
+      rr_dom     <= DOM_W'(NUM_DOMAINS - 1);
+    end else begin
+      cand_valid <= pick_found;
+      if (pick_found) begin
+        cand_dom <= pick_dom;
+        rr_dom   <= pick_dom;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register accesses for requests to the hub
+  // ===========================================================================
+
+  logic [     IDX_W-1:0] self_idx;
+  logic                  self_issued;
+  logic [REG_ADDR_W-1:0] self_addr;
+
+  assign inband.req_valid = self_busy && !self_issued && ent_state[self_idx] == ENT_SELF;
+  assign inband.req.write = (ent_op[self_idx] == OP_WRITE);
+  assign inband.req.addr  = self_addr;
+  assign inband.req.wdata = ent_data[self_idx];
+
+  // ===========================================================================
+  // Completion by the hub
+  // ===========================================================================
+
+  logic             done_found;
+  logic [IDX_W-1:0] done_idx;
+  logic             done_final;
+
+  always_comb begin
+    done_found = 1'b0;
+    done_idx   = '0;
+    for (int e = POOL - 1; e >= 0; e--) begin
+      if (ent_state[e] == ENT_DONE) begin
+        done_found = 1'b1;
+        done_idx   = IDX_W'(e);
+      end
+    end
+  end
+
+  assign done_final             = (ent_status[done_idx] != ST_OK_MORE);
+  assign alloc.complete_valid   = done_found;
+  assign alloc.complete_domain  = ent_dom[done_idx];
+  assign alloc.complete_tag     = ent_tag[done_idx];
+  assign alloc.complete_gen     = ent_gen[done_idx];
+  assign alloc.complete_status  = ent_status[done_idx];
+  assign alloc.complete_data    = ent_data[done_idx];
+  assign alloc.complete_release = done_final ? ent_words[done_idx] - 1'b1 : '0;
+  assign alloc.complete_drop    = ent_orphan[done_idx];
+
+  logic complete_take;
+  assign complete_take = done_found && alloc.complete_ready;
+
+  // ===========================================================================
+  // Tag lookup of a staged reply
+  // ===========================================================================
+
+  logic             lookup_last;
+  logic [IDX_W-1:0] lookup_idx;
+
+  assign lookup_idx = IDX_W'(alloc.lookup_tag);
+
+  assign alloc.lookup_hit = alloc.lookup_valid
+                            && ent_state[lookup_idx] == ENT_SENT
+                            && ent_hop0[lookup_idx] == ROUTE_HOP_W'(alloc.lookup_port)
+                            && alloc.lookup_gen == port_gen[PORT_W'(alloc.lookup_port)];
+
+  assign lookup_last            = (alloc.lookup_status != ST_OK_MORE)
+                                  || (ent_words[lookup_idx] == WORDS_W'(1));
+  assign alloc.lookup_domain = ent_dom[lookup_idx];
+  assign alloc.lookup_up_tag = ent_tag[lookup_idx];
+  assign alloc.lookup_up_gen = ent_gen[lookup_idx];
+  assign alloc.lookup_drop = ent_orphan[lookup_idx];
+  assign alloc.lookup_release = lookup_last ? ent_words[lookup_idx] - 1'b1 : '0;
+
+  // A last word still marked as more is closed here, so the parent frees its tag
+  assign alloc.lookup_up_status = (lookup_last && alloc.lookup_status == ST_OK_MORE)
+                                  ? ST_OK : alloc.lookup_status;
+
+  // ===========================================================================
+  // Pool update
+  // ===========================================================================
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      for (int e = 0; e < POOL; e++) begin
+        ent_state[e]  <= ENT_FREE;
+        ent_hop0[e]   <= '0;
+        ent_hop1[e]   <= '0;
+        ent_dom[e]    <= '0;
+        ent_tag[e]    <= '0;
+        ent_gen[e]    <= '0;
+        ent_op[e]     <= OP_NOP;
+        ent_addr[e]   <= '0;
+        ent_data[e]   <= '0;
+        ent_words[e]  <= '0;
+        ent_status[e] <= ST_OK;
+      end
+      ent_orphan  <= '0;
+      self_busy   <= 1'b0;
+      self_idx    <= '0;
+      self_issued <= 1'b0;
+      self_addr   <= '0;
+    end else begin
+
+      // New request
+      if (new_accept) begin
+        ent_state[free_idx]  <= ENT_WAIT;
+        ent_hop0[free_idx]   <= new_req.hop0;
+        ent_hop1[free_idx]   <= new_req.hop1;
+        ent_dom[free_idx]    <= new_req.domain;
+        ent_tag[free_idx]    <= new_req.tag;
+        ent_gen[free_idx]    <= new_req.gen;
+        ent_op[free_idx]     <= new_req.op;
+        ent_addr[free_idx]   <= new_req.addr;
+        ent_data[free_idx]   <= new_req.data;
+        ent_orphan[free_idx] <= 1'b0;
+      end
+
+      // Admission
+      if (action_go) begin
+        if (head_orphan) begin
+          ent_state[head_idx] <= ENT_FREE;
+        end else begin
+          ent_words[head_idx] <= head_words;
+          case (action)
+            ACT_FORWARD: ent_state[head_idx] <= ENT_SENT;
+            ACT_SELF: begin
+              self_busy   <= 1'b1;
+              self_idx    <= head_idx;
+              self_issued <= 1'b0;
+              self_addr   <= ent_addr[head_idx][REG_ADDR_W-1:0];
+              if (ent_op[head_idx] == OP_READ || ent_op[head_idx] == OP_WRITE
+                  || ent_op[head_idx] == OP_READ_BLOCK) begin
+                ent_state[head_idx] <= ENT_SELF;
+              end else begin
+                ent_state[head_idx]  <= ENT_DONE;
+                ent_status[head_idx] <= ST_BAD_OP;
+                ent_words[head_idx]  <= WORDS_W'(1);
+              end
+            end
+            default: begin
+              ent_state[head_idx]  <= ENT_DONE;
+              ent_status[head_idx] <= action_status;
+              ent_data[head_idx]   <= '0;
+              ent_words[head_idx]  <= WORDS_W'(1);
+            end
+          endcase
+        end
+      end
+
+      // Register access
+      if (inband.req_valid && inband.req_ready) begin
+        self_issued <= 1'b1;
+      end
+      if (inband.resp_valid && self_busy) begin
+        self_issued <= 1'b0;
+        ent_state[self_idx] <= ENT_DONE;
+        ent_data[self_idx] <= inband.resp.rdata;
+        if (inband.resp.error) begin
+          ent_status[self_idx] <= ST_ADDR_ERROR;
+        end else if (ent_words[self_idx] > WORDS_W'(1)) begin
+          ent_status[self_idx] <= ST_OK_MORE;
+        end else begin
+          ent_status[self_idx] <= ST_OK;
+        end
+      end
+
+      // Reply looked up
+      if (alloc.lookup_hit) begin
+        if (lookup_last) begin
+          ent_state[lookup_idx] <= ENT_FREE;
+        end else begin
+          ent_words[lookup_idx] <= ent_words[lookup_idx] - 1'b1;
+        end
+      end
+
+      // Completion taken, a block read to the hub goes on with its next word
+      if (complete_take) begin
+        if (done_final) begin
+          ent_state[done_idx] <= ENT_FREE;
+          if (self_busy && self_idx == done_idx) begin
+            self_busy <= 1'b0;
+          end
+        end else begin
+          ent_state[done_idx] <= ENT_SELF;
+          ent_words[done_idx] <= ent_words[done_idx] - 1'b1;
+          self_addr           <= self_addr + REG_ADDR_W'(4);
+        end
+      end
+
+      // Port failure completes every request still outstanding on the port
+      for (int e = 0; e < POOL; e++) begin
+        if (ent_state[e] == ENT_SENT && 32'(ent_hop0[e]) < NUM_PORTS
+            && !(alloc.lookup_hit && lookup_last && lookup_idx == IDX_W'(e))) begin
+          if (port_fail[PORT_W'(ent_hop0[e])]) begin
+            ent_state[e]  <= ENT_DONE;
+            ent_status[e] <= fail_timeout[PORT_W'(ent_hop0[e])] ? ST_TIMEOUT : ST_LINK_DOWN;
+            ent_data[e]   <= '0;
+          end
+        end
+      end
+
+      // Credit reset from the parent, nothing old is answered any more
+      if (alloc.parent_reset) begin
+        for (int e = 0; e < POOL; e++) begin
+          if (ent_state[e] != ENT_FREE) begin
+            ent_orphan[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Events per port
+  // ===========================================================================
+
+  assign admit_idx = head_idx;
+  assign reject = (new_valid && !new_accept)
+                  || (action_go && !head_orphan && action == ACT_COMPLETE);
+  assign alloc.reset_start = reset_start;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign admit[p] = action_go && !head_orphan && action == ACT_FORWARD && 32'(head_port) == p;
+    assign reply[p] = alloc.lookup_hit && 32'(alloc.lookup_port) == p;
+    assign reply_last[p] = reply[p] && lookup_last;
+
+    assign ser_req[p] = '{
+            hop0: ent_hop0[ser_idx[p]],
+            hop1: ent_hop1[ser_idx[p]],
+            domain: ent_dom[ser_idx[p]],
+            tag: ent_tag[ser_idx[p]],
+            gen: ent_gen[ser_idx[p]],
+            op: ent_op[ser_idx[p]],
+            addr: ent_addr[ser_idx[p]],
+            data: ent_data[ser_idx[p]]
+        };
+  end
+
+endmodule
