@@ -336,12 +336,14 @@ addresses.
      - ``SC_TIMEOUTS``
      - WC
      - 0x00000000
-     - Requests completed by timeout
+     - Requests completed with ST_TIMEOUT by the hub, one count per request
+       (a port timeout with three requests outstanding counts 3)
    * - 0x0A4
      - ``SC_LINK_DOWNS``
      - WC
      - 0x00000000
-     - Requests completed by link loss
+     - Requests completed with ST_LINK_DOWN by the hub, after a link loss, a
+       relock or a lost reply, one count per request
    * - 0x0A8
      - ``SC_REJECTS``
      - WC

@@ -161,14 +161,36 @@ cell, because the completion is a reply like any other.
 The link tag sent downstream is the index of the request's pool entry. The
 entry records the port, and the port has a 2-bit generation that steps on
 every timeout and every link loss. The request carries the port's current
-generation, and the route (hop 1, 63).
+generation, and the route (hop 1, 63). The generation and the CREDIT_RESET
+state of each port are held in three copies with a majority vote
+(``nsk_tmr_reg``). A disagreement between the copies is repaired at the next
+edge and reported on ``sc_fwd_upset`` of that port.
 
 A reply is accepted only when its tag names an entry that is outstanding on
 the port it arrived on, and its generation equals the port's generation. Any
 other reply is stale. It is discarded and counted (``sc_stale_reply``), and
 its staging entry is freed.
 
-3.3 Forwarding
+3.3 Reply cells
+---------------
+
+The forwarder keeps no table of slots per port and writes nothing into the
+reply buffer at admission. The pool entry is the only record of a request
+until its final reply, and the link tag points to it. The reply cell is taken
+from the free cells when the reply is written (Section 4.3), against the
+cells reserved for the request at admission (Section 4.2).
+
+An admitted reply never waits for buffer space. The reservation is granted
+only when all of the request's cells are available, and the cells it holds
+are never given to another request. The write stage takes one reply per cycle
+without looking at the free cells, and the free-cell prefetch keeps one cell
+ready (Section 4.1). This rests on two assertions of the bound checker of
+``nsk_sc_merge``, that every write finds a free cell (``a_free_cell``) and
+that the cells held never exceed the cells reserved (``a_cells_reserved``).
+Both are checked in every slow-control simulation and in the bounded formal
+check of Section 13, which is not a complete proof.
+
+3.4 Forwarding
 --------------
 
 Each port has a serializer that holds one admitted request and offers its
@@ -177,7 +199,7 @@ places them in the shared slot below commands, the time message and echo
 requests. A port failure (Section 7) stops the serializer, and the far end
 drops the partial request.
 
-3.4 Requests to the hub
+3.5 Requests to the hub
 -----------------------
 
 Requests with hop 0 equal to 63 go to ``nsk_regs`` through ``nsk_inband_if``
@@ -314,12 +336,25 @@ after its own reset as new, whatever its identifier.
 7 Timeouts and Link Loss
 ========================
 
-Each port has a timer of ``glb.sc_timeout`` core cycles. It restarts on each
-admission for the port and on each accepted reply, and it runs while the port
-has outstanding requests or a credit reset. On expiry with requests
-outstanding every one of them is completed with ST_TIMEOUT, the generation
-steps and a credit reset starts. On expiry in a reset the CREDIT_RESET is
-sent again. A value of 0 stops the timer.
+7.1 Timeouts
+------------
+
+Each request outstanding on a port has its own age in core cycles, started
+at its admission. When the age of one of them reaches ``glb.sc_timeout``,
+every request outstanding on the port is completed with ST_TIMEOUT, the
+generation steps and a credit reset starts. A request admitted after the
+expired one can therefore end with ST_TIMEOUT before its own age is reached,
+because the credit reset makes the far end drop it. A port that answers some
+requests does not hold off the timeout of one it dropped.
+
+A value of 0 stops the timeouts. Ages saturate and keep counting while the
+value is 0, so a request older than a new nonzero value expires at once.
+
+During a credit reset the port runs a separate timer of ``glb.sc_timeout``
+cycles, started with the reset, and sends CREDIT_RESET again on each expiry.
+
+7.2 Link loss
+-------------
 
 When the receive lane of a port leaves LANE_UP, every outstanding request of
 the port is completed with ST_LINK_DOWN and the generation steps. The credit
@@ -331,6 +366,21 @@ reset makes the far end drop it. After a link loss there is none.
 A completion made by the hub for a block read is final and carries the words
 not yet received as released cells. Words already written stay in the list
 ahead of it.
+
+7.3 Completion bound
+--------------------
+
+Every admitted request ends exactly once, by the reply of the far end, by
+ST_TIMEOUT or by ST_LINK_DOWN. Its final reply is written into the reply
+buffer at most ``glb.sc_timeout`` + 40 core cycles after its admission. The
+bound is made of three cycles from the expiry to the completion, and at most
+two cycles for each of the 16 pool entries, because completions are taken
+one at a time and give way to the reader every second cycle (Section 4.3).
+The time from the reply buffer to the parent depends on the merge and the
+upstream credits (Section 8) and is not part of the bound.
+
+The counters ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` count requests, as given
+in the register map.
 
 8 Upstream Replies
 ==================
@@ -391,8 +441,12 @@ given below.
 
    * - Case
      - Outcome
-   * - Reply and timer expiry for one request in one cycle
-     - The reply is accepted. The expiry completes only the requests still outstanding after it.
+   * - Reply and expiry for one request in one cycle
+     - The reply is accepted and the port still fails. The expiry completes only the requests still outstanding after it.
+   * - Far end drops one request and answers later ones
+     - The dropped request expires by its own age, and every request still outstanding on the port ends with ST_TIMEOUT.
+   * - Expiry on two ports in one cycle
+     - Both ports fail. Their completions are taken one per cycle in round robin order over the pool entries.
    * - Late reply after a timeout, quota 1
      - Discarded as stale. The tag is not reused until the credit reset ends, and the far end has discarded the old request.
    * - Reply after a link loss or a lost reply

@@ -93,20 +93,22 @@ module nsk_sc_fwd
   logic    [NUM_PORTS-1:0] port_ready;
   logic    [NUM_PORTS-1:0] port_fail;
   logic    [NUM_PORTS-1:0] fail_timeout;
-  logic    [    GEN_W-1:0] port_gen      [NUM_PORTS];
-  logic    [  COUNT_W-1:0] port_out      [NUM_PORTS];
+  logic    [    GEN_W-1:0] port_gen       [NUM_PORTS];
   logic    [NUM_PORTS-1:0] reset_start;
-  logic    [NUM_PORTS-1:0] timeout_pulse;
-  logic    [    IDX_W-1:0] ser_idx       [NUM_PORTS];
-  sc_req_t                 ser_req       [NUM_PORTS];
+  logic    [    IDX_W-1:0] ser_idx        [NUM_PORTS];
+  sc_req_t                 ser_req        [NUM_PORTS];
   logic    [NUM_PORTS-1:0] admit;
   logic    [    IDX_W-1:0] admit_idx;
-  logic    [NUM_PORTS-1:0] reply;
   logic    [NUM_PORTS-1:0] reply_last;
   logic                    reject;
+  logic    [NUM_PORTS-1:0] expired;
+  logic                    done_timeout;
+  logic                    done_link_down;
+  logic    [NUM_PORTS-1:0] upset;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
+  logic    [  COUNT_W-1:0] port_out       [NUM_PORTS];
   logic    [NUM_PORTS-1:0] ser_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -115,28 +117,32 @@ module nsk_sc_fwd
       .NUM_DOMAINS(NUM_DOMAINS),
       .IDX_W      (IDX_W),
       .WORDS_W    (WORDS_W),
-      .COUNT_W    (COUNT_W)
+      .COUNT_W    (COUNT_W),
+      .TIMER_W    (TIMER_W)
   ) u_pool (
-      .clk_core    (clk_core),
-      .rst_core_n  (rst_core_n),
-      .new_valid   (new_valid),
-      .new_req     (new_req),
-      .lane_up     (dn_rx.up),
-      .port_active (member.active),
-      .port_ready  (port_ready),
-      .port_fail   (port_fail),
-      .fail_timeout(fail_timeout),
-      .port_gen    (port_gen),
-      .reset_start (reset_start),
-      .ser_idx     (ser_idx),
-      .ser_req     (ser_req),
-      .admit       (admit),
-      .admit_idx   (admit_idx),
-      .reply       (reply),
-      .reply_last  (reply_last),
-      .reject      (reject),
-      .alloc       (alloc),
-      .inband      (inband)
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .new_valid     (new_valid),
+      .new_req       (new_req),
+      .sc_timeout    (cfg.glb.sc_timeout),
+      .lane_up       (dn_rx.up),
+      .port_active   (member.active),
+      .port_ready    (port_ready),
+      .port_fail     (port_fail),
+      .fail_timeout  (fail_timeout),
+      .port_gen      (port_gen),
+      .reset_start   (reset_start),
+      .ser_idx       (ser_idx),
+      .ser_req       (ser_req),
+      .admit         (admit),
+      .admit_idx     (admit_idx),
+      .reply_last    (reply_last),
+      .expired       (expired),
+      .done_timeout  (done_timeout),
+      .done_link_down(done_link_down),
+      .reject        (reject),
+      .alloc         (alloc),
+      .inband        (inband)
   );
 
   // ===========================================================================
@@ -161,8 +167,8 @@ module nsk_sc_fwd
         .reset_id    (alloc.reset_id[p]),
         .admit       (admit[p]),
         .admit_idx   (admit_idx),
-        .reply       (reply[p]),
         .reply_last  (reply_last[p]),
+        .expired     (expired[p]),
         .ser_req     (ser_req[p]),
         .taken       (scdn.taken[p]),
         .ser_idx     (ser_idx[p]),
@@ -172,10 +178,10 @@ module nsk_sc_fwd
         .ready       (port_ready[p]),
         .fail        (port_fail[p]),
         .fail_timeout(fail_timeout[p]),
-        .timeout     (timeout_pulse[p]),
         .reset_start (reset_start[p]),
         .offer_valid (scdn.valid[p]),
-        .offer_frame (scdn.frame[p])
+        .offer_frame (scdn.frame[p]),
+        .upset       (upset[p])
     );
   end
 
@@ -183,28 +189,21 @@ module nsk_sc_fwd
   // Status
   // ===========================================================================
 
+  // Counts are of requests, one per completion taken by the merger
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       stat.sc_timeout   <= 1'b0;
       stat.sc_link_down <= 1'b0;
       stat.sc_reject    <= 1'b0;
     end else begin
-      stat.sc_timeout <= |timeout_pulse;
-      stat.sc_link_down <= |(dn_rx.lost & port_busy_mask());
+      stat.sc_timeout   <= done_timeout;
+      stat.sc_link_down <= done_link_down;
       stat.sc_reject    <= reject;
     end
   end
 
-  function automatic logic [NUM_PORTS-1:0] port_busy_mask();
-    logic [NUM_PORTS-1:0] mask;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      mask[p] = (port_out[p] != '0);
-    end
-    return mask;
-  endfunction
-
   // Unused inputs of this unit
   logic unused;
-  assign unused = ^{ftime.sel, up_rx.sof, dn_rx.sof, dn_rx.eof, dn_rx.crc_ok};
+  assign unused = ^{ftime.sel, up_rx.sof, dn_rx.sof, dn_rx.eof, dn_rx.crc_ok, upset};
 
 endmodule

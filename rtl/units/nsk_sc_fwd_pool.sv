@@ -9,25 +9,29 @@ module nsk_sc_fwd_pool
     parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS,
     parameter int IDX_W       = 4,
     parameter int WORDS_W     = 5,
-    parameter int COUNT_W     = 5
+    parameter int COUNT_W     = 5,
+    parameter int TIMER_W     = 20
 ) (
     input  logic                               clk_core,
     input  logic                               rst_core_n,
     input  logic                               new_valid,
     input  sc_req_t                            new_req,
+    input  logic               [  TIMER_W-1:0] sc_timeout,
     input  logic               [NUM_PORTS-1:0] lane_up,
     input  logic               [NUM_PORTS-1:0] port_active,
     input  logic               [NUM_PORTS-1:0] port_ready,
     input  logic               [NUM_PORTS-1:0] port_fail,
     input  logic               [NUM_PORTS-1:0] fail_timeout,
-    input  logic               [    GEN_W-1:0] port_gen    [NUM_PORTS],
+    input  logic               [    GEN_W-1:0] port_gen      [NUM_PORTS],
     input  logic               [NUM_PORTS-1:0] reset_start,
-    input  logic               [    IDX_W-1:0] ser_idx     [NUM_PORTS],
-    output sc_req_t                            ser_req     [NUM_PORTS],
+    input  logic               [    IDX_W-1:0] ser_idx       [NUM_PORTS],
+    output sc_req_t                            ser_req       [NUM_PORTS],
     output logic               [NUM_PORTS-1:0] admit,
     output logic               [    IDX_W-1:0] admit_idx,
-    output logic               [NUM_PORTS-1:0] reply,
     output logic               [NUM_PORTS-1:0] reply_last,
+    output logic               [NUM_PORTS-1:0] expired,
+    output logic                               done_timeout,
+    output logic                               done_link_down,
     output logic                               reject,
            nsk_sc_alloc_if.fwd                 alloc,
            nsk_inband_if.sc                    inband
@@ -263,14 +267,28 @@ module nsk_sc_fwd_pool
   logic [IDX_W-1:0] done_idx;
   logic             done_final;
 
+  logic [IDX_W-1:0] done_next;
+  logic             complete_take;
+
+  // Round robin from the entry after the last one taken, so a completion
+  // waits for at most one turn of every other entry. The index wraps by its
+  // width, which holds because REQ_POOL is a power of two.
   always_comb begin
     done_found = 1'b0;
     done_idx   = '0;
-    for (int e = POOL - 1; e >= 0; e--) begin
-      if (ent_state[e] == ENT_DONE) begin
+    for (int k = POOL - 1; k >= 0; k--) begin
+      if (ent_state[done_next+IDX_W'(k)] == ENT_DONE) begin
         done_found = 1'b1;
-        done_idx   = IDX_W'(e);
+        done_idx   = done_next + IDX_W'(k);
       end
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      done_next <= '0;
+    end else if (complete_take) begin
+      done_next <= done_idx + 1'b1;
     end
   end
 
@@ -284,8 +302,7 @@ module nsk_sc_fwd_pool
   assign alloc.complete_release = done_final ? ent_words[done_idx] - 1'b1 : '0;
   assign alloc.complete_drop    = ent_orphan[done_idx];
 
-  logic complete_take;
-  assign complete_take = done_found && alloc.complete_ready;
+  assign complete_take          = done_found && alloc.complete_ready;
 
   // ===========================================================================
   // Tag lookup of a staged reply
@@ -312,6 +329,45 @@ module nsk_sc_fwd_pool
   // A last word still marked as more is closed here, so the parent frees its tag
   assign alloc.lookup_up_status = (lookup_last && alloc.lookup_status == ST_OK_MORE)
                                   ? ST_OK : alloc.lookup_status;
+
+  // ===========================================================================
+  // Request ages
+  // ===========================================================================
+
+  // Each request outstanding on a port has its own age, so a request that the
+  // far end dropped still times out while the port answers later ones.
+  logic [TIMER_W-1:0] ent_age     [POOL];
+  logic [   POOL-1:0] ent_expired;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      for (int e = 0; e < POOL; e++) begin
+        ent_age[e] <= '0;
+      end
+      ent_expired <= '0;
+    end else begin
+      for (int e = 0; e < POOL; e++) begin
+        if (ent_state[e] != ENT_SENT) begin
+          ent_age[e] <= '0;
+        end else if (ent_age[e] != '1) begin
+          ent_age[e] <= ent_age[e] + 1'b1;
+        end
+        ent_expired[e] <= (sc_timeout != '0) && ent_state[e] == ENT_SENT
+                          && ent_age[e] >= sc_timeout;
+      end
+    end
+  end
+
+  // The expiry flag is one cycle old, so it counts only while the entry is
+  // still outstanding
+  always_comb begin
+    expired = '0;
+    for (int e = 0; e < POOL; e++) begin
+      if (ent_expired[e] && ent_state[e] == ENT_SENT && 32'(ent_hop0[e]) < NUM_PORTS) begin
+        expired[PORT_W'(ent_hop0[e])] = 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Pool update
@@ -456,11 +512,12 @@ module nsk_sc_fwd_pool
   assign reject = (new_valid && !new_accept)
                   || (action_go && !head_orphan && action == ACT_COMPLETE);
   assign alloc.reset_start = reset_start;
+  assign done_timeout = complete_take && ent_status[done_idx] == ST_TIMEOUT;
+  assign done_link_down = complete_take && ent_status[done_idx] == ST_LINK_DOWN;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign admit[p] = action_go && !head_orphan && action == ACT_FORWARD && 32'(head_port) == p;
-    assign reply[p] = alloc.lookup_hit && 32'(alloc.lookup_port) == p;
-    assign reply_last[p] = reply[p] && lookup_last;
+    assign reply_last[p] = alloc.lookup_hit && lookup_last && 32'(alloc.lookup_port) == p;
 
     assign ser_req[p] = '{
             hop0: ent_hop0[ser_idx[p]],

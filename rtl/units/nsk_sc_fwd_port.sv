@@ -21,8 +21,8 @@ module nsk_sc_fwd_port
     input  logic                     reset_id,
     input  logic                     admit,
     input  logic       [  IDX_W-1:0] admit_idx,
-    input  logic                     reply,
     input  logic                     reply_last,
+    input  logic                     expired,
     input  sc_req_t                  ser_req,
     input  logic                     taken,
     output logic       [  IDX_W-1:0] ser_idx,
@@ -32,76 +32,91 @@ module nsk_sc_fwd_port
     output logic                     ready,
     output logic                     fail,
     output logic                     fail_timeout,
-    output logic                     timeout,
     output logic                     reset_start,
     output logic                     offer_valid,
-    output dn_shared_t               offer_frame
+    output dn_shared_t               offer_frame,
+    output logic                     upset
 );
 
   logic [TIMER_W-1:0] timer;
   logic [        1:0] ser_frame;
   logic               rst_send;
   logic               sent_id;
+  logic [  GEN_W-1:0] gen_next;
+  logic               rst_send_next;
+  logic               sent_id_next;
   logic               timer_run;
   logic               timer_expired;
   logic [COUNT_W-1:0] quota_used;
+  logic               timeout;
 
   // ===========================================================================
   // Failure and readiness
   // ===========================================================================
 
   assign quota_used = (quota == '0) ? COUNT_W'(1) : quota;
-  assign timer_run = (sc_timeout != '0) && (outstanding != '0 || reset_busy);
+  assign timer_run = (sc_timeout != '0) && reset_busy;
   assign timer_expired = timer_run && (timer >= sc_timeout);
 
   // A lost reply fails the port like a link loss, because the words of a
   // block read that follow it would take the wrong places. A relock fails it
   // too, because the credit reset makes the far end drop its requests.
-  assign fail = lane_lost || lane_relock || reply_lost || (timer_expired && outstanding != '0);
+  assign fail = lane_lost || lane_relock || reply_lost || expired;
   assign fail_timeout = !lane_lost && !lane_relock && !reply_lost;
   assign ready = lane_up && !reset_busy && !ser_busy && !fail && (outstanding < quota_used);
-  assign timeout = timer_expired && outstanding != '0 && fail_timeout;
+  assign timeout = expired && fail_timeout;
   assign reset_start = lane_relock || reply_lost || timeout;
 
   // ===========================================================================
   // Link state
   // ===========================================================================
 
+  always_comb begin
+    gen_next      = fail ? gen + 1'b1 : gen;
+    sent_id_next  = reset_id;
+    rst_send_next = rst_send;
+    if (reset_start || timer_expired || (reset_busy && reset_id != sent_id && !rst_send)) begin
+      rst_send_next = 1'b1;
+    end else if (taken && rst_send) begin
+      rst_send_next = 1'b0;
+    end
+  end
+
+  // Generation and CREDIT_RESET state steer the link, so they are held in
+  // three copies. The timer is not, because an upset only moves a repeat.
+  nsk_tmr_reg #(
+      .WIDTH      (GEN_W + 2),
+      .RESET_VALUE({{GEN_W{1'b0}}, 1'b0, 1'b1})
+  ) u_link_state (
+      .clk     (clk_core),
+      .rst_n   (rst_core_n),
+      .load    (1'b1),
+      .d       ({gen_next, rst_send_next, sent_id_next}),
+      .q       ({gen, rst_send, sent_id}),
+      .mismatch(upset)
+  );
+
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      gen         <= '0;
       outstanding <= '0;
       timer       <= '0;
       ser_busy    <= 1'b0;
       ser_idx     <= '0;
       ser_frame   <= '0;
-      rst_send    <= 1'b0;
-      sent_id     <= 1'b1;
     end else begin
 
-      // Outstanding requests and generation
+      // Outstanding requests
       if (fail) begin
         outstanding <= '0;
-        gen         <= gen + 1'b1;
       end else begin
         outstanding <= outstanding + COUNT_W'(admit) - COUNT_W'(reply_last);
       end
 
-      // Timer
-      if (!timer_run || timer_expired || admit || reply || reset_start) begin
+      // Credit reset timer
+      if (!timer_run || timer_expired || reset_start) begin
         timer <= '0;
       end else begin
         timer <= timer + 1'b1;
-      end
-
-      // CREDIT_RESET to send, again on every expiry and new identifier
-      // during the reset
-      sent_id <= reset_id;
-      if (reset_start || (timer_expired && outstanding == '0)
-          || (reset_busy && reset_id != sent_id && !rst_send)) begin
-        rst_send <= 1'b1;
-      end else if (taken && rst_send) begin
-        rst_send <= 1'b0;
       end
 
       // Serializer, head then body 0 then body 1
