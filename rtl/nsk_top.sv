@@ -365,8 +365,6 @@ module nsk_top
   // own triplicated state. The time and domain pulses come from their units.
   assign stat.lane_upset           = '0;
   assign stat.lane_upset_fatal     = '0;
-  assign stat.sc_fwd_upset         = '0;
-  assign stat.sc_fwd_upset_fatal   = '0;
   assign stat.sc_merge_upset       = '0;
   assign stat.sc_merge_upset_fatal = '0;
   assign stat.cal_upset            = 1'b0;

@@ -104,7 +104,6 @@ module nsk_sc_fwd
   logic    [NUM_PORTS-1:0] expired;
   logic                    done_timeout;
   logic                    done_link_down;
-  logic    [NUM_PORTS-1:0] upset;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
@@ -181,7 +180,8 @@ module nsk_sc_fwd
         .reset_start (reset_start[p]),
         .offer_valid (scdn.valid[p]),
         .offer_frame (scdn.frame[p]),
-        .upset       (upset[p])
+        .upset       (stat.sc_fwd_upset[p]),
+        .upset_fatal (stat.sc_fwd_upset_fatal[p])
     );
   end
 
@@ -204,6 +204,6 @@ module nsk_sc_fwd
 
   // Unused inputs of this unit
   logic unused;
-  assign unused = ^{ftime.sel, up_rx.sof, dn_rx.sof, dn_rx.eof, dn_rx.crc_ok, upset};
+  assign unused = ^{ftime.sel, up_rx.sof, dn_rx.sof, dn_rx.eof, dn_rx.crc_ok};
 
 endmodule

@@ -35,7 +35,8 @@ module nsk_sc_fwd_port
     output logic                     reset_start,
     output logic                     offer_valid,
     output dn_shared_t               offer_frame,
-    output logic                     upset
+    output logic                     upset,
+    output logic                     upset_fatal
 );
 
   logic [TIMER_W-1:0] timer;
@@ -88,12 +89,13 @@ module nsk_sc_fwd_port
       .WIDTH      (GEN_W + 2),
       .RESET_VALUE({{GEN_W{1'b0}}, 1'b0, 1'b1})
   ) u_link_state (
-      .clk     (clk_core),
-      .rst_n   (rst_core_n),
-      .load    (1'b1),
-      .d       ({gen_next, rst_send_next, sent_id_next}),
-      .q       ({gen, rst_send, sent_id}),
-      .mismatch(upset)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            ({gen_next, rst_send_next, sent_id_next}),
+      .q            ({gen, rst_send, sent_id}),
+      .mismatch     (upset),
+      .uncorrectable(upset_fatal)
   );
 
   always_ff @(posedge clk_core) begin
