@@ -125,6 +125,7 @@ module nsk_sc_tb;
   bit ep_silent                                                           [NUM_PORTS];
   bit ep_no_flush                                                         [NUM_PORTS];
   int ep_extra_delay                                                      [NUM_PORTS];
+  int ep_drop                                                             [NUM_PORTS];
 
   function automatic bit chance_ppm(int ppm);
     return ppm > 0 && ($urandom % 1_000_000) < ppm;
@@ -272,7 +273,11 @@ module nsk_sc_tb;
           r.next_word   = 0;
           r.ready_frame = frame_no + 64'($urandom % (ep_delay_max + 1))
                           + 64'(ep_extra_delay[p]);
-          ep_pend[p].push_back(r);
+          if (ep_drop[p] > 0) begin
+            ep_drop[p]--;
+          end else begin
+            ep_pend[p].push_back(r);
+          end
         end else begin
           ep_asm[p] = 0;
         end
@@ -392,6 +397,7 @@ module nsk_sc_tb;
   int                          parent_done = 0;
   int                          hub_stale = 0;
   int                          hub_timeouts = 0;
+  longint unsigned             first_timeout_frame = 0;
   int                          parent_stale = 0;
   int                          dom_replies             [NUM_DOMAINS];
   longint unsigned             lat_hist                [          $];
@@ -564,7 +570,10 @@ module nsk_sc_tb;
 
   always @(posedge clk_core) begin
     if (rst_core_n && stat.sc_stale_reply) hub_stale++;
-    if (rst_core_n && stat.sc_timeout) hub_timeouts++;
+    if (rst_core_n && stat.sc_timeout) begin
+      if (hub_timeouts == 0) first_timeout_frame = frame_no;
+      hub_timeouts++;
+    end
   end
 
   // Replies taken from the merger
@@ -644,6 +653,7 @@ module nsk_sc_tb;
       ep_silent[p]       = 1'b0;
       ep_no_flush[p]     = 1'b0;
       ep_extra_delay[p]  = 0;
+      ep_drop[p]         = 0;
       lane_up[p]         = 1'b1;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin

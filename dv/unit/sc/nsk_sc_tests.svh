@@ -105,6 +105,34 @@ task automatic test_timeout_late();
   if (hub_timeouts != 1) fail($sformatf("%0d timeouts, want 1", hub_timeouts));
 endtask
 
+// A request dropped by the far end times out by its own age while the port
+// keeps answering later requests
+task automatic test_timeout_drop();
+  int              t;
+  longint unsigned start;
+  cfg.glb.sc_timeout   = 20'd600;
+  ep_drop[2]           = 1;
+  t                    = issue(0, 2, OP_READ, 32'h3000);
+  start                = frame_no;
+  ptag[t].expect_final = ST_TIMEOUT;
+  ptag[t].expect_data  = 1'b0;
+  for (int i = 0; i < 40; i++) begin
+    int u;
+    frames(10);
+    u = issue(1, 2, OP_READ, 32'h3100 + 32'(16 * i));
+    if (u >= 0) ptag[u].any_final = 1'b1;
+  end
+  drain(2000, "timeout_drop");
+  if (hub_timeouts == 0) begin
+    fail("dropped request never timed out");
+  end else if (first_timeout_frame - start > 64'(600 / 2 + 40)) begin
+    fail($sformatf(
+         "first timeout %0d frames after the request, timeout 300 frames",
+         first_timeout_frame - start
+         ));
+  end
+endtask
+
 task automatic test_link_loss();
   ep_extra_delay[1] = 200;
   for (int i = 0; i < 6; i++) issue_wait(i % NUM_DOMAINS, 1, OP_READ, 32'h100 + 32'(4 * i));
@@ -335,6 +363,7 @@ task automatic run_test(string name);
     "block":          test_block();
     "errors":         test_errors();
     "timeout_late":   test_timeout_late();
+    "timeout_drop":   test_timeout_drop();
     "link_loss":      test_link_loss();
     "crc":            test_crc();
     "reset":          test_reset();

@@ -41,6 +41,7 @@ tests=(
   "small block 1"
   "small errors 1"
   "small timeout_late 1"
+  "small timeout_drop 1"
   "small link_loss 1"
   "small crc 1"
   "small crc 2"
