@@ -370,9 +370,10 @@ ahead of it.
 7.3 Completion bound
 --------------------
 
-Every admitted request ends exactly once, by the reply of the far end, by
-ST_TIMEOUT or by ST_LINK_DOWN. Its final reply is written into the reply
-buffer at most ``glb.sc_timeout`` + 40 core cycles after its admission. The
+While ``glb.sc_timeout`` is not 0, every admitted request ends exactly once,
+by the reply of the far end, by ST_TIMEOUT or by ST_LINK_DOWN. Its final reply
+is written into the reply buffer at most ``glb.sc_timeout`` + 40 core cycles
+after its admission. The
 bound is made of three cycles from the expiry to the completion, and at most
 two cycles for each of the 16 pool entries, because completions are taken
 one at a time and give way to the reader every second cycle (Section 4.3).
