@@ -388,15 +388,6 @@ module nsk_top
   );
 
   // ===========================================================================
-  // Upset pulses not yet driven by their units
-  // ===========================================================================
-
-  // Tied low until the forwarder drives its own triplicated state. The other
-  // pulses come from their units.
-  assign stat.sc_fwd_upset         = '0;
-  assign stat.sc_fwd_upset_fatal   = '0;
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
 

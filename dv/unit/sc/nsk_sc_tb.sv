@@ -125,6 +125,7 @@ module nsk_sc_tb;
   bit ep_silent                                                           [NUM_PORTS];
   bit ep_no_flush                                                         [NUM_PORTS];
   int ep_extra_delay                                                      [NUM_PORTS];
+  int ep_drop                                                             [NUM_PORTS];
   int ep_lose_heads                                                       [NUM_PORTS];
   int ep_lose_bodies                                                      [NUM_PORTS];
 
@@ -274,7 +275,11 @@ module nsk_sc_tb;
           r.next_word   = 0;
           r.ready_frame = frame_no + 64'($urandom % (ep_delay_max + 1))
                           + 64'(ep_extra_delay[p]);
-          ep_pend[p].push_back(r);
+          if (ep_drop[p] > 0) begin
+            ep_drop[p]--;
+          end else begin
+            ep_pend[p].push_back(r);
+          end
         end else begin
           ep_asm[p] = 0;
         end
@@ -406,6 +411,7 @@ module nsk_sc_tb;
   sc_status_e                  final_status            [   NUM_TAGS];
   int                          hub_stale = 0;
   int                          hub_timeouts = 0;
+  longint unsigned             first_timeout_frame = 0;
   int                          parent_stale = 0;
   int                          dom_replies             [NUM_DOMAINS];
   longint unsigned             lat_hist                [          $];
@@ -579,7 +585,10 @@ module nsk_sc_tb;
 
   always @(posedge clk_core) begin
     if (rst_core_n && stat.sc_stale_reply) hub_stale++;
-    if (rst_core_n && stat.sc_timeout) hub_timeouts++;
+    if (rst_core_n && stat.sc_timeout) begin
+      if (hub_timeouts == 0) first_timeout_frame = frame_no;
+      hub_timeouts++;
+    end
   end
 
   // Replies taken from the merger
@@ -659,6 +668,7 @@ module nsk_sc_tb;
       ep_silent[p]       = 1'b0;
       ep_no_flush[p]     = 1'b0;
       ep_extra_delay[p]  = 0;
+      ep_drop[p]         = 0;
       ep_lose_heads[p]   = 0;
       ep_lose_bodies[p]  = 0;
       lane_up[p]         = 1'b1;

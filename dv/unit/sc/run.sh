@@ -25,6 +25,9 @@ sources=(
   rtl/if/nsk_inband_if.sv
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
+  rtl/lib/nsk_tmr_reg.sv
+  rtl/units/nsk_sc_fwd_pool.sv
+  rtl/units/nsk_sc_fwd_port.sv
   rtl/units/nsk_sc_fwd.sv
   rtl/units/nsk_sc_merge_rx.sv
   rtl/units/nsk_sc_merge_acct.sv
@@ -42,6 +45,7 @@ tests=(
   "small block 1"
   "small errors 1"
   "small timeout_late 1"
+  "small timeout_drop 1"
   "small link_loss 1"
   "small crc 1"
   "small crc 2"
