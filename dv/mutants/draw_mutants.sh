@@ -8,7 +8,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 count=${1:-30}
 seed=${2:-nsukka}
-half=$((count / 2))
+control=${3:-$((count / 2))}
 
 # Candidate lines of every unit, tagged control or data
 python3 dv/mutants/mutate.py candidates rtl/units/*.sv > /tmp/nsk_mutant_candidates.tsv
@@ -26,9 +26,11 @@ draw() {
 if [ ! -s "$table" ]; then
   printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
 fi
-next=$(( $(wc -l < "$table") ))
+# Ids continue after the highest one, because rows whose line is gone leave
+# the table and their ids are not reused
+next=$(awk -F'\t' 'NR > 1 {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 1}' "$table")
 
-{ draw control "$half"; draw data "$((count - half))"; } | while IFS=$'\t' read -r kind file line; do
+{ draw control "$control"; draw data "$((count - control))"; } | while IFS=$'\t' read -r kind file line; do
   unit=$(basename "$file" .sv)
   unit=$(awk -v f="$unit" '$1 != "#" && index(f, $1) == 1 {print $1; exit}' dv/mutants/unit_tests.txt)
   test=$(awk -v u="$unit" '$1 == u {print $2}' dv/mutants/unit_tests.txt)
