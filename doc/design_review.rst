@@ -171,7 +171,8 @@ The cases of the second review are listed in the table below.
        burst of a whole window leaves the far end without credit and ends in
        a timeout (``doc/slow_control.rst`` Section 5.2)
      - ``make model`` (message model with block reads and three lost
-       frames), ``reply_burst``, ``reply_burst_up``
+       frames), ``sc_unit`` ``reply_burst``, ``top_sc_lost_burst``,
+       ``top_sc_lost_large`` (known failure, not yet run on this path)
    * - R-8
      - With pacing at 100 m, two flood replies loaded into the reply and send
        registers stood in front of another domain's reply for a pace each,
@@ -282,8 +283,10 @@ by rejecting it.
        the port keep restarting the port timer, and sixteen such losses fill
        the pool
      - High
-     - Open. It belongs to the forwarder's timer and is not fixed here
-     - none yet
+     - Each pool entry keeps its own age from admission, and the port fails
+       with ST_TIMEOUT when any of its requests reaches ``sc_timeout``
+       (``doc/slow_control.rst`` Section 7)
+     - ``sc_unit`` ``timeout_drop``, ``top_sc_timeout``
    * - F12
      - The pace table did not follow ceil(L / 8) of its own loops
      - Low

@@ -243,7 +243,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        to every port and an equalization update on port 0, with
        ``POS_LIMIT``, trunk masks, broadcast accept and thresholds away from
        their reset values. At 24 random times one bit of one copy of a
-       random voted register is flipped through the hook of Section 9, in
+       random voted register is flipped through the hook of Section 10, in
        the register block, the time unit or a domain controller. Each
        upset must raise ``VOTE_REPAIRS`` by exactly one, leave
        ``VOTE_FATALS`` alone and set its group bit in ``UPSET_STATUS`` and
@@ -398,8 +398,11 @@ line, branch and user coverage and runs the tests of
 ``dv/coverage_tests.txt``, two at a time (``COV_JOBS``). It prints the line
 and branch figures of every RTL file, then every covergroup bin with its
 count. The run fails when lines or branches are below 90%, when a test leaves
-no data, when an illegal bin is hit, or when a bin is unhit and not listed in
-``dv/cov_exclusions.txt`` with a reason. Checker and covergroup files are not
+no data, when an illegal bin is hit, or when a bin is unhit and listed neither
+in ``dv/cov_exclusions.txt`` (bins not wanted) nor in
+``dv/cov_known_unhit.txt`` (wanted bins that no test hits yet, each with the
+test that would hit it), in both cases with a reason. Known unhit bins are
+printed as ``KNOWN UNHIT`` and are listed in ``doc/known_issues.rst``. Checker and covergroup files are not
 counted in the line and branch figures.
 
 6 Figures
@@ -528,7 +531,7 @@ stood while this plan was written. The results are listed below.
        and 47 to 50 frames (20.9 m uplink, pace 2). Seed 2 is at the limit
        of 8
 
-5.4 Coverage Results
+7.1 Coverage Results
 --------------------
 
 ``make coverage`` was last run on the small build, on the RTL as it stood
@@ -623,19 +626,19 @@ bookkeeping of the merger.
 
 The following parts of the plan do not exist yet:
 
-* the description of the calibration, reset and slow-control error tests
-  in ``dv/tests/top_cal`` and ``dv/tests/top_sc`` (DR-3, DR-4, DR-6, R-2 and
-  R-6), which use the same model and bench and are listed in
-  ``dv/tests.list``. Those that fail are listed in ``doc/known_issues.rst``;
+* the description of the calibration and reset tests in
+  ``dv/tests/top_cal`` (DR-3, DR-4, R-2), which use the same model and bench
+  and are listed in ``dv/tests.list``. Those that fail are listed in
+  ``doc/known_issues.rst``;
 * make targets that collect every figure. ``make latency``,
-  ``make latency_large`` and ``make cal_spread`` print theirs, the others
-  are read from the test logs.
+  ``make latency_large``, ``make flood_sweep`` and ``make cal_spread`` print
+  theirs, the others are read from the test logs.
 
-9 Upset Injection
-==========
+10 Upset Injection
+==================
 
-9.1 Registry
-------------
+10.1 Registry
+-------------
 
 Every ``nsk_tmr_reg`` instance has the checker ``nsk_tmr_reg_chk`` bound to
 it as ``u_tmr_chk`` through ``rtl/nsk_chk.f``, so the hook exists in every
@@ -686,8 +689,8 @@ receive lane (``u_state`` in ``nsk_rx_lane``), the state of ``nsk_time``
 high and are reached the same way. Other units that triplicate their state machines with
 ``nsk_tmr_reg`` join the registry without any change to the hook.
 
-9.2 Timing
-----------
+10.2 Timing
+-----------
 
 Every flip queued for a register is applied at the first falling edge of
 that register's clock after the call, all together. Two copies are upset in
@@ -726,8 +729,8 @@ counted only once that unit drives its upset pulses, which are tied low in
 ``nsk_top`` for the lanes, calibration and slow-control units. The time and
 domain pulses are connected.
 
-9.3 Assertions
---------------
+10.3 Assertions
+---------------
 
 The checker asserts that a difference between the copies is gone at the next
 rising edge unless the hook injected again in between, and that after a
@@ -736,11 +739,11 @@ second assertion is not checked in the cycle after an event that changed two
 or three copies. A test that forces a copy itself in two consecutive cycles
 breaks the first assertion.
 =======
-9 Slow-Control Tests
-====================
+11 Slow-Control Tests
+=====================
 
-9.1 Bench
----------
+11.1 Bench
+----------
 
 The slow-control tests in ``dv/tests/top_sc`` share the base class
 ``nsk_sc_base``. Requests are sent through the parent model, and replies are
@@ -786,8 +789,8 @@ reply may follow. The parent's own view is then checked separately. Every
 request must be completed once, and every word it took must be the word sent
 for that place of the request.
 
-9.2 Tests
----------
+11.2 Tests
+----------
 
 The slow-control tests are listed below. Each is run with
 ``dv/tb/run.sh [--large] <test> <seed> [plusargs]``.
@@ -845,8 +848,8 @@ CI runs ``top_sc_flood`` on seed 1 at 20 m, 50 m and 73.5 m as
 ``top_sc_flood_20m``, ``top_sc_flood_50m`` and ``top_sc_flood_73m``, besides
 the 1 m and 100 m cases above.
 
-9.3 Flood Sweep
----------------
+11.3 Flood Sweep
+----------------
 
 ``make flood_sweep`` runs ``top_sc_flood`` one run at a time, on seeds 1 to 5
 at uplink lengths of 1, 20, 50, 73.5 and 100 m on the small build and at
@@ -965,8 +968,8 @@ testbench build did not finish in the time available. In the runs at 50 m,
 upstream receive lane also reported ``a_slip_settles`` at 298 us to 545 us.
 It is not a slow-control check, and its cause has not been analysed.
 
-9.4 Results
------------
+11.4 Results
+------------
 
 The slow-control tests were run on seed 1 with the reply path of the
 modulo-8 sequence (merged from the merger redesign) and the forwarder as it
@@ -1010,8 +1013,8 @@ below.
      - pass, pass, fail
      - Rise 3, 5 and 17 frames with ``REPLY_PACE`` 2, 3 and 7
 
-9.5 Readings of the Specification
----------------------------------
+11.5 Readings of the Specification
+----------------------------------
 
 The tests rest on the readings below where slow control leaves room.
 
@@ -1033,10 +1036,10 @@ The tests rest on the readings below where slow control leaves room.
        measures to ``up_tx_word`` on a quiet hub and allows 64 cycles for
        assembly, admission, the reader and the lane
 
-10 Continuous Integration
+12 Continuous Integration
 =========================
 
-10.1 Stages
+12.1 Stages
 -----------
 
 ``.ci/run`` installs what it needs, checks that every tool is present and
@@ -1087,7 +1090,7 @@ CPU time of every test is printed by ``dv/run_tests.sh`` beside its wall
 time, and the total at the end, with the build counted in the first test
 that needs it.
 
-10.2 Time on Two Cores
+12.2 Time on Two Cores
 ----------------------
 
 A run of the previous ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
