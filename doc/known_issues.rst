@@ -8,7 +8,8 @@ Known Issues
 Every missed target, failing test, unproven property and feature not yet
 built is listed below with its reason. Tests named here that fail are listed
 in ``dv/known_failures.txt``, so they run in every landing but do not stop
-it.
+it. Cover-point bins that no test hits yet are listed in
+``dv/cov_known_unhit.txt`` in the same way.
 
 1.1 Targets Missed
 ------------------
@@ -23,38 +24,92 @@ the best figure measured and the command that measured it.
    * - Target
      - Best figure
      - Reason and state
-   * - Small build within 40,000 standard cells, macros excluded
-     - 124,376 cells (``syn/synth.sh small``)
-     - Measured before the per-lane area cuts (receive lane 1,555 to 997
-       generic gates, transmit lane 2,685 to 1,747, lane counters narrowed to
-       8 bits). The transmit lanes (12 x about 1,750 gates plus buffer
-       logic), the receive lanes, the per-lane counters of the register block
-       and the calibration engine dominate. The per-port reply staging of the
-       large build alone is about 16,000 flops. Not met after two rounds of
-       cuts.
-   * - ``make pnr`` of the small build
-     - Global placement reached by hand with a 2,400 um die
-     - ``syn/pnr.sh`` stops at the cell budget check, as designed. Clock tree
+   * - A flooding domain raises another domain's 99th-percentile reply
+       latency by at most 8 frames, uplinks of 1 m to 100 m
+     - 11 frames at 100 m, 8 at 73.5 m, 2 at 1 m, seed 1
+       (``top_sc_uplink_long``, ``top_fair +flood=1``,
+       ``top_sc_uplink_short``)
+     - The stage that grows is the upstream sender's wait for credit and
+       pace. The 8-entry uplink window carries at most 8 replies per credit
+       loop (about 49 frames at 100 m), so the pace is ceil(loop / 8) frames.
+       Pacing (two attempts), per-domain credit shares (rejected in review,
+       ``doc/design_review.rst`` F1 to F4) and late binding of the next reply
+       (16 to 11 frames at 100 m) do not close it. Closing it needs an uplink
+       window of about 25 entries, which needs a wider credit count and
+       sequence field than the frames carry. Over five seeds the sweep before
+       late binding gave worst rises of 5, 7, 14, 17 and 23 frames at 1, 20,
+       50, 73.5 and 100 m (``make flood_sweep``); ``top_sc_flood_50m`` and
+       ``top_sc_flood_73m`` are listed as known failures.
+   * - ``make pnr`` of the small build, whole
+     - Stopped at macro placement (attempt 1), in global placement when the
+       session ended (attempt 2)
+     - Synthesis gives 264,432 cells (124,457 without ABC buffers, 17,497
+       flops, 13 macros). At 1800 x 1800 um the macro placer found no room
+       (``MPL-0065``); the die is now 2400 x 2400 um. No routed, DRC or
+       slack figure exists (``syn/README.rst`` Section 7).
+   * - ``make pnr_reduced`` (three ports, same configuration and SDC)
+     - Global placement reached
+     - 58,561 cells without ABC buffers, 5 macros placed. Clock tree
        synthesis and routing were not reached.
    * - No negative setup or hold slack at the slow and fast corners
-     - -60.3 ns (slow), -20.1 ns (fast) before placement
-     - Dominated by the frame phase register, which drives 1,210 loads through
-       one unbuffered net before placement. Timing after placement has not
-       been measured.
+     - -4.09 ns slow, +2.23 ns fast on the reduced build after gain
+       buffering (``syn/time_buffered.sh``)
+     - The one failing path is the search for the first free reply cell in
+       ``nsk_sc_merge`` (262 cells, a ripple chain), worse in the large
+       build. It needs a search tree or a free cell found one cycle ahead.
+       The frame-phase fanout is fixed by a phase register per transmit
+       lane. The small build after gain buffering and the large build have
+       not been timed.
    * - ``make synth`` of the large build
-     - Not measured
-     - The last run failed on a 21,504-bit inferred memory of the reply
-       staging. Each port now has its own store of at most 336 bits, but
-       synthesis has not been run again.
-   * - A flooding domain raises another domain's 99th-percentile reply
-       latency by at most 8 frames
-     - 16 frames on a 100 m uplink (``top_sc_uplink_long``)
-     - Met with 8 frames on a 73.5 m uplink and 3 frames on a 20.9 m uplink
-       (``top_fair +flood=1``) and 5 frames on a 1 m uplink
-       (``top_sc_uplink_short``), with ``REPLY_PACE`` set from the uplink
-       loop. The pacing of a 100 m uplink is not yet enough.
+     - Not completed
+     - The run passed the memory check that stopped the previous one and was
+       still in Yosys optimization after 100 minutes when it was stopped.
+   * - Hub latency over 200 relocks per port, large build
+     - 70 of 200 relocks, latency 16 on every frame (``make latency_large``)
+     - The run was stopped at 70 relocks on a loaded machine. A full run
+       takes several hours.
 
-1.2 Proofs
+1.2 Failing Tests
+-----------------
+
+The tests in ``dv/known_failures.txt`` are listed below.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Reason
+   * - ``top_eq_traffic``
+     - A fine-code change of 200 steps (9.8 ns) on port 1 moves the arrival
+       of the port's upstream words by the same amount, because the
+       endpoint launches from its received clock. The port's receive lane
+       leaves ``LANE_UP`` and takes about 93 us to relock, so requests in
+       that time are answered ``ST_PORT_DOWN``. The fix lies in the
+       transmit or receive lane (smaller fine-code steps, a capture path
+       that follows the port's own scheduled change, or a specification
+       that calls such a change disruptive).
+   * - ``top_sc_uplink_long``, ``top_sc_flood_50m``, ``top_sc_flood_73m``
+     - The flood limit above.
+   * - ``top_sc_lost_large``
+     - Written for the modulo-8 reply path but not yet run on it on the large
+       build. On the previous modulo-4 path it showed block-read words from
+       the wrong address after four lost replies, the defect that the
+       modulo-8 sequence removes. ``top_sc_lost_burst`` passes on the small
+       build.
+   * - ``top_upset``, ``top_upset_double``
+     - Written from the upset-injection section of ``doc/verification.rst``
+       but not run before landing. They flip only register-block, time and
+       domain registers.
+   * - ``top_isolation_sc``, ``top_isolation_large``
+     - Not run with ``+babbler_sc=1``. ``top_isolation`` passes on the large
+       build without it.
+   * - ``top_reset_inband``
+     - Its last run failed on two testbench faults (a capped frame queue hid
+       new requests, and replies were checked with requests in flight). Both
+       are corrected and the test has not been rerun.
+
+1.3 Proofs
 ----------
 
 The state of the required proofs is given below.
@@ -67,15 +122,22 @@ The state of the required proofs is given below.
      - State
    * - Arbiter bounded wait, 4 domains
      - Proved by k-induction (``make formal``)
+   * - Alignment invariant to bitslip
+     - Bounded at depth 80 for one lane, every bit offset and both capture
+       paths (``formal/rx``). A bitslip may jump to any bit in the proof, and
+       depth 80 covers one lock attempt from any offset plus one more, not a
+       full search of 79 one-bit slips. Phases from 3T/4 up are checked by
+       the simulation twin only. The unbounded run did not converge in 20
+       minutes.
    * - Reply buffer loses and duplicates nothing and keeps every reserved
        minimum, 4 ports
-     - Bounded proof to depth 9 (``formal/sc/nsk_sc.sby bmc``, about three
-       minutes). The unbounded ``prove`` task did not finish and is not run.
-   * - Alignment invariant to bitslip, 4 ports
-     - Not written. The receive-lane unit test sweeps all 80 word-boundary
-       offsets on two fibers and checks identical latency instead.
+     - Bounded proof to depth 9 (``formal/sc/nsk_sc.sby bmc``), with no
+       argument that this depth covers the longest sequence through the
+       buffer. k-induction at depth 10 did not finish in 7 minutes. That an
+       admitted reply never waits for a cell rests on assertions in
+       simulation, and the staging overflow check is left out of the proof.
 
-1.3 Design Limitations
+1.4 Design Limitations
 ----------------------
 
 The limitations below are known in the design as it stands.
@@ -86,25 +148,19 @@ The limitations below are known in the design as it stands.
 
    * - Item
      - Reason
-   * - Four or more replies lost in a row on one port
-     - The 2-bit reply sequence number cannot show the gap, so the lost
-       credits are found only by the reply timeout, and a block read can then
-       return words in the wrong place. This is data corruption in that case
-       and must be removed before a release (``doc/slow_control.rst``).
-   * - Link tags are request-pool indices
-     - The forwarder keeps no per-port slot table and pre-writes no cell at
-       admission. A reply cell is taken from a free map when the reply is
-       written, against the reservation made at admission. The architecture
-       describes a per-port slot table and a pre-write.
-   * - Silent port and its counters
-     - Reads of a silent port get no timeout reply within 12,000 cycles, and
-       ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` rise once per event, while
-       ``doc/registers.rst`` says they count completed requests
-       (``top_sc_timeout``).
-   * - Reads around an equalization update
-     - In ``top_eq_traffic`` reads to a port whose equalization is being
-       updated are answered with ``ST_PORT_DOWN``. Every command around the
-       updates matches the reference model. The cause has not been analysed.
+   * - State not triplicated
+     - The receive capture-path selection, the transmit lane's applied
+       settings and the calibration per-port flags are single copies. An
+       upset there can disturb one lane or one calibration until it
+       recovers. The credit-reset repeat timer of the forwarder is single,
+       because an upset only moves a repeat.
+   * - Upset reporting
+     - Upsets of the receive-domain search are not reported while the
+       receive domain resets or in the first two core cycles after it
+       becomes active. A receive and a transmit upset of one lane in the same
+       cycle count once, and upsets of different registers in one cycle
+       count once. The same bit upset in two copies gives a wrong value
+       reported as corrected, which triple redundancy cannot tell apart.
    * - Relock time
      - A relock takes about 93 us, because the lock sequence waits for two new
        averaged phases.
@@ -112,11 +168,12 @@ The limitations below are known in the design as it stands.
      - Software must not schedule its own equalization updates on ports that
        are being calibrated. Their steps are then cancelled and reported as
        calibration errors.
-   * - Source files over the size guide
-     - ``nsk_sc_merge.sv`` (about 815 lines) and ``nsk_sc_fwd.sv`` (about 680
-       lines) are not yet split.
+   * - Area
+     - The small build has about 124,000 cells without ABC buffers before the
+       triplication of every setting and link state machine, which adds
+       several thousand flops. The per-unit table is in ``syn/README.rst``.
 
-1.4 Verification Gaps
+1.5 Verification Gaps
 ---------------------
 
 The gaps in the verification are listed below.
@@ -127,25 +184,31 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
-   * - Mutants of ``nsk_rx_lane`` and ``nsk_cal`` outside CI
-     - Their own tests pass, but M26, M28 and M30 (receive-lane reset values
-       whose effect ends before any frame is checked) and M29 (a calibration
-       port whose echo was lost stays selected) survive. Each needs a new test
-       or an equivalence proof, and the two allowed waivers are taken by M01
-       and M12. Until then these units' rows run only in ``make mutants``.
-   * - Cover points
-     - Covergroups are not written yet, so the cover points of
-       ``doc/verification.rst`` are event checks inside the tests. Line and
-       branch coverage is measured by ``make coverage``.
-   * - Flooding figure at its limit
-     - ``top_fair +flood=1`` seed 2 raises the other domain's 99th-percentile
-       reply latency by exactly 8 frames, the limit. Only two seeds were run.
-   * - Bit errors on the uplink
-     - ``top_sc_errors`` puts bit errors on every downstream link only, since
-       the parent model has no request timer.
-   * - Block-read addresses in the endpoint model
-     - The endpoint model steps block-read addresses by 1, while
-       ``doc/slow_control.rst`` gives 4 per word. The hub forwards the request
-       unchanged, so no hub check depends on it.
-   * - Large build
-     - Only the smoke test and ``top_sc`` were run on the large build.
+   * - Cover points not hit
+     - The bins of ``dv/cov_known_unhit.txt`` are hit by no test in the
+       coverage run, each listed with the test that would hit it: command
+       kinds in positions 0 and 1, APB and in-band access meeting on one
+       register, some lane transitions and relock causes, a switch to the
+       direct capture path, quota 16, a refused pool reservation,
+       ``ST_BAD_OP``, late and past timed commands and some equalization
+       steps.
+   * - Mutants of the new lane code
+     - The header search and lock logic were rewritten for triplication. The
+       two rows on them whose lines are gone (M24, M28) left the table, and
+       three rows were drawn in their place across the units. No row lies in
+       the rewritten search.
+   * - Gate-level test
+     - The synthesized small netlist leaves reset with every control output
+       known and passes a directed register and frame check in Icarus
+       (``syn/gate_sim.sh``), but no test of ``dv/tests`` has run on a
+       netlist.
+   * - Lost reply bursts
+     - Only lost reply heads on downstream ports are tested at top level.
+       Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
+       the uplink are not tested.
+   * - Flooding figure
+     - The 99th percentile is taken from about 190 samples, and one length
+       varies by several frames between seeds.
+   * - Covergroup binding
+     - The quota and timed-merge bins read internal signals of the
+       forwarder and the selector.
