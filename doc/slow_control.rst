@@ -669,6 +669,8 @@ block           Block reads of 1 to 16 words, to ports and to the hub
 errors          Bad route, disabled, fenced and unlocked ports, bad operation,
                 register access error
 timeout_late    Quota 1, reply after its timeout, next requests on the tag
+timeout_drop    A request dropped by the far end times out by its own age
+                while the port answers later requests
 link_loss       Link loss with requests outstanding, requests while down,
                 relock and credit reset
 crc             2 % frame errors on every port in both directions, then
