@@ -41,8 +41,8 @@ the best figure measured and the command that measured it.
        50, 73.5 and 100 m (``make flood_sweep``); ``top_sc_flood_50m`` and
        ``top_sc_flood_73m`` are listed as known failures.
    * - ``make pnr`` of the small build, whole
-     - Stopped at macro placement (attempt 1), in global placement when the
-       session ended (attempt 2)
+     - Stopped at macro placement (first run), in global placement when the
+       second run was stopped
      - Synthesis gives 264,432 cells (124,457 without ABC buffers, 17,497
        flops, 13 macros). At 1800 x 1800 um the macro placer found no room
        (``MPL-0065``); the die is now 2400 x 2400 um. No routed, DRC or
