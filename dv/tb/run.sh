@@ -78,9 +78,11 @@ if [ -x "$binary" ]; then
   done
 fi
 
+# The generated model is split into small files and functions, so that its
+# C++ compiles in parallel. Unsplit, two files of it took over 20 minutes each.
 if [ $stale -eq 1 ]; then
   echo "run.sh: building the $size testbench in $build"
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style $cov_flags \
+  if ! verilator --binary --timing --assert -j 0 --output-split 3000 --output-split-cfuncs 300 -Wno-fatal -Wno-lint -Wno-style $cov_flags \
       --x-initial unique --x-assign unique --timescale 1ps/1fs \
       -Mdir "$build" -o Vnsk_tb_top --top-module nsk_tb_top +incdir+dv/tb -y rtl/units -y rtl/lib \
       -f "rtl/nsk_$size.f" $checkers $extra \
