@@ -9,6 +9,7 @@ module nsk_rx_lane_chk
   input logic              rst_core_n,
   input logic              rx_clk,
   input logic              rx_rst_n,
+  input logic              rx_rst_src_n,
   input logic              rx_bitslip,
   input logic        [1:0] search_state,
   input logic              search_req,
@@ -85,13 +86,16 @@ module nsk_rx_lane_chk
   // ===========================================================================
 
   // The receive domain holds random state until its reset synchronizer has
-  // seen a first rx_clk edge, so a core reset also disables these
+  // seen a first rx_clk edge, so a core reset also disables these. A
+  // simulation that starts with the lock low sees no edge on the reset
+  // source, and a random synchronizer can then read as released until the
+  // first rx_clk edge, so the reset source disables them as well.
   a_slip_settles :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n || !rst_core_n)
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n || !rx_rst_src_n || !rst_core_n)
     rx_bitslip |-> search_state == SEARCH_SETTLE);
 
   a_slip_pulse :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n || !rst_core_n)
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n || !rx_rst_src_n || !rst_core_n)
     rx_bitslip |=> !rx_bitslip);
 
 endmodule
@@ -101,6 +105,7 @@ bind nsk_rx_lane nsk_rx_lane_chk u_chk (
   .rst_core_n     (rst_core_n),
   .rx_clk         (rx_clk),
   .rx_rst_n       (rx_rst_n),
+  .rx_rst_src_n   (rx_rst_src_n),
   .rx_bitslip     (rx_bitslip),
   .search_state   (search_state),
   .search_req     (search_req),
