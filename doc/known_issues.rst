@@ -98,9 +98,10 @@ The tests in ``dv/known_failures.txt`` are listed below.
        modulo-8 sequence removes. ``top_sc_lost_burst`` passes on the small
        build.
    * - ``top_upset``, ``top_upset_double``
-     - Written from the upset-injection section of ``doc/verification.rst``
-       but not run before landing. They flip only register-block, time and
-       domain registers.
+     - Written from the upset-injection section of ``doc/verification.rst``.
+       In their first run a slow-control reply ended with ``ST_LINK_DOWN``
+       where the reference model expected data. The cause is not yet
+       analysed. They flip only register-block, time and domain registers.
    * - ``top_isolation_sc``, ``top_isolation_large``
      - Not run with ``+babbler_sc=1``. ``top_isolation`` passes on the large
        build without it.
