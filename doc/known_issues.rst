@@ -26,20 +26,20 @@ the best figure measured and the command that measured it.
      - Reason and state
    * - A flooding domain raises another domain's 99th-percentile reply
        latency by at most 8 frames, uplinks of 1 m to 100 m
-     - 11 frames at 100 m, 8 at 73.5 m, 2 at 1 m, seed 1
-       (``top_sc_uplink_long``, ``top_fair +flood=1``,
-       ``top_sc_uplink_short``)
+     - 10 frames at 100 m (``top_sc_uplink_long``, seed 1). Within 8 at
+       1, 20, 50 and 73.5 m on seed 1 (``top_sc_uplink_short``,
+       ``top_sc_flood`` at each length, ``top_fair +flood=1``)
      - The stage that grows is the upstream sender's wait for credit and
        pace. The 8-entry uplink window carries at most 8 replies per credit
        loop (about 49 frames at 100 m), so the pace is ceil(loop / 8) frames.
        Pacing (two attempts), per-domain credit shares (rejected in review,
        ``doc/design_review.rst`` F1 to F4) and late binding of the next reply
-       (16 to 11 frames at 100 m) do not close it. Closing it needs an uplink
+       (16 to 10 frames at 100 m) do not close it. Closing it needs an uplink
        window of about 25 entries, which needs a wider credit count and
        sequence field than the frames carry. Over five seeds the sweep before
        late binding gave worst rises of 5, 7, 14, 17 and 23 frames at 1, 20,
-       50, 73.5 and 100 m (``make flood_sweep``); ``top_sc_flood_50m`` and
-       ``top_sc_flood_73m`` are listed as known failures.
+       50, 73.5 and 100 m (``make flood_sweep``). The sweep has not been
+       repeated with late binding.
    * - ``make pnr`` of the small build, whole
      - Stopped at macro placement (first run), in global placement when the
        second run was stopped
@@ -89,7 +89,7 @@ The tests in ``dv/known_failures.txt`` are listed below.
        transmit or receive lane (smaller fine-code steps, a capture path
        that follows the port's own scheduled change, or a specification
        that calls such a change disruptive).
-   * - ``top_sc_uplink_long``, ``top_sc_flood_50m``, ``top_sc_flood_73m``
+   * - ``top_sc_uplink_long``
      - The flood limit above.
    * - ``top_sc_lost_large``
      - Written for the modulo-8 reply path but not yet run on it on the large
