@@ -92,23 +92,24 @@ The tests in ``dv/known_failures.txt`` are listed below.
    * - ``top_sc_uplink_long``
      - The flood limit above.
    * - ``top_sc_lost_large``
-     - Written for the modulo-8 reply path but not yet run on it on the large
-       build. On the previous modulo-4 path it showed block-read words from
-       the wrong address after four lost replies, the defect that the
-       modulo-8 sequence removes. ``top_sc_lost_burst`` passes on the small
-       build.
+     - Its first run on the modulo-8 reply path stopped on the receive-lane
+       assertion ``a_slip_settles`` before the bursts. The checker now
+       disables that assertion while the lane's reset source is low, because
+       a synchronizer with random initial state can read as released before
+       the first ``rx_clk`` edge. The test has not been rerun.
+       ``top_sc_lost_burst`` passes on the small build.
    * - ``top_upset``, ``top_upset_double``
      - Written from the upset-injection section of ``doc/verification.rst``.
        In their first run a slow-control reply ended with ``ST_LINK_DOWN``
        where the reference model expected data. The cause is not yet
        analysed. They flip only register-block, time and domain registers.
    * - ``top_isolation_sc``, ``top_isolation_large``
-     - Not run with ``+babbler_sc=1``. ``top_isolation`` passes on the large
-       build without it.
+     - With ``+babbler_sc=1``, their first run stopped on the same
+       receive-lane assertion as ``top_sc_lost_large``. Not rerun.
    * - ``top_reset_inband``
-     - Its last run failed on two testbench faults (a capped frame queue hid
-       new requests, and replies were checked with requests in flight). Both
-       are corrected and the test has not been rerun.
+     - In-band reads of the hub sent around ``rst_core_n`` end with
+       ``ST_LINK_DOWN`` where the test expects data. Whether the test or the
+       design is wrong is not yet analysed.
 
 1.3 Proofs
 ----------
