@@ -41,16 +41,18 @@ the best figure measured and the command that measured it.
        50, 73.5 and 100 m (``make flood_sweep``). The sweep has not been
        repeated with late binding.
    * - ``make pnr`` of the small build, whole
-     - Stopped at macro placement (first run), in global placement when the
-       second run was stopped
+     - Stopped at macro placement (first run), in clock tree synthesis when
+       the second run was stopped, -19.15 ns worst setup slack after
+       placement
      - Synthesis gives 264,432 cells (124,457 without ABC buffers, 17,497
        flops, 13 macros). At 1800 x 1800 um the macro placer found no room
        (``MPL-0065``); the die is now 2400 x 2400 um. No routed, DRC or
        slack figure exists (``syn/README.rst`` Section 7).
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Global placement reached
-     - 58,561 cells without ABC buffers, 5 macros placed. Clock tree
-       synthesis and routing were not reached.
+     - Clock tree synthesis done, -7.11 ns worst setup slack, in global
+       routing when stopped
+     - 58,561 cells without ABC buffers, 5 macros placed. Routing was not
+       finished, so no DRC, unrouted-net or sign-off slack figure exists.
    * - No negative setup or hold slack at the slow and fast corners
      - -4.09 ns slow, +2.23 ns fast on the reduced build after gain
        buffering (``syn/time_buffered.sh``)
