@@ -123,8 +123,9 @@ def read_list(path, what):
         failed = True
     return entries
 
-# Excluded bins are not wanted. Known unhit bins are wanted but no test hits
-# them yet, so they are reported as open and listed in doc/known_issues.rst.
+# Excluded bins cannot be reached at the top level. Known unhit bins are
+# wanted but no test hits them yet. They are printed with the test that
+# would hit them and fail the run like any other unhit bin.
 exclusions = read_list(excl_file, "exclusion")
 known = read_list(known_file, "known unhit bin")
 
@@ -138,6 +139,10 @@ for name in sorted(bins):
     if kind == "illegal":
         result = "ILLEGAL" if count else "ok"
         failed = failed or count > 0
+    elif count and name in exclusions:
+        # An exclusion says the bin cannot be reached, so a hit refutes it
+        result = "HIT, BUT EXCLUDED AS UNREACHABLE"
+        failed = True
     elif count:
         result = "hit (listed as known unhit)" if name in known else "hit"
     elif name in exclusions:
@@ -151,8 +156,11 @@ for name in sorted(bins):
     print(f"{name:56} {count:10}  {result}")
 counted = [n for n in bins if kinds[n] not in ("ignore", "illegal")]
 hit = sum(1 for n in counted if bins[n])
-print(f"coverage: {hit} of {len(counted)} bins hit, {known_unhit} known unhit, {unhit} unhit and not listed")
-if unhit:
+excluded = sum(1 for n in counted if not bins[n] and n in exclusions)
+print(f"coverage: {hit} of {len(counted)} bins hit, {excluded} excluded, {known_unhit} known unhit, "
+      f"{unhit} unhit and not listed")
+if unhit or known_unhit:
+    print("coverage: wanted bins unhit")
     failed = True
 sys.exit(1 if failed else 0)
 PY
