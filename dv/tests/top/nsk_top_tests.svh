@@ -18,6 +18,12 @@
 `include "nsk_top_sc.svh"
 `include "nsk_top_fair.svh"
 `include "nsk_top_reset_inband.svh"
+`include "nsk_top_fc_corners.svh"
+`include "nsk_top_regs_meet.svh"
+`include "nsk_top_sc_corners.svh"
+`include "nsk_top_lane_states.svh"
+`include "nsk_top_lane_drift.svh"
+`include "nsk_top_eq_corners.svh"
 
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
@@ -81,6 +87,30 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_reset_inband": begin
       nsk_top_reset_inband test = new(env);
+      return test;
+    end
+    "top_fc_corners": begin
+      nsk_top_fc_corners test = new(env);
+      return test;
+    end
+    "top_regs_meet": begin
+      nsk_top_regs_meet test = new(env);
+      return test;
+    end
+    "top_sc_corners": begin
+      nsk_top_sc_corners test = new(env);
+      return test;
+    end
+    "top_lane_states": begin
+      nsk_top_lane_states test = new(env);
+      return test;
+    end
+    "top_lane_drift": begin
+      nsk_top_lane_drift test = new(env);
+      return test;
+    end
+    "top_eq_corners": begin
+      nsk_top_eq_corners test = new(env);
       return test;
     end
 `ifdef NSK_UPSET_HOOK

@@ -1,0 +1,101 @@
+// =============================================================================
+// nsk_top_lane_states.svh : lock losses and errors in every lock step
+// =============================================================================
+
+class nsk_top_lane_states extends nsk_top_base;
+
+  localparam logic [11:0] LINK_CTRL     = 12'h010;
+  localparam int          PORT_CMD      = 'h08;
+  localparam int          PORT_RELOCKS  = 'h28;
+  localparam int          PORT_LOSTS    = 'h2C;
+  localparam int          STATE_PHASE   = 2;
+  localparam int          LOCK_TIMEOUT  = 60000;
+  localparam int          SLOW_LOCK     = 255;
+
+  int port;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_lane_states");
+  endfunction
+
+  task lane_state(output int state);
+    logic [31:0] status;
+    bit          ok;
+    env.apb.read(lane_reg(port, env.num_ports, PORT_STATUS), status, ok);
+    state = ok ? int'(status[2:0]) : -1;
+  endtask
+
+  task wait_state(int wanted, string what, output bit ok);
+    int     state;
+    longint start;
+    start = core_cycle;
+    ok    = 0;
+    while (!ok && core_cycle - start < LOCK_TIMEOUT) begin
+      lane_state(state);
+      ok = state == wanted;
+    end
+    void'(check(ok, $sformatf("port %0d reached state %0d %s", port, wanted, what)));
+  endtask
+
+  task lock_loss(int down_cycles);
+    serdes[port].drop_lock();
+    env.wait_cycles(down_cycles);
+    serdes[port].restore_lock();
+  endtask
+
+  task lane_counter(int offset, output int value);
+    logic [31:0] data;
+    read_reg(port_addr(port, offset), data);
+    value = int'(data[7:0]);
+  endtask
+
+  virtual task run();
+    bit ok;
+    int relocks;
+    int losts;
+    bring_up(ok);
+    if (!ok) return;
+    bench.expect_commands = 0;
+    port = 2;
+    write_reg(port_addr(port, PORT_RELOCKS), 32'h0);
+    write_reg(port_addr(port, PORT_LOSTS), 32'h0);
+
+    // Lock loss while the phase is measured
+    env.relock(port, 30);
+    wait_state(STATE_PHASE, "after a lock loss", ok);
+    if (!ok) return;
+    lock_loss(30);
+
+    // CHECK held for 255 frames, long enough to act in it
+    write_reg(LINK_CTRL, {16'h0, 8'h04, 8'(SLOW_LOCK)});
+
+    // Lock loss during CHECK
+    wait_state(LANE_CHECK_STATE, "after a lock loss in PHASE", ok);
+    if (!ok) return;
+    lock_loss(30);
+
+    // Bad frames during CHECK
+    wait_state(LANE_CHECK_STATE, "after a lock loss in CHECK", ok);
+    if (!ok) return;
+    rx_fiber[port].inject(2 * 6);
+    env.wait_cycles(40);
+
+    // Capture reselect during CHECK
+    wait_state(LANE_CHECK_STATE, "after bad frames in CHECK", ok);
+    if (!ok) return;
+    write_reg(port_addr(port, PORT_CMD), 32'h1);
+    env.wait_cycles(40);
+
+    write_reg(LINK_CTRL, 32'h0000_0408);
+    wait_state(LANE_UP_STATE, "at the end", ok);
+    if (!ok) return;
+    bench.read_paths();
+
+    lane_counter(PORT_RELOCKS, relocks);
+    lane_counter(PORT_LOSTS, losts);
+    void'(check(relocks >= 1 && losts >= 1, $sformatf("port %0d PORT_RELOCKS %0d and PORT_LOSTS %0d", port,
+                                                       relocks, losts)));
+    finish_checks();
+  endtask
+
+endclass

@@ -1,0 +1,95 @@
+// =============================================================================
+// nsk_top_sc_corners.svh : bad operations, full quota and a small pool
+// =============================================================================
+
+class nsk_top_sc_corners extends nsk_top_base;
+
+  localparam logic [11:0] POOL_CELLS = 12'h094;
+  localparam logic [11:0] SC_STATUS  = 12'h09C;
+  localparam int          HUB_ROUTE  = 63;
+  localparam int          MAX_QUOTA  = 16;
+  localparam int          SMALL_POOL = 4;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_sc_corners");
+  endfunction
+
+  task wait_idle(string what);
+    longint waited;
+    int     open;
+    waited = 0;
+    do begin
+      env.wait_cycles(16);
+      waited += 16;
+      open = 0;
+      for (int d = 0; d < env.num_domains; d++) open += sc_outstanding(d);
+    end while (open > 0 && waited < 60000);
+    void'(check(open == 0, $sformatf("%s: %0d requests still open", what, open)));
+  endtask
+
+  // Only operations 1 to 3 are defined
+  task bad_operations();
+    int operations[4] = '{5, 8, 12, 15};
+    foreach (operations[i]) begin
+      void'(check(sc_request(HUB_ROUTE, HUB_ROUTE, i % env.num_domains, operations[i], 32'(REG_ID), 32'h0) >= 0,
+                  $sformatf("request with operation %0d sent", operations[i])));
+    end
+    wait_idle("undefined operations");
+  endtask
+
+  // Every pool entry outstanding on one port with a quota of 16
+  task full_quota();
+    int port;
+    int domain;
+    port   = 1;
+    domain = port % env.num_domains;
+    write_reg(port_addr(port, TOP_PORT_CTRL), {11'b0, 5'(MAX_QUOTA), 8'(1 << domain), 6'b0, 1'b0, 1'b1});
+    env.endpoints[port].reply_delay = 300;
+    for (int n = 0; n < MAX_QUOTA; n++) begin
+      void'(check(sc_request(port, HUB_ROUTE, domain, OP_READ, 32'h0040_0000 + 32'(n), 32'h0) >= 0,
+                  $sformatf("read %0d to port %0d sent", n, port)));
+    end
+    wait_idle("reads at a quota of 16");
+    env.endpoints[port].reply_delay = 4;
+    set_port(port, 1, 0, 8'(1 << domain));
+  endtask
+
+  // Block reads of every domain against a pool of four cells, so that a
+  // domain past its minimum is refused until cells come back
+  task small_pool();
+    logic [31:0] cells;
+    logic [31:0] status;
+    int          port;
+    read_reg(POOL_CELLS, cells);
+    write_reg(POOL_CELLS, 32'(SMALL_POOL));
+    env.wait_cycles(8);
+    read_reg(SC_STATUS, status);
+    void'(check(status[11:0] == 12'(SMALL_POOL), $sformatf("POOL_FREE %0d with an idle pool", status[11:0])));
+    for (int round = 0; round < 3; round++) begin
+      for (int d = 0; d < env.num_domains; d++) begin
+        port = d + env.num_domains * round;
+        if (port >= env.num_ports) port = d;
+        void'(check(sc_request(port, HUB_ROUTE, d, OP_READ_BLOCK, 32'h0050_0000 + 32'h100 * 32'(port), 32'd15) >= 0,
+                    $sformatf("block read of domain %0d sent", d)));
+      end
+    end
+    wait_idle("block reads with a small pool");
+    env.wait_cycles(8);
+    read_reg(SC_STATUS, status);
+    void'(check(status[11:0] == 12'(SMALL_POOL), $sformatf("POOL_FREE %0d after the block reads", status[11:0])));
+    write_reg(POOL_CELLS, cells);
+  endtask
+
+  virtual task run();
+    bit ok;
+    bring_up(ok);
+    if (!ok) return;
+    bench.check_endpoint_time = 0;
+    bench.expect_commands     = 0;
+    bad_operations();
+    full_quota();
+    small_pool();
+    finish_checks();
+  endtask
+
+endclass
