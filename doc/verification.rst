@@ -264,6 +264,49 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        99th-percentile reply latency of domain 1, counted from the frame in
        which its request reaches the hub, is measured alone and beside
        domain 0 flooding
+   * - ``top_fc_corners``
+     - Section 6.2, Section 7, corner case
+     - Upstream throttle-on and time sync in positions 0 and 1. A local
+       throttle-off of domain 0 in a frame whose upstream throttle-off of
+       domain 2 is in position 1, and in another in position 0, three times
+       each. A timed command whose fire frame and the 11 frames after it
+       have positions 0 and 1 taken by upstream, so that it leaves late.
+       Inserts 50 frames and one frame before the current count, which must
+       be rejected
+   * - ``top_regs_meet``
+     - Registers Section 2.3, interface Section 11
+     - The cycle in which an in-band access executes is taken from the
+       ``irq`` pin after an in-band write of ``IRQ_ENABLE``. An APB access
+       to ``TQ_FIRE_LO`` is then executed from 5 cycles before to 4 cycles
+       after an in-band access to the same register, for each pairing of
+       read and write. The data must show the APB access first exactly when
+       it executes no later than the in-band access would alone
+   * - ``top_sc_corners``
+     - Slow control 3.1, corner case
+     - Hub requests with the undefined operations 5, 8, 12 and 15, which end
+       with ``BAD_OP``. Sixteen reads outstanding on port 1 with ``QUOTA``
+       16 and a reply delay of 300 frames. Three rounds of 16-word block
+       reads of every domain with ``POOL_CELLS`` at 4, and ``POOL_FREE``
+       reading 4 before and after them
+   * - ``top_lane_states``
+     - Interface Section 5.1
+     - On port 2, SerDes lock losses during ``PHASE`` and ``CHECK``, and bit
+       errors and a capture reselect during ``CHECK``, with ``LOCK_GOOD`` at
+       255 so that ``CHECK`` lasts 255 frames. The lane must come back up,
+       and ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count
+   * - ``top_lane_drift``
+     - Interface Section 5.2
+     - The words of port 3 are delayed in 100 ps steps to 600 ps short of
+       the low-margin zone of the path in use, then by 20 ps every 100
+       cycles until the lane changes path. This is done into the zone of
+       each path in turn. Each switch must raise ``CAP_SWITCH``, and the
+       lane must come back up on the new path
+   * - ``top_eq_corners``
+     - Section 9.2, corner case
+     - With no commands, a fine-only update and a parity change on port 0,
+       then on port 1 an increase, a fine-only update and a decrease, each
+       replaced by a second push 10 frames later. ``PORT_EQ`` must match the
+       model after each
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
@@ -397,13 +440,17 @@ covergroups and their bins are listed below.
 line, branch and user coverage and runs the tests of
 ``dv/coverage_tests.txt``, two at a time (``COV_JOBS``). It prints the line
 and branch figures of every RTL file, then every covergroup bin with its
-count. The run fails when lines or branches are below 90%, when a test leaves
-no data, when an illegal bin is hit, or when a bin is unhit and listed neither
-in ``dv/cov_exclusions.txt`` (bins not wanted) nor in
-``dv/cov_known_unhit.txt`` (wanted bins that no test hits yet, each with the
-test that would hit it), in both cases with a reason. Known unhit bins are
-printed as ``KNOWN UNHIT`` and are listed in ``doc/known_issues.rst``. Checker and covergroup files are not
-counted in the line and branch figures.
+count. Checker and covergroup files are not counted in the line and branch
+figures.
+
+The run fails when lines or branches are below 90%, when a test leaves no
+data, when an illegal bin is hit, or when any bin is unhit that is not listed
+in ``dv/cov_exclusions.txt``. That file holds only bins that cannot be
+reached at the top level, each with its reason, and a hit on such a bin also
+fails the run. ``dv/cov_known_unhit.txt`` names, for each wanted bin that no
+measured run has hit, the test meant to hit it. Those bins are printed as
+``KNOWN UNHIT`` with that test and fail the run like every other unhit bin.
+A test that fails still gives its data to the run.
 
 6 Figures
 =========
@@ -557,60 +604,69 @@ build of the coverage model. The results are listed below.
      - every bin hit or excluded
      - 70 of 101 hit, none excluded, so the run fails
 
-The bins that no test hits are listed below with the test that would hit
-them. In that run ``cg_tx_lane_eq`` took the kind of an update from the depth
-alone and counted an update replaced by a new push with the kind of the new
-one. It now compares exit cycles (2 x depth + parity) and keeps the kind of
-the replaced update, and with ``--coverage-user`` the ``tx_lane_unit`` bench
-hits every one of its bins except the two of an update that keeps its exit
-cycle. ``make coverage`` has not been run again since. ``cg_rx_lane_relock``
-saw 12 exits from LANE_UP to LANE_CHECK at the top level but no relock with
-that cause, while the ``rx_lane_unit`` bench hits ``edge_moved`` 3 times. The
-reason was not found.
+The bins that no test hit in that run are listed below with the test
+meant to hit them. In that run ``cg_tx_lane_eq`` took the kind of an update
+from the depth alone and counted an update replaced by a new push with the
+kind of the new one. It now compares exit cycles (2 x depth + parity) and
+keeps the kind of the replaced update, and with ``--coverage-user`` the
+``tx_lane_unit`` bench hits every one of its bins except the two of an
+update that keeps its exit cycle. ``cg_rx_lane_relock`` saw 12 exits from
+LANE_UP to LANE_CHECK at the top level but no relock with that cause, while
+the ``rx_lane_unit`` bench hits ``edge_moved`` 3 times. The reason was not
+found.
+
+The tests ``top_fc_corners``, ``top_regs_meet``, ``top_sc_corners``,
+``top_lane_states``, ``top_lane_drift`` and ``top_eq_corners`` were written
+for these bins, and ``top_sc_writes`` was added to the coverage run for
+``bad_op``. The new tests pass Verilator elaboration of the small build
+(``verilator --lint-only`` with the options of ``dv/tb/run.sh``). None of
+them has been run, and ``make coverage`` has not been run with them, because
+the coverage model could not be built on the shared machine in the time
+available. Every bin below therefore stays in ``dv/cov_known_unhit.txt``.
 
 .. list-table:: Unhit bins
    :header-rows: 1
    :widths: 45 55
 
    * - Bins
-     - Test that would hit them
+     - Test meant to hit them
    * - ``cg_fc_arb_position.cp_kind0`` and ``cp_kind1``: ``throttle_on``,
        ``time_sync``
-     - Upstream throttle on and time sync in positions 0 and 1, and a timed
-       time sync (``top_dr2`` extended)
+     - ``top_fc_corners``, upstream throttle-on and time sync in positions
+       0 and 1
    * - ``cg_fc_arb_position.cp_source1.merged``,
        ``cg_fc_arb_merge.cp_local_into_upstream``
-     - A local throttle off or FIFO clear with the code of an upstream
-       command in the same frame (``top_dr1`` extended)
+     - ``top_fc_corners``, a local throttle-off merged into an upstream
+       throttle-off in position 1
    * - ``cg_time_timed.cp_outcome``: ``late``, ``reject_past``
-     - A timed command whose frame finds no free position, an insert at or
-       before the current count (``top_timed`` extended)
+     - ``top_fc_corners``, a blocked fire frame and inserts before the
+       current count. ``top_regs_meet`` also inserts in the past
    * - ``cg_rx_lane_state.cp_transition``: ``check_align``, ``check_down``,
        ``check_phase``, ``phase_down``
-     - Bad frames and a SerDes loss while a lane is in LANE_PHASE and
-       LANE_CHECK, and a capture reselect during LANE_CHECK (new lane test)
-   * - ``cg_rx_lane_relock.cp_cause``: ``serdes``, ``edge_moved``
-     - A relock after a SerDes loss of lock and after a moved capture edge
-       (``top_r1`` with a phase drift, ``top_reset`` extended)
-   * - ``cg_rx_lane_switch.cp_switch.to_direct``
-     - A phase drift across T/8 on the falling-edge path
-   * - ``cg_tx_lane_eq``: ``cp_step.decrease``, ``increase_x_applied``,
-       ``decrease_x_applied``, ``decrease_x_cancelled``,
-       ``changed_x_applied``
-     - ``top_eq_update`` with the corrected covergroup (to be measured), and
-       an applied parity change
+     - ``top_lane_states``. Whether a capture reselect during LANE_CHECK
+       returns the lane to LANE_PHASE is not given by the specification
+   * - ``cg_rx_lane_relock.cp_cause.serdes``
+     - ``top_lane_states``, and the lock losses of ``top_reset`` and
+       ``top_timed``
+   * - ``cg_rx_lane_relock.cp_cause.edge_moved``
+     - ``top_lane_drift``, if the realignment after a path switch passes
+       through LANE_CHECK with a loss of lock
+   * - ``cg_rx_lane_switch.cp_switch``: ``to_direct``, ``to_falling``
+     - ``top_lane_drift``
+   * - ``cg_tx_lane_eq``: all 17 bins
+     - ``top_eq_update`` (increases, decreases applied and cancelled) and
+       ``top_eq_corners`` (fine-only updates, parity changes and replaced
+       updates)
    * - ``cg_sc_fwd_quota.cp_quota.max``
-     - A port with a quota of 16 and 16 outstanding reads (``top_fair``
-       with ``QUOTA`` 16)
+     - ``top_sc_corners``, 16 reads outstanding on one port at ``QUOTA`` 16
    * - ``cg_sc_merge_cells.cp_pool_short.refused``
-     - Block reads of every domain with a small pool (``top_fair`` with
-       ``POOL_CELLS`` reduced)
+     - ``top_sc_corners``, block reads of every domain with ``POOL_CELLS``
+       at 4
    * - ``cg_sc_merge_status.cp_status.bad_op``
-     - A request with an undefined operation code (``top_sc_errors``
-       extended)
+     - ``top_sc_corners`` and ``top_sc_writes``, hub requests with undefined
+       operations
    * - ``cg_regs_meet``: all 8 bins
-     - An APB access to a register while an in-band access to the same
-       register is in flight (new test)
+     - ``top_regs_meet``
 
 8 Formal Proofs
 ===============
