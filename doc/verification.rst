@@ -297,7 +297,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
    * - ``top_lane_drift``
      - Interface Section 5.2
      - The words of port 3 are delayed in 100 ps steps to 600 ps short of
-       the low-margin zone of the path in use, then by 20 ps every 100
+       the low-margin zone of the path in use, then by 12 ps every 100
        cycles until the lane changes path. This is done into the zone of
        each path in turn. Each switch must raise ``CAP_SWITCH``, and the
        lane must come back up on the new path

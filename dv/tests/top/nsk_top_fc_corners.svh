@@ -81,10 +81,7 @@ class nsk_top_fc_corners extends nsk_top_base;
     logic [31:0] rejects;
     bring_up(ok);
     if (!ok) return;
-
-    // Sync commands reach the endpoints, which then reload their counts
-    bench.check_endpoint_time = 0;
-    bench.check_upstream      = 1;
+    bench.check_upstream = 1;
     write_reg(TOP_IRQ_STATUS, 32'hFFFF_FFFF);
 
     special_codes();

@@ -7,11 +7,12 @@ class nsk_top_lane_drift extends nsk_top_base;
   localparam int  LOCK_TIMEOUT   = 60000;
   localparam int  IRQ_CAP_SWITCH = 11;
 
-  // Drift rates. The slow one leaves at least two averaged phases (16 beat
-  // periods of about 3 us each) inside a zone T/8 wide.
+  // Drift rates. The slow one crosses T/8 in about 3.5 averaged phases (16
+  // beat periods of about 3 us each), so that the direct path switches
+  // before its phase wraps through zero and moves the capture edge.
   localparam real FAST_STEP_PS   = 100.0;
   localparam int  FAST_EVERY     = 4;
-  localparam real SLOW_STEP_PS   = 20.0;
+  localparam real SLOW_STEP_PS   = 12.0;
   localparam int  SLOW_EVERY     = 100;
   localparam real ZONE_MARGIN_PS = 600.0;
   localparam real SLOW_BUDGET_PS = 3000.0;
@@ -25,7 +26,7 @@ class nsk_top_lane_drift extends nsk_top_base;
   task lane_status(output logic [31:0] status);
     bit ok;
     env.apb.read(lane_reg(port, env.num_ports, PORT_STATUS), status, ok);
-    if (!ok) status = '1;
+    void'(check(ok, $sformatf("port %0d PORT_STATUS readable", port)));
   endtask
 
   // Delay from the lane's last rx_clk edge to the next core edge at the pins
