@@ -46,6 +46,7 @@ rtl/units/nsk_sc_fwd.sv
 rtl/units/nsk_sc_merge_rx.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
+rtl/units/nsk_sc_merge_free.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
 rtl/units/nsk_regs_upset.sv

@@ -10,7 +10,11 @@ module nsk_sc_merge_chk
     parameter int NUM_CELLS    = 1024,
     parameter int CELL_W       = 10,
     parameter int REPLY_WINDOW = nsk_pkg::LARGE_REPLY_WINDOW,
-    parameter int OCC_W        = $clog2(REPLY_WINDOW) + 1
+    parameter int OCC_W        = $clog2(REPLY_WINDOW) + 1,
+    parameter int QUEUE_DEPTH  = 4,
+    parameter int COUNT_W      = $clog2(QUEUE_DEPTH + 1),
+    parameter int GROUP_W      = (CELL_W + 1) / 2,
+    parameter int INDEX_W      = CELL_W - GROUP_W
 ) (
     input logic                       clk_core,
     input logic                       rst_core_n,
@@ -24,8 +28,13 @@ module nsk_sc_merge_chk
     input logic                       write_now,
     input logic                       rd_issue,
     input logic                       rd_pend,
+    input logic       [   CELL_W-1:0] rd_cell,
     input logic       [NUM_CELLS-1:0] free_map,
     input logic       [   CELL_W-1:0] free_cell,
+    input logic       [   CELL_W-1:0] free_queue    [QUEUE_DEPTH],
+    input logic       [  COUNT_W-1:0] queue_count,
+    input logic                       search_valid,
+    input logic       [  INDEX_W-1:0] search_group,
     input logic       [         11:0] list_count    [NUM_DOMAINS],
     input logic       [         11:0] min_used      [NUM_DOMAINS],
     input logic       [         11:0] pool_used     [NUM_DOMAINS],
@@ -110,17 +119,54 @@ module nsk_sc_merge_chk
   // Cells: nothing lost or duplicated, reservations cover held replies
   // ===========================================================================
 
-  a_free_cell :
-  assert property (write_now |-> free_map[free_cell]);
   a_one_access :
   assert property (!(write_now && rd_issue));
+
+  // ===========================================================================
+  // Free cells: map and queue disjoint, the queue never lags the map
+  // ===========================================================================
+
+  localparam int GROUP_SIZE = 1 << GROUP_W;
+
+  logic [NUM_CELLS-1:0] queued;
+  logic                 queue_unique;
+  logic                 search_group_any;
+
+  always_comb begin
+    queued       = '0;
+    queue_unique = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (32'(i) < 32'(queue_count)) begin
+        queue_unique = queue_unique && !queued[free_queue[i]] && !free_map[free_queue[i]]
+                       && 32'(free_queue[i]) < NUM_CELLS;
+        queued[free_queue[i]] = 1'b1;
+      end
+    end
+    search_group_any = 1'b0;
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      if (c / GROUP_SIZE == 32'(search_group)) search_group_any = search_group_any || free_map[c];
+    end
+  end
+
+  a_free_cell :
+  assert property (write_now |-> queue_count != '0 && free_cell == free_queue[0]);
+  a_queue_bound :
+  assert property (32'(queue_count) + 32'(search_valid) <= QUEUE_DEPTH);
+  a_queue_unique :
+  assert property (queue_unique);
+  a_search_group :
+  assert property (search_valid |-> search_group_any);
+  a_queue_ahead :
+  assert property (free_map != '0 || search_valid |-> 32'(queue_count) + 32'(search_valid) >= 2);
+  a_return_held :
+  assert property (rd_pend |-> !queued[rd_cell] && !free_map[rd_cell]);
 
   logic [31:0] cells_seen;
   logic [31:0] cells_held;
   logic [31:0] cells_reserved;
 
   always_comb begin
-    cells_seen     = 32'($countones(free_map)) + 32'(NUM_DOMAINS) + 32'(rd_pend);
+    cells_seen     = 32'($countones(free_map)) + 32'(queue_count) + 32'(NUM_DOMAINS) + 32'(rd_pend);
     cells_held     = 32'(rd_pend);
     cells_reserved = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -187,8 +233,13 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .write_now     (write_now),
     .rd_issue      (rd_issue),
     .rd_pend       (rd_pend),
+    .rd_cell       (rd_cell),
     .free_map      (free_map),
     .free_cell     (free_cell),
+    .free_queue    (free_queue),
+    .queue_count   (queue_count),
+    .search_valid  (search_valid),
+    .search_group  (search_group),
     .list_count    (list_count),
     .min_used      (min_used),
     .pool_used     (pool_used),

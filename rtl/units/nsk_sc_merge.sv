@@ -27,12 +27,35 @@ module nsk_sc_merge
   localparam int WORDS_W = 5;
   localparam int DOM_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
   localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int PORT_SLOTS = 1 << PORT_W;
   localparam int OCC_W = $clog2(REPLY_WINDOW) + 1;
   localparam int CELLS_W = 12;
   localparam int DEFICIT_W = 7;
 
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
+
+  function automatic logic [PORT_W-1:0] lowest_port(input logic [PORT_SLOTS-1:0] bits);
+    logic [PORT_SLOTS-1:0] valid;
+    logic [    PORT_W-1:0] index [PORT_SLOTS];
+    valid = bits;
+    for (int i = 0; i < PORT_SLOTS; i++) index[i] = '0;
+    for (int level = 0; level < PORT_W; level++) begin
+      for (int node = 0; node < (PORT_SLOTS >> (level + 1)); node++) begin
+        logic              left_valid;
+        logic              right_valid;
+        logic [PORT_W-1:0] left_index;
+        logic [PORT_W-1:0] right_index;
+        left_valid  = valid[2*node];
+        right_valid = valid[2*node+1];
+        left_index  = index[2*node];
+        right_index = index[2*node+1];
+        valid[node] = left_valid || right_valid;
+        index[node] = left_valid ? left_index : (right_index | PORT_W'(1 << level));
+      end
+    end
+    return index[0];
+  endfunction
 
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
@@ -102,20 +125,20 @@ module nsk_sc_merge
   // The select stage gives up one cycle to a read that waits for the RAM
   assign select_hold = rd_want && wr_valid;
 
+  // Rotating choice as two tree searches, the ports above the last one
+  // first and then all of them
+  logic [PORT_SLOTS-1:0] port_ready;
+  logic [PORT_SLOTS-1:0] port_above;
+
   always_comb begin
-    port_found = 1'b0;
-    port_pick  = '0;
-    for (int k = NUM_PORTS; k >= 1; k--) begin
-      logic [PORT_W:0] p;
-      p = PORT_W'(rr_port) + (PORT_W + 1)'(k);
-      if (p >= (PORT_W + 1)'(NUM_PORTS)) begin
-        p = p - (PORT_W + 1)'(NUM_PORTS);
-      end
-      if (stage_occ[PORT_W'(p)] != '0) begin
-        port_found = 1'b1;
-        port_pick  = PORT_W'(p);
-      end
+    port_ready = '0;
+    port_above = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_ready[p] = stage_occ[p] != '0;
+      port_above[p] = port_ready[p] && PORT_W'(p) > rr_port;
     end
+    port_found = |port_ready;
+    port_pick  = |port_above ? lowest_port(port_above) : lowest_port(port_ready);
   end
 
   staged_t picked;
@@ -176,30 +199,29 @@ module nsk_sc_merge
   // Lists, free cells and the RAM
   // ===========================================================================
 
-  logic [   CELL_W-1:0] list_head     [NUM_DOMAINS];
-  logic [   CELL_W-1:0] list_tail     [NUM_DOMAINS];
-  logic [  CELLS_W-1:0] list_count    [NUM_DOMAINS];
-  logic [  CELLS_W-1:0] stale         [NUM_DOMAINS];
-  logic [NUM_CELLS-1:0] free_map;
-  logic [   CELL_W-1:0] free_cell;
+  logic [ CELL_W-1:0] list_head     [NUM_DOMAINS];
+  logic [ CELL_W-1:0] list_tail     [NUM_DOMAINS];
+  logic [CELLS_W-1:0] list_count    [NUM_DOMAINS];
+  logic [CELLS_W-1:0] stale         [NUM_DOMAINS];
+  logic [ CELL_W-1:0] free_cell;
 
-  logic                 ram_en;
-  logic                 ram_we;
-  logic [   CELL_W-1:0] ram_cell;
-  logic [         31:0] ram_wdata0;
-  logic [         31:0] ram_wdata1;
-  logic [         31:0] ram_rdata0;
-  logic [         31:0] ram_rdata1;
+  logic               ram_en;
+  logic               ram_we;
+  logic [ CELL_W-1:0] ram_cell;
+  logic [       31:0] ram_wdata0;
+  logic [       31:0] ram_wdata1;
+  logic [       31:0] ram_rdata0;
+  logic [       31:0] ram_rdata1;
 
-  logic                 rd_issue;
-  logic                 rd_pend;
-  logic                 rd_stale;
-  logic                 rd_reset_drop;
-  logic [    DOM_W-1:0] rd_dom;
-  logic [   CELL_W-1:0] rd_cell;
-  logic [   CELL_W-1:0] rd_next;
+  logic               rd_issue;
+  logic               rd_pend;
+  logic               rd_stale;
+  logic               rd_reset_drop;
+  logic [  DOM_W-1:0] rd_dom;
+  logic [ CELL_W-1:0] rd_cell;
+  logic [ CELL_W-1:0] rd_next;
 
-  logic                 write_now;
+  logic               write_now;
   assign write_now = wr_valid && !wr_drop;
 
   always_comb begin
@@ -255,37 +277,38 @@ module nsk_sc_merge
 
   assign rd_next = ram_rdata1[12+:CELL_W];
 
-  // Cells 0 to NUM_DOMAINS-1 start as the empty tails
-  logic [NUM_CELLS-1:0] free_map_init;
-  always_comb begin
-    free_map_init = '1;
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      free_map_init[d] = 1'b0;
-    end
-  end
+  // Free cells, taken by every write and given back by every read
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int GROUP_W = (CELL_W + 1) / 2;
 
-  // Lowest free cell of the next map, registered so an append never waits
-  logic [NUM_CELLS-1:0] free_map_next;
-  logic [CELL_W-1:0]    free_first;
+  // Read only by the bound checker and the formal harness
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     NUM_CELLS-1:0] free_map;
+  logic [        CELL_W-1:0] free_queue   [QUEUE_DEPTH];
+  logic [ QUEUE_COUNT_W-1:0] queue_count;
+  logic                      search_valid;
+  logic [CELL_W-GROUP_W-1:0] search_group;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    free_map_next = free_map;
-    if (write_now) begin
-      free_map_next[free_cell] = 1'b0;
-    end
-    if (rd_pend) begin
-      free_map_next[rd_cell] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    free_first = '0;
-    for (int c = NUM_CELLS - 1; c >= 0; c--) begin
-      if (free_map_next[c]) begin
-        free_first = CELL_W'(c);
-      end
-    end
-  end
+  nsk_sc_merge_free #(
+      .NUM_CELLS  (NUM_CELLS),
+      .CELL_W     (CELL_W),
+      .NUM_TAILS  (NUM_DOMAINS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_free (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .take        (write_now),
+      .give        (rd_pend),
+      .give_cell   (rd_cell),
+      .free_cell   (free_cell),
+      .free_map    (free_map),
+      .free_queue  (free_queue),
+      .queue_count (queue_count),
+      .search_valid(search_valid),
+      .search_group(search_group)
+  );
 
   // ===========================================================================
   // Reader and deficit round robin
@@ -444,8 +467,6 @@ module nsk_sc_merge
       nxt_dom       <= '0;
       nxt_word0     <= '0;
       nxt_word1     <= '0;
-      free_map      <= free_map_init;
-      free_cell     <= CELL_W'(NUM_DOMAINS);
     end else begin
 
       if (pick_now) begin
@@ -472,9 +493,6 @@ module nsk_sc_merge
       end else if (nxt_take || parent_reset) begin
         nxt_valid <= 1'b0;
       end
-
-      free_map  <= free_map_next;
-      free_cell <= free_first;
     end
   end
 
