@@ -148,7 +148,7 @@ the pool is full only when the parent's timeout is shorter than the hub's
 Admission takes at most one request per cycle, from the heads of the domain
 FIFOs in round robin order. A head is admitted when all of the following hold:
 
-* its domain can reserve the request's reply cells (Section 4.2), one cell,
+* its domain can reserve the request's reply cells (Section 4.3), one cell,
   or data[3:0] + 1 cells for READ_BLOCK;
 * for a downstream port, the port is up, not in a credit reset, has fewer
   outstanding requests than its quota (``port.quota``, 0 counts as 1) and its
@@ -184,18 +184,19 @@ its staging entry is freed.
 The forwarder keeps no table of slots per port and writes nothing into the
 reply buffer at admission. The pool entry is the only record of a request
 until its final reply, and the link tag points to it. The reply cell is taken
-from the free cells when the reply is written (Section 4.3), against the
-cells reserved for the request at admission (Section 4.2).
+from the free cells when the reply is written (Section 4.4), against the
+cells reserved for the request at admission (Section 4.3).
 
 An admitted reply never waits for buffer space. The reservation is granted
 only when all of the request's cells are available, and the cells it holds
 are never given to another request. The write stage takes one reply per cycle
-without looking at the free cells, and the free-cell prefetch keeps one cell
-ready (Section 4.1). This rests on two assertions of the bound checker of
-``nsk_sc_merge``, that every write finds a free cell (``a_free_cell``) and
+without looking at the free cells, and the prefetch queue keeps free cells
+ready (Section 4.2). This rests on two assertions of the bound checker of
+``nsk_sc_merge``, that every write finds a queued cell (``a_free_cell``) and
 that the cells held never exceed the cells reserved (``a_cells_reserved``).
-Both are checked in every slow-control simulation and in the bounded formal
-check of Section 13, which is not a complete proof.
+Both are checked in every slow-control simulation. The first is proved without
+bound for the free-cell supply, given that a write comes only while a cell is
+free, and the second only by the bounded check of Section 13.
 
 3.4 Forwarding
 --------------
@@ -240,14 +241,47 @@ Word    Bits      Field
 Each domain has one list with a head, a tail and a count in registers. The
 tail is always an empty cell. A reply is appended with one write that fills
 the tail cell and points it to a free cell, which becomes the new tail. At
-reset, cell d is the tail of domain d and every other cell is free. Free cells
-are kept in a bitmap with one prefetched free cell, so an append never waits.
+reset, cell d is the tail of domain d and every other cell is free.
+
+4.2 Free cells
+--------------
+
+The free cells are held by ``nsk_sc_merge_free`` in a bitmap and a prefetch
+queue of 4 cells. A write takes the cell at the head of the queue, so an
+append never waits for a search. A cell freed by a read goes straight into
+the queue while the queue has room, and into the bitmap otherwise. At reset
+the queue holds the cells that follow the tails, and the bitmap holds the
+rest.
+
+The bitmap is divided into groups, and the queue is refilled by a search in
+two pipelined cycles. Stage 1 takes the lowest group with a free cell, and
+stage 2 takes the lowest free cell of that group, clears it in the bitmap and
+appends it to the queue. A new search starts in every cycle in which the
+queue count plus a search in flight is at most 2, so the queue is refilled at
+one cell per cycle. Stage 1 skips the group of the search in stage 2 when
+that group has only one free cell left, because stage 2 is taking it. Both
+stages use log-depth trees, and the longest path runs through one group
+multiplexer and two trees of the group size. The sizes are given below.
+
+==========================  ===========  ===========
+Parameter                   Large build  Small build
+==========================  ===========  ===========
+Cells                       1024         256
+Groups                      32           16
+Cells per group             32           16
+Prefetch queue              4            4
+==========================  ===========  ===========
+
+While the bitmap holds a cell or a search is in flight, the queue count plus
+the search in flight is at least 2, so the queue is empty only when no cell
+is free. Section 13 gives the proof.
+
 
 The upstream tag, generation and domain travel in the request's pool entry,
 which lives until its final reply is written. This keeps block reads to one
 write per word, at the cost of a tag table that holds no cell index.
 
-4.2 Accounting
+4.3 Accounting
 --------------
 
 Each domain has ``dom.min_cells`` reserved cells, and all domains share
@@ -262,7 +296,7 @@ released when the final reply is written.
 The cell count of a domain (``sc_dom_cells``) is its reservations in use. The
 pool count (``sc_pool_free``) is the shared cells not in use.
 
-4.3 Write and read pipeline
+4.4 Write and read pipeline
 ---------------------------
 
 One reply is written per cycle. In the select cycle a completion by the hub
@@ -401,7 +435,7 @@ is written into the reply buffer at most ``glb.sc_timeout`` + 40 core cycles
 after its admission. The
 bound is made of three cycles from the expiry to the completion, and at most
 two cycles for each of the 16 pool entries, because completions are taken
-one at a time and give way to the reader every second cycle (Section 4.3).
+one at a time and give way to the reader every second cycle (Section 4.4).
 The time from the reply buffer to the parent depends on the merge and the
 upstream credits (Section 8) and is not part of the bound.
 
@@ -452,7 +486,7 @@ each), the serializer, deserializer and frame delays of both ends (about 2.4
 frames), the parent's staging time (4 frames in the testbench) and the hub's
 own receive and send pipelines (taken as 3 frames, not measured). A parent
 hub built to this chapter writes one staged reply per cycle in round robin
-over its ports and skips cycles for reads (Section 4.3), so its staging time
+over its ports and skips cycles for reads (Section 4.4), so its staging time
 can reach about 24 frames and L grows by the same amount. The estimate for
 the lengths of the uplink tests with the testbench parent is given below.
 
@@ -501,7 +535,7 @@ downstream is discarded with its cells released. Replies already in the
 buffer are skipped by the reader without being sent. A reply in the reply
 register or the send register whose head has not left is discarded in the
 same way. Its cell and reservation need no release, because both were
-released when the reply was loaded (Section 4.3). A reply whose head has left
+released when the reply was loaded (Section 4.4). A reply whose head has left
 is completed with its body, and then CREDIT_ACK is sent. The reset sets the
 sent count to the base plus 8 and clears the sequence number, so that no
 credit is free until the parent has seen the ack and the first reply after it
@@ -594,7 +628,7 @@ one of them downstream), the timeout of a port that can make no more
 progress, one link loss and credit resets. A run with an early timeout as
 well did not finish within the five minutes that ``make model`` allows. The pipeline model covers
 two ports, two domains, two pool entries, five cells, block reads of two words
-and the write and read stages of Section 4.3, cycle by cycle.
+and the write and read stages of Section 4.4, cycle by cycle.
 
 The results of the last ``make model`` run are given below. The message model
 took 127 s.
@@ -783,22 +817,30 @@ Command                                   Result
 13 Formal Check
 ===============
 
+The free-cell supply of Section 4.2 is proved without bound by
+``formal/sc/nsk_sc_free.sby`` (k-induction at depth 1, at 16, 64 and 256
+cells). The environment of that proof gives back only cells it holds and takes
+a cell only while it holds fewer than all of them. Under that contract every
+take finds a queued cell and every cell has exactly one owner.
+``formal/README.rst`` lists the helper invariants.
+
 ``formal/sc/nsk_sc.sby`` checks ``nsk_sc_merge`` at 4 ports, 2 domains and 8
 cells, with every lane input free and the forwarder replaced by its contract
 (it completes or looks up at most the cells it reserved). The configuration is
 free but fixed, with the minimums and the pool within the cells. The
-properties are that every cell is free, a tail, in a list or being read,
-exactly once, that an append always finds a free cell, that the reservations
-cover every reply held, that no domain holds more than its minimum outside the
-pool, and that the pool is never exceeded.
+properties are that every cell is free, queued, a tail, in a list or being
+read, exactly once, that a write always finds a queued cell, that a read gives
+back a cell that is neither free nor queued, that the reservations cover every
+reply held, that no domain holds more than its minimum outside the pool, and
+that the pool is never exceeded. Together these give the contract of the
+supply proof.
 
-The bounded check (task ``bmc``, smtbmc with bitwuzla) found no counterexample
-in 9 steps from reset, which took three minutes in the last run. Deeper
-steps take much longer and were not completed. The unbounded task ``prove``
-(abc pdr) did not finish in 15 minutes. An earlier version of the harness,
-with the forwarder included, found the fault in the release count of a block
-read completed at once by the hub (Section 3.1), which is fixed and covered by
-the ``errors`` test.
+This check is bounded at 9 steps from reset and is not a complete proof.
+Deeper steps take much longer and were not completed. The unbounded task
+``prove`` (abc pdr) did not finish in 15 minutes. An earlier version of the
+harness, with the forwarder included, found the fault in the release count of
+a block read completed at once by the hub (Section 3.1), which is fixed and
+covered by the ``errors`` test.
 
 The sequence numbers of Section 5.2 and the pace of Section 8.2 hold no cell,
 so the properties above do not depend on them. They are checked by concurrent

@@ -22,7 +22,10 @@ module nsk_cov_sc_merge
     input logic       [           11:0] dom_cells   [NUM_DOMAINS],
     input logic       [           11:0] pool_free,
     input dom_cfg_t                     dom_cfg     [NUM_DOMAINS],
-    input logic       [NUM_DOMAINS-1:0] dom_replies
+    input logic       [NUM_DOMAINS-1:0] dom_replies,
+    input logic                         write_now,
+    input logic       [            2:0] queue_count,
+    input logic                         map_empty
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -106,10 +109,20 @@ module nsk_cov_sc_merge
     cp_pool_short: coverpoint pool_short {bins refused = {1'b1};}
   endgroup
 
+  // ===========================================================================
+  // Free-cell queue levels at a write
+  // ===========================================================================
+
+  covergroup cg_sc_merge_free @(posedge clk_core iff (rst_core_n && write_now));
+    cp_queue: coverpoint queue_count {bins level[] = {[1 : 4]};}
+    cp_map_empty: coverpoint map_empty {bins empty = {1'b1};}
+  endgroup
+
   cg_sc_merge_status cov_status = new();
   cg_sc_merge_credit cov_credit = new();
   cg_sc_merge_drr    cov_drr    = new();
   cg_sc_merge_cells  cov_cells  = new();
+  cg_sc_merge_free   cov_free   = new();
 
 endmodule
 
@@ -131,5 +144,8 @@ bind nsk_sc_merge nsk_cov_sc_merge #(
     .dom_cells   (stat.sc_dom_cells),
     .pool_free   (stat.sc_pool_free),
     .dom_cfg     (cfg.dom),
-    .dom_replies (stat.sc_dom_replies)
+    .dom_replies (stat.sc_dom_replies),
+    .write_now   (write_now),
+    .queue_count (queue_count),
+    .map_empty   (free_map == '0)
 );

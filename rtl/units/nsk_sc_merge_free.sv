@@ -32,7 +32,7 @@ module nsk_sc_merge_free #(
   localparam int MAP_BITS = NUM_GROUPS * GROUP_SIZE;
 
   if (NUM_TAILS + QUEUE_DEPTH > NUM_CELLS || INDEX_W > GROUP_W) begin : g_size_check
-    $error("nsk_sc_merge_free: too few cells for the tails and the queue");
+    $error("nsk_sc_merge_free: cell count too small for the tails, queue and groups");
   end
 
   // ===========================================================================
