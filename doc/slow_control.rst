@@ -818,7 +818,7 @@ Command                                   Result
 ===============
 
 The free-cell supply of Section 4.2 is proved without bound by
-``formal/sc/nsk_sc_free.sby`` (k-induction at depth 1, at 16, 64 and 256
+``formal/sc/nsk_sc_free.sby`` (k-induction at depth 1, at 16 and 64
 cells). The environment of that proof gives back only cells it holds and takes
 a cell only while it holds fewer than all of them. Under that contract every
 take finds a queued cell and every cell has exactly one owner.
