@@ -243,6 +243,10 @@ tail is always an empty cell. A reply is appended with one write that fills
 the tail cell and points it to a free cell, which becomes the new tail. At
 reset, cell d is the tail of domain d and every other cell is free.
 
+The upstream tag, generation and domain travel in the request's pool entry,
+which lives until its final reply is written. This keeps block reads to one
+write per word, at the cost of a tag table that holds no cell index.
+
 4.2 Free cells
 --------------
 
@@ -260,8 +264,8 @@ appends it to the queue. A new search starts in every cycle in which the
 queue count plus a search in flight is at most 2, so the queue is refilled at
 one cell per cycle. Stage 1 skips the group of the search in stage 2 when
 that group has only one free cell left, because stage 2 is taking it. Both
-stages use log-depth trees, and the longest path runs through one group
-multiplexer and two trees of the group size. The sizes are given below.
+stages are built from log-depth trees of the group size, so neither holds a
+chain as long as the bitmap. The sizes are given below.
 
 ==========================  ===========  ===========
 Parameter                   Large build  Small build
@@ -275,11 +279,6 @@ Prefetch queue              4            4
 While the bitmap holds a cell or a search is in flight, the queue count plus
 the search in flight is at least 2, so the queue is empty only when no cell
 is free. Section 13 gives the proof.
-
-
-The upstream tag, generation and domain travel in the request's pool entry,
-which lives until its final reply is written. This keeps block reads to one
-write per word, at the cost of a tag table that holds no cell index.
 
 4.3 Accounting
 --------------
