@@ -62,6 +62,7 @@ module nsk_sc_merge_fv
       a_free_cell : assert (!write_now || queue_count != '0);
       a_return_held : assert (!rd_pend || !(queued[rd_cell] || free_map[rd_cell]));
       a_cells_reserved : assert (cells_held <= cells_reserved);
+      a_write_room : assert (!write_now || cells_held < cells_reserved);
       a_pool_bound : assert (pool_sum <= 32'(pool_cells));
       a_min_kept : assert (min_kept);
     end

@@ -181,6 +181,11 @@ module nsk_sc_merge_chk
   a_cells_reserved :
   assert property (cells_held <= cells_reserved);
 
+  // The cell being written is still reserved, so with the configured limits
+  // at least one cell is free
+  a_write_room :
+  assert property (write_now |-> cells_held < cells_reserved);
+
   logic [11:0] pool_sum;
   always_comb begin
     pool_sum = '0;
