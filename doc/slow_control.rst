@@ -830,7 +830,7 @@ free but fixed, with the minimums and the pool within the cells. The
 properties are that every cell is free, queued, a tail, in a list or being
 read, exactly once, that a write always finds a queued cell, that a read gives
 back a cell that is neither free nor queued, that the reservations cover every
-reply held, that no domain holds more than its minimum outside the pool, and
+reply held and, at a write, the reply being written, that no domain holds more than its minimum outside the pool, and
 that the pool is never exceeded. Together these give the contract of the
 supply proof.
 
