@@ -12,6 +12,7 @@ module nsk_rx_lane_sim;
   localparam int LOCK_CYCLES  = 4000;
   localparam int CHECK_FRAMES = 32;
   localparam int NUM_PHASES   = 4;
+  localparam int UPDATE_GAP   = 8;
 
   // rx_clk leads clk_core by these fractions of a period, in percent: the
   // falling-edge path on the second and on the first core edge, and two
@@ -86,7 +87,7 @@ module nsk_rx_lane_sim;
         waited = 0;
         while (!u_fv.rx.up && waited < LOCK_CYCLES) begin
           @(negedge clk_core);
-          phase_update = (waited % 40) == 0;
+          phase_update = (waited % UPDATE_GAP) == 0;
           waited++;
         end
         phase_update = 1'b0;

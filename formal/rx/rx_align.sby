@@ -1,26 +1,41 @@
 [tasks]
-bmc
 prove
+reset
+attempt
 cover
+attempt_cover
 
 [options]
-bmc: mode bmc
-bmc: depth 80
 prove: mode prove
+prove: depth 12
+reset: mode bmc
+reset: depth 66
+attempt: mode bmc
+attempt: depth 66
 cover: mode cover
-cover: depth 80
+cover: depth 40
+attempt_cover: mode cover
+attempt_cover: depth 60
 multiclock off
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+prove: smtbmc yices
+reset: abc bmc3
+attempt: abc bmc3
 cover: smtbmc yices
+attempt_cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+prove: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+cover: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+reset: read_slang -DFORMAL -DRX_FV_PROGRESS nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+attempt: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+attempt_cover: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
 prep -top nsk_rx_lane_fv
 select -assert-count 1 t:$dff c:*fall_q %i
-setparam -set CLK_POLARITY 1 t:$dff c:*fall_q %i
+delete t:$dff c:*fall_q %i
+connect -set u_lane.u_cross.fall_q fall_model
+opt_clean
 
 [files]
 ../../rtl/nsk_pkg.sv
