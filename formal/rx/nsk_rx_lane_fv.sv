@@ -125,7 +125,6 @@ module nsk_rx_lane_fv
     cfg.glb               = '0;
     cfg.glb.lock_good     = lock_good_held;
     cfg.glb.loss_bad      = loss_bad_held;
-    cfg.port              = '0;
     cfg.dom[0]            = '0;
     cfg.up_cap_force      = 1'b0;
     cfg.up_cap_force_fall = 1'b0;
@@ -141,6 +140,9 @@ module nsk_rx_lane_fv
     cfg.eq_parity         = 1'b0;
     cfg.eq_fine           = '0;
     cfg.cap_reselect      = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p] = '0;
+    end
     for (int l = 0; l < NUM_LANES; l++) begin
       phase.phase[l] = phase_held;
       phase.sub[l]   = '0;
