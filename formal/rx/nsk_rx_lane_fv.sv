@@ -178,7 +178,7 @@ module nsk_rx_lane_fv
   // The script replaces the falling-edge flop of the crossing with
   // fall_model, because the proof runs rx_clk and clk_core as one clock. An
   // rx_clk edge that leads the core edge by T/2 or more is taken by the
-  // falling edge in between and lands with the direct path; a smaller lead
+  // falling edge in between and lands with the direct path. A smaller lead
   // lands one core edge later.
   logic [WORD_W:0] fall_late;
   (* keep *) logic [WORD_W:0] fall_model;
