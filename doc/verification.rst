@@ -620,17 +620,17 @@ harnesses, properties, sizes and methods are given in ``formal/README.rst``.
 The proofs cover the bounded wait of the command selector, the alignment of
 a receive lane, and the reply buffer bookkeeping of the merger.
 
-The alignment proof is complete for one lane of a 4-port configuration, at
-every bit offset and every phase, with the idle frame and a held phase.
-With phase updates at most 8 core cycles apart, the lane locks within 2560
-core cycles of reset, with the header at the fixed bit position, and stays
-locked. Word 0 then leaves the lane 2 core cycles
-after the serializer presented it, or 3 when ``cap_late`` is reported. Safety
-is proved by k-induction at depth 12. The search is proved by induction over
-bitslips from two bounded lemmas of depth 66, one from reset and one from
-the state that every bitslip leaves. The cycle relation is checked modulo one frame, because the
-idle stream repeats. The argument and what the proof leaves out are given in
-``formal/README.rst``.
+The alignment proof holds without a bound in time for one lane of a
+4-port configuration, at every bit offset and every phase, with the idle
+frame and a held phase. With phase updates at most 8 core cycles apart, the
+lane locks within 2560 core cycles of reset, with the header at the fixed
+bit position, and stays locked. Word 0 then leaves the lane 2 core cycles
+after the serializer presented it, or 3 when ``cap_late`` is reported.
+Safety is proved by k-induction at depth 12. The search is proved by
+induction over bitslips from two bounded lemmas of depth 66, one from reset
+and one from the state that every bitslip leaves. The cycle relation is
+checked modulo one frame, because the idle stream repeats. The argument and
+what the proof leaves out are given in ``formal/README.rst``.
 
 9 Not Yet Written
 =================
