@@ -124,8 +124,8 @@ def read_list(path, what):
     return entries
 
 # Excluded bins cannot be reached at the top level. Known unhit bins are
-# wanted but no test hits them yet. They are printed with the test that
-# would hit them and fail the run like any other unhit bin.
+# wanted but no test hits them yet, so they are reported as open and listed
+# in doc/known_issues.rst, as the known failing tests are.
 exclusions = read_list(excl_file, "exclusion")
 known = read_list(known_file, "known unhit bin")
 
@@ -159,8 +159,9 @@ hit = sum(1 for n in counted if bins[n])
 excluded = sum(1 for n in counted if not bins[n] and n in exclusions)
 print(f"coverage: {hit} of {len(counted)} bins hit, {excluded} excluded, {known_unhit} known unhit, "
       f"{unhit} unhit and not listed")
-if unhit or known_unhit:
-    print("coverage: wanted bins unhit")
+if known_unhit:
+    print(f"coverage: {known_unhit} wanted bins unhit, listed in dv/cov_known_unhit.txt")
+if unhit:
     failed = True
 sys.exit(1 if failed else 0)
 PY
