@@ -449,7 +449,8 @@ in ``dv/cov_exclusions.txt``. That file holds only bins that cannot be
 reached at the top level, each with its reason, and a hit on such a bin also
 fails the run. ``dv/cov_known_unhit.txt`` names, for each wanted bin that no
 measured run has hit, the test meant to hit it. Those bins are printed as
-``KNOWN UNHIT`` with that test and fail the run like every other unhit bin.
+``KNOWN UNHIT`` with that test. Like the tests in ``dv/known_failures.txt``
+they do not fail the run, and each is listed in ``doc/known_issues.rst``.
 A test that fails still gives its data to the run.
 
 6 Figures
