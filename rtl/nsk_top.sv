@@ -82,6 +82,26 @@ module nsk_top
   nsk_sc_alloc_if #(.NUM_PORTS(NUM_PORTS))                             alloc ();
 
   // ===========================================================================
+  // Frame grid copies, one per transmit lane
+  // ===========================================================================
+
+  nsk_time_if #(.NUM_LANES(1)) lane_time[NUM_LANES] ();
+
+  // Frame grid from each lane's own phase copy
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_time
+    assign lane_time[lane].phase       = ftime.lane_phase[lane];
+    assign lane_time[lane].lane_phase  = ftime.lane_phase[lane];
+    assign lane_time[lane].sel         = ftime.sel;
+    assign lane_time[lane].frame_count = ftime.frame_count;
+    assign lane_time[lane].msg_valid   = ftime.msg_valid;
+    assign lane_time[lane].msg         = ftime.msg;
+    assign lane_time[lane].timed_valid = ftime.timed_valid;
+    assign lane_time[lane].timed_cmd   = ftime.timed_cmd;
+    assign lane_time[lane].timed_taken = ftime.timed_taken;
+    assign lane_time[lane].timed_late  = ftime.timed_late;
+  end
+
+  // ===========================================================================
   // Upstream lane
   // ===========================================================================
 
@@ -101,19 +121,6 @@ module nsk_top
     .rx        (up_rx)
   );
 
-  nsk_time_if #(.NUM_LANES(1)) up_time ();
-
-  assign up_time.phase       = ftime.lane_phase[UP_LANE];
-  assign up_time.lane_phase  = ftime.lane_phase[UP_LANE];
-  assign up_time.sel         = ftime.sel;
-  assign up_time.frame_count = ftime.frame_count;
-  assign up_time.msg_valid   = ftime.msg_valid;
-  assign up_time.msg         = ftime.msg;
-  assign up_time.timed_valid = ftime.timed_valid;
-  assign up_time.timed_cmd   = ftime.timed_cmd;
-  assign up_time.timed_taken = ftime.timed_taken;
-  assign up_time.timed_late  = ftime.timed_late;
-
   nsk_tx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -123,7 +130,7 @@ module nsk_top
     .rst_core_n(rst_core_n),
     .tx_word   (up_tx_word),
     .tx_fine   (up_tx_fine),
-    .ftime     (up_time),
+    .ftime     (lane_time[UP_LANE]),
     .tx        (up_tx)
   );
 
@@ -146,7 +153,6 @@ module nsk_top
 
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
-    nsk_time_if #(.NUM_LANES(1)) lane_time ();
 
     nsk_rx_lane #(
       .LANE     (p),
@@ -173,21 +179,9 @@ module nsk_top
       .rst_core_n(rst_core_n),
       .tx_word   (dn_tx_word[p]),
       .tx_fine   (dn_tx_fine[p]),
-      .ftime     (lane_time),
+      .ftime     (lane_time[p]),
       .tx        (tx)
     );
-
-    // Frame grid from the lane's own phase copy
-    assign lane_time.phase       = ftime.lane_phase[p];
-    assign lane_time.lane_phase  = ftime.lane_phase[p];
-    assign lane_time.sel         = ftime.sel;
-    assign lane_time.frame_count = ftime.frame_count;
-    assign lane_time.msg_valid   = ftime.msg_valid;
-    assign lane_time.msg         = ftime.msg;
-    assign lane_time.timed_valid = ftime.timed_valid;
-    assign lane_time.timed_cmd   = ftime.timed_cmd;
-    assign lane_time.timed_taken = ftime.timed_taken;
-    assign lane_time.timed_late  = ftime.timed_late;
 
     // Received frames
     assign dn_rx.up[p]         = rx.up;
