@@ -403,8 +403,8 @@ module nsk_cal
 
   sequencer_t sequencer;
   sequencer_t sequencer_next;
-  logic       upset;
-  logic       upset_fatal;
+  logic       sequencer_mismatch;
+  logic       sequencer_fatal;
 
   assign sequencer_next = '{
       state: state_next,
@@ -428,8 +428,8 @@ module nsk_cal
     .load         (1'b1),
     .d            (sequencer_next),
     .q            (sequencer),
-    .mismatch     (upset),
-    .uncorrectable(upset_fatal)
+    .mismatch     (sequencer_mismatch),
+    .uncorrectable(sequencer_fatal)
   );
 
   // ===========================================================================
@@ -479,41 +479,137 @@ module nsk_cal
   // Per-port bookkeeping
   // ===========================================================================
 
-  logic echo_timeout;
-  logic echo_lost;
-  logic echo_bad;
+  logic                 echo_timeout;
+  logic                 echo_timeout_next;
+  logic                 echo_lost;
+  logic                 echo_bad;
+  logic [NUM_PORTS-1:0] selected_next;
+  logic [NUM_PORTS-1:0] wait_done_next;
+  logic [NUM_PORTS-1:0] fail_next;
 
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      echo_timeout <= 1'b0;
-    end else begin
-      echo_timeout <= (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY) &&
-                      state_next == CAL_ACCUM;
+  assign echo_timeout_next = (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY)
+                          && state_next == CAL_ACCUM;
+
+  assign echo_lost = echo_timeout;
+  assign echo_bad = !echo_timeout && round_trip < 0;
+
+  // Later steps override earlier ones, as in the order of the sequencer
+  always_comb begin
+    selected_next  = selected;
+    wait_done_next = wait_done;
+    fail_next      = '0;
+
+    // Start
+    if (state == CAL_IDLE && cfg.cal_start) begin
+      selected_next = cfg.cal_ports & ~fail_start;
+      fail_next     = fail_start;
+    end
+
+    // Updates in flight
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (push_go && port == PORT_W'(p)) begin
+        wait_done_next[p] = 1'b1;
+      end else if (eq.done[p] || eq.cancel[p]) begin
+        wait_done_next[p] = 1'b0;
+      end
+      if (selected[p] && wait_done[p] && eq.cancel[p]) begin
+        selected_next[p] = 1'b0;
+        fail_next[p]     = 1'b1;
+      end
+    end
+
+    // Timeouts of a whole step
+    if ((state == CAL_APPLY || state == CAL_FINAL_APPLY) && timer == APPLY_TIMEOUT) begin
+      selected_next  = selected & ~wait_done;
+      fail_next      = selected & wait_done;
+      wait_done_next = '0;
+    end
+    if (state == CAL_SETTLE && timer == SETTLE_TIMEOUT) begin
+      selected_next = selected & settled;
+      fail_next     = selected & ~settled;
+    end
+
+    // One echo
+    if (state == CAL_ACCUM && (echo_lost || echo_bad)) begin
+      selected_next[port] = 1'b0;
+      fail_next[port]     = 1'b1;
+    end
+
+    // Result out of range
+    if (state == CAL_FINISH_PUSH && !delay_ok) begin
+      selected_next[port] = 1'b0;
+      fail_next[port]     = 1'b1;
+    end
+
+    if (state == CAL_DONE) begin
+      selected_next = '0;
     end
   end
 
-  assign echo_lost = echo_timeout;
-  assign echo_bad  = !echo_timeout && round_trip < 0;
+  // Voted flags
+  logic [2:0] flag_mismatch;
+  logic [2:0] flag_fatal;
 
+  nsk_tmr_reg #(
+      .WIDTH      (NUM_PORTS),
+      .RESET_VALUE('0)
+  ) u_selected (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (selected_next),
+      .q            (selected),
+      .mismatch     (flag_mismatch[0]),
+      .uncorrectable(flag_fatal[0])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (NUM_PORTS),
+      .RESET_VALUE('0)
+  ) u_wait_done (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (wait_done_next),
+      .q            (wait_done),
+      .mismatch     (flag_mismatch[1]),
+      .uncorrectable(flag_fatal[1])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_echo_timeout (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (echo_timeout_next),
+      .q            (echo_timeout),
+      .mismatch     (flag_mismatch[2]),
+      .uncorrectable(flag_fatal[2])
+  );
+
+  logic upset;
+  logic upset_fatal;
+
+  assign upset       = sequencer_mismatch || |flag_mismatch;
+  assign upset_fatal = sequencer_fatal || |flag_fatal;
+
+  // Measurements and pulses
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      selected  <= '0;
-      wait_done <= '0;
-      fail      <= '0;
+      fail <= '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         settle_count[p] <= '0;
         base_fine[p]    <= '0;
         accum[p]        <= '0;
       end
     end else begin
-      fail <= '0;
+      fail <= fail_next;
 
-      // Start
+      // Steps start at the applied code, or at 240 so that all sixteen
+      // stay below 256
       if (state == CAL_IDLE && cfg.cal_start) begin
-        selected <= cfg.cal_ports & ~fail_start;
-        fail     <= fail_start;
-        // Steps start at the applied code, or at 240 so that all sixteen
-        // stay below 256
         for (int p = 0; p < NUM_PORTS; p++) begin
           accum[p] <= '0;
           if (eq.applied_fine[p] > FINE_W'(FINE_TOP)) begin
@@ -524,53 +620,16 @@ module nsk_cal
         end
       end
 
-      // Updates in flight
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (push_go && port == PORT_W'(p)) begin
-          wait_done[p] <= 1'b1;
-        end else if (eq.done[p] || eq.cancel[p]) begin
-          wait_done[p] <= 1'b0;
-        end
         if (eq.done[p]) begin
           settle_count[p] <= '0;
         end else if (phase.update[p] && settle_count[p] != 2'(SETTLE_UPDATES)) begin
           settle_count[p] <= settle_count[p] + 2'(1);
         end
-        if (selected[p] && wait_done[p] && eq.cancel[p]) begin
-          selected[p] <= 1'b0;
-          fail[p]     <= 1'b1;
-        end
       end
 
-      // Timeouts of a whole step
-      if ((state == CAL_APPLY || state == CAL_FINAL_APPLY) && timer == APPLY_TIMEOUT) begin
-        selected  <= selected & ~wait_done;
-        fail      <= selected & wait_done;
-        wait_done <= '0;
-      end
-      if (state == CAL_SETTLE && timer == SETTLE_TIMEOUT) begin
-        selected <= selected & settled;
-        fail     <= selected & ~settled;
-      end
-
-      // One echo
-      if (state == CAL_ACCUM) begin
-        if (echo_lost || echo_bad) begin
-          selected[port] <= 1'b0;
-          fail[port]     <= 1'b1;
-        end else begin
-          accum[port] <= accum[port] + round_trip;
-        end
-      end
-
-      // Result out of range
-      if (state == CAL_FINISH_PUSH && !delay_ok) begin
-        selected[port] <= 1'b0;
-        fail[port]     <= 1'b1;
-      end
-
-      if (state == CAL_DONE) begin
-        selected <= '0;
+      if (state == CAL_ACCUM && !echo_lost && !echo_bad) begin
+        accum[port] <= accum[port] + round_trip;
       end
     end
   end

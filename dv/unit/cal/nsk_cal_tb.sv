@@ -403,11 +403,7 @@ module nsk_cal_tb;
   // Upsets of one voted copy
   // ===========================================================================
 
-  localparam int SEQUENCER_W = 4 + $clog2(NUM_PORTS) + 4 + 16;
-
-  logic [SEQUENCER_W-1:0] sequencer_upset_value;
-  int                     upsets_seen = 0;
-
+  int upsets_seen      = 0;
   int stat_upsets_seen = 0;
 
   always @(posedge clk_core) begin
@@ -419,28 +415,40 @@ module nsk_cal_tb;
     end
   end
 
-  // The force is released at once, so the copy keeps the inverted value
-  // until the next edge reloads it, as a flipped flop would
-  task automatic upset_sequencer(input int copy);
+  // Voted registers of the unit, looked up by path in the upset registry
+  localparam int NUM_VOTED = 4;
+
+  const string voted_names[NUM_VOTED] = '{"u_sequencer", "u_selected", "u_wait_done", "u_echo_timeout"};
+  int          voted_index[NUM_VOTED];
+
+  initial begin
+    #1;
+    foreach (voted_names[i]) begin
+      voted_index[i] = nsk_upset_pkg::registry::find({"nsk_cal_tb.dut.", voted_names[i]});
+      if (voted_index[i] < 0) begin
+        $display("ERROR: %s is not in the upset registry", voted_names[i]);
+        errors++;
+      end
+    end
+  end
+
+  // Every bit of one copy is queued just after a rising edge. The hook
+  // inverts them at the falling edge and the vote rewrites them at the next
+  // rising edge, as for a flipped flop.
+  task automatic upset_copy(input int voted, input nsk_upset_pkg::copy_e copy);
+    int index;
+    bit queued;
+    index  = voted_index[voted];
+    queued = index >= 0;
     @(posedge clk_core);
     #1;
-    case (copy)
-      0: begin
-        sequencer_upset_value = ~dut.u_sequencer.copy_a;
-        force dut.u_sequencer.copy_a = sequencer_upset_value;
-        release dut.u_sequencer.copy_a;
-      end
-      1: begin
-        sequencer_upset_value = ~dut.u_sequencer.copy_b;
-        force dut.u_sequencer.copy_b = sequencer_upset_value;
-        release dut.u_sequencer.copy_b;
-      end
-      default: begin
-        sequencer_upset_value = ~dut.u_sequencer.copy_c;
-        force dut.u_sequencer.copy_c = sequencer_upset_value;
-        release dut.u_sequencer.copy_c;
-      end
-    endcase
+    for (int b = 0; queued && b < nsk_upset_pkg::registry::width(index); b++) begin
+      queued &= nsk_upset_pkg::registry::flip(index, copy, b);
+    end
+    if (!queued) begin
+      $display("ERROR: upset of %s copy %0d not queued", voted_names[voted], int'(copy));
+      errors++;
+    end
   endtask
 
   // ===========================================================================
@@ -694,22 +702,24 @@ module nsk_cal_tb;
     end
     close_case("echo_lost");
 
-    // One copy of the sequencer upset in every state it passes through on
-    // the way: the calibration ends with the same results
+    // One copy of a voted register upset in every state the sequencer passes
+    // through: the calibration ends with the same results
     setup_links(1'b0);
     begin
       int         upsets_before;
+      int         injections_before;
       int         made;
       int         changes;
       int         guard;
       logic [3:0] last_state;
       bit         hit        [16];
-      upsets_before = upsets_seen;
-      made          = 0;
-      changes       = 0;
-      guard         = 0;
-      last_state    = 4'd0;
-      hit           = '{default: 1'b0};
+      upsets_before     = upsets_seen;
+      injections_before = nsk_upset_pkg::registry::single_injections;
+      made              = 0;
+      changes           = 0;
+      guard             = 0;
+      last_state        = 4'd0;
+      hit               = '{default: 1'b0};
       start_cal('1);
       while (done_pulses == 0 && guard < 400_000) begin
         @(posedge clk_core);
@@ -719,7 +729,7 @@ module nsk_cal_tb;
           changes++;
           if (!hit[last_state] || changes % 97 == 0) begin
             hit[last_state] = 1'b1;
-            upset_sequencer(made % 3);
+            upset_copy(made % NUM_VOTED, nsk_upset_pkg::copy_e'(made % 3));
             made++;
           end
         end
@@ -730,15 +740,20 @@ module nsk_cal_tb;
       end
       repeat (2) @(negedge clk_core);
       check_results('1, '0);
+      if (nsk_upset_pkg::registry::single_injections - injections_before != made) begin
+        $display("ERROR: %0d single-copy upsets applied by the hook, %0d made",
+                 nsk_upset_pkg::registry::single_injections - injections_before, made);
+        errors++;
+      end
       if (made < 12 || upsets_seen - upsets_before != made) begin
-        $display("ERROR: %0d sequencer upsets reported, %0d made", upsets_seen - upsets_before,
+        $display("ERROR: %0d upsets reported, %0d made", upsets_seen - upsets_before,
                  made);
         errors++;
       end
       // The stat pulse is registered, so the last one lands a cycle later
       repeat (2) @(negedge clk_core);
       if (stat_upsets_seen != upsets_seen) begin
-        $display("ERROR: %0d upset pulses on stat, %0d in the sequencer", stat_upsets_seen,
+        $display("ERROR: %0d upset pulses on stat, %0d in the unit", stat_upsets_seen,
                  upsets_seen);
         errors++;
       end

@@ -26,6 +26,8 @@ sources=(
   rtl/units/nsk_cal.sv
   rtl/chk/nsk_ddmtd_chk.sv
   rtl/chk/nsk_cal_chk.sv
+  rtl/chk/nsk_upset_pkg.sv
+  rtl/chk/nsk_tmr_reg_chk.sv
   dv/unit/cal/nsk_cal_tb.sv
 )
 
