@@ -197,7 +197,9 @@ takes the upset value, and the event is reported as corrected.
 Other units report upsets of their own voted state on ``nsk_stat_if`` by
 one-cycle pulses (``<group>_upset``, and ``<group>_upset_fatal`` for an
 uncorrectable one). A pulse with its fatal line high counts as uncorrectable
-only. Every source belongs to one of the three groups listed below.
+only. The calibration unit drives ``cal_upset`` from its sequencer state and
+from its per-port selection, update-done and lost-echo flags. Every source
+belongs to one of the three groups listed below.
 
 .. list-table:: Upset groups
    :header-rows: 1
