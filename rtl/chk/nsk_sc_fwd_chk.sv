@@ -22,7 +22,11 @@ module nsk_sc_fwd_chk
     input logic                     complete_ready,
     input logic                     lookup_valid,
     input logic                     lookup_hit,
-    input logic     [NUM_PORTS-1:0] admit
+    input logic     [NUM_PORTS-1:0] admit,
+    input logic     [NUM_PORTS-1:0] lane_lost,
+    input logic     [NUM_PORTS-1:0] lane_relock,
+    input logic     [NUM_PORTS-1:0] reply_lost,
+    input logic     [NUM_PORTS-1:0] expired
 );
 
   default clocking cb @(posedge clk_core);
@@ -55,6 +59,27 @@ module nsk_sc_fwd_chk
   a_hit_valid :
   assert property (lookup_hit |-> lookup_valid);
 
+  // ===========================================================================
+  // Port failure trace
+  // ===========================================================================
+
+  // With +sc_fail_trace every port failure is printed with its cause
+  bit fail_trace;
+
+  initial fail_trace = $test$plusargs("sc_fail_trace");
+
+  always @(posedge clk_core) begin
+    if (fail_trace && rst_core_n && port_fail != '0) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_fail[p]) begin
+          $display(
+              "[%0.3f us] sc_fwd: port %0d failed, lane lost %0d, relock %0d, reply lost %0d, expired %0d",
+              $realtime / 1.0e6, p, lane_lost[p], lane_relock[p], reply_lost[p], expired[p]);
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind nsk_sc_fwd nsk_sc_fwd_chk #(
@@ -75,5 +100,9 @@ bind nsk_sc_fwd nsk_sc_fwd_chk #(
     .complete_ready(alloc.complete_ready),
     .lookup_valid  (alloc.lookup_valid),
     .lookup_hit    (alloc.lookup_hit),
-    .admit         (admit)
+    .admit         (admit),
+    .lane_lost     (dn_rx.lost),
+    .lane_relock   (dn_rx.relock),
+    .reply_lost    (alloc.reply_lost),
+    .expired       (expired)
 );

@@ -60,6 +60,11 @@ module nsk_tmr_reg_chk #(
   logic        [WIDTH-1:0] value_b;
   logic        [WIDTH-1:0] value_c;
 
+  // With +upset_trace every injection event is printed with its masks
+  bit                      upset_trace;
+
+  initial upset_trace = $test$plusargs("upset_trace");
+
   always @(negedge clk) begin
     if (registry::pending != 0) begin
       registry::take(index, requests);
@@ -93,6 +98,10 @@ module nsk_tmr_reg_chk #(
         else single_flips++;
         registry::applied(index, requests,
                           int'(mask_a != '0) + int'(mask_b != '0) + int'(mask_c != '0));
+        if (upset_trace) begin
+          $display("[%0.3f us] upset hook: %s masks %h %h %h", $realtime / 1.0e6, path, mask_a,
+                   mask_b, mask_c);
+        end
       end
     end
   end
