@@ -148,9 +148,12 @@ class nsk_top_reset_inband extends nsk_tb_test;
       if (records[id].must_port_down) begin
         allowed = status == RESET_ST_PORT_DOWN;
       end else begin
+        // A request lost at a core reset is ended by the parent itself with
+        // LINK_DOWN, because the hub's upstream words are zero during reset
         allowed = (status == ST_OK && data == records[id].data) ||
                   (records[id].may_link_down &&
-                   (status == RESET_ST_LINK_DOWN || status == RESET_ST_PORT_DOWN));
+                   (status == RESET_ST_LINK_DOWN || status == RESET_ST_PORT_DOWN)) ||
+                  (records[id].may_lose && status == RESET_ST_LINK_DOWN);
       end
       if (!check(allowed, $sformatf("%s: request %0d to %0d sent at cycle %0d: status %0d data %08h, expected %s%08h",
                                     phase, id, records[id].port, records[id].sent, status, data,
