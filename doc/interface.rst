@@ -572,6 +572,53 @@ sent whole and is lost to the receivers. The interrupt is also raised at the
 first upstream lock when the parity differs from the hub's own phase. Every downstream frame
 carries the frame count of the upstream frame it was built from.
 
+5.4 Arrival Move at a Fine-Code Change
+--------------------------------------
+
+An endpoint launches its upstream words from its recovered clock. When a
+port's fine code changes from F to F' at frame A (Section 9.2), the arrival
+of that port's upstream words at the hub moves by (F' - F) x T/256, about
+one round trip after word 0 of frame A leaves. The port's receive lane
+follows this move and stays ``UP``.
+
+When the port's own transmit lane puts a new fine code in force, the receive
+lane of that port opens a follow window. The window closes when the lane has
+received its fourth averaged DDMTD phase after the change, and a further
+change restarts it. The upstream lane never opens a follow window. While the
+window is open and the lane is ``UP``, the rules in the table below apply in
+addition to Sections 5.1 and 5.2.
+
+.. list-table:: Follow window rules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Behaviour
+   * - Frame one word off
+     - A frame that fails at the lane's word parity counts as a bad frame.
+       If, in the next cycle, the second word of that frame and the word
+       captured after it pass header and CRC as a frame, the lane moves its
+       word parity by one word, passes that frame on in that cycle and
+       stays ``UP``
+   * - Late flag changes
+     - The lane stays ``UP`` instead of returning to ``CHECK``. A capture
+       edge moved by one cycle is taken up as a frame one word off
+   * - Low capture margin
+     - The path is not switched before the third averaged phase after the
+       change, because an average whose samples span the move lies between
+       the old and the new phase
+
+A move that crosses the capture edge towards a later arrival captures one
+word twice, and the frame after it is passed on one word off, so no frame
+is lost. A move that crosses the capture edge towards an earlier arrival
+loses one word, and with it the upstream frame that the far end sends with
+word 0 of frame A. The quiet frames of Section 9.2 keep a reply out of that
+frame. A path switch from the falling-edge path to the direct path at a
+phase between 3T/8 and T/2 also skips one word and loses one frame. The
+realigned frame has no start-of-frame pulse in the core, and its end of
+frame follows that of the failed frame in the next cycle. With ``LOSS_BAD``
+set to 1 the failed frame still returns the lane to ``ALIGN``.
+
 6 Fast Control
 ==============
 
@@ -726,6 +773,15 @@ update is cancelled and reported, so an update never drops or delays a
 command. An update whose frame A is skipped by a reload of the frame counter
 is cancelled and reported. A change of parity moves the port's frame boundary
 by one word and makes the far end realign. Such an update is disruptive.
+
+An update whose fine code is lower than the one in force moves the port's
+upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
+at the move. For such an update the hub also keeps the 32 frames assembled
+before the drop window (before A when the depth does not decrease) free of
+slow-control bytes and echo requests. Requests to the port wait in the
+forwarder during these quiet frames and leave after A, so the far end sends
+no reply at the move as long as it answers a request within 32 frames.
+Commands are not held and do not cancel the update.
 
 9.3 Echo and Round Trip
 -----------------------
