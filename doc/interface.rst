@@ -500,7 +500,8 @@ the registers show follows them.
        chosen word parity
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
-       bad header or CRC error return the lane to ``ALIGN``
+       bad header or CRC error return the lane to ``ALIGN``. A change of the
+       late flag (Section 5.2) returns it to ``CHECK``
 
 ``LOCK_GOOD`` and ``LOSS_BAD`` are register values (``doc/registers.rst``).
 The core takes as word 0 the word that, paired with the next word, passes
@@ -583,10 +584,10 @@ follows this move and stays ``UP``.
 
 When the port's own transmit lane puts a new fine code in force, the receive
 lane of that port opens a follow window. The window closes when the lane has
-received its fourth averaged DDMTD phase after the change, and a further
-change restarts it. The upstream lane never opens a follow window. While the
-window is open and the lane is ``UP``, the rules in the table below apply in
-addition to Sections 5.1 and 5.2.
+received its fourth averaged DDMTD phase after the change, or when the lane
+leaves ``UP``. A further change restarts it. The upstream lane never opens a
+follow window. While the window is open and the lane is ``UP``, the rules in
+the table below replace the corresponding rules of Sections 5.1 and 5.2.
 
 .. list-table:: Follow window rules
    :header-rows: 1
@@ -594,12 +595,16 @@ addition to Sections 5.1 and 5.2.
 
    * - Event
      - Behaviour
+   * - Frame fails at the lane's parity
+     - The frame counts as a bad frame towards ``LOSS_BAD`` and raises its
+       header or CRC error, but it is not passed to the core, so no frame
+       end is seen for it
    * - Frame one word off
-     - A frame that fails at the lane's word parity counts as a bad frame.
-       If, in the next cycle, the second word of that frame and the word
-       captured after it pass header and CRC as a frame, the lane moves its
-       word parity by one word, passes that frame on in that cycle and
-       stays ``UP``
+     - In the cycle after a failed frame, the second word of that frame and
+       the word captured after it are checked once as a frame. If they pass
+       header and CRC, the lane moves its word parity by one word, passes
+       that frame on in that cycle and stays ``UP``. A failed shifted check
+       is not counted
    * - Late flag changes
      - The lane stays ``UP`` instead of returning to ``CHECK``. A capture
        edge moved by one cycle is taken up as a frame one word off
@@ -608,16 +613,27 @@ addition to Sections 5.1 and 5.2.
        change, because an average whose samples span the move lies between
        the old and the new phase
 
+``LOSS_BAD`` must be 2 or more for a lane to follow a move, since the frame
+that straddles the move fails. The realigned frame has no start-of-frame
+pulse in the core. Slow control sees the reply frames before and after the
+move as consecutive frame ends, so a reply head and its body stay paired
+across a word captured twice.
+
 A move that crosses the capture edge towards a later arrival captures one
-word twice, and the frame after it is passed on one word off, so no frame
-is lost. A move that crosses the capture edge towards an earlier arrival
-loses one word, and with it the upstream frame that the far end sends with
-word 0 of frame A. The quiet frames of Section 9.2 keep a reply out of that
-frame. A path switch from the falling-edge path to the direct path at a
-phase between 3T/8 and T/2 also skips one word and loses one frame. The
-realigned frame has no start-of-frame pulse in the core, and its end of
-frame follows that of the failed frame in the next cycle. With ``LOSS_BAD``
-set to 1 the failed frame still returns the lane to ``ALIGN``.
+word twice and loses no frame. A move that crosses it towards an earlier
+arrival loses one word, and with it one upstream frame sent by the far end
+at the move. The quiet frames of Section 9.2 keep replies out of that frame.
+The limits below are not covered by the follow window.
+
+- A path switch from the falling-edge path to the direct path at a phase
+  between 3T/8 and T/2 skips one word and loses one frame, also when the
+  switch follows a move.
+- Until the third averaged phase the capture margin can be below T/8, down
+  to none for a move that ends on the capture edge.
+- A child hub as far end sees the move on its own upstream lane, which does
+  not follow it.
+- The capture offset read by calibration lags the move until the averaged
+  phase catches up, so an echo measured in the window carries that error.
 
 6 Fast Control
 ==============
@@ -778,10 +794,15 @@ An update whose fine code is lower than the one in force moves the port's
 upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
 at the move. For such an update the hub also keeps the 32 frames assembled
 before the drop window (before A when the depth does not decrease) free of
-slow-control bytes and echo requests. Requests to the port wait in the
-forwarder during these quiet frames and leave after A, so the far end sends
-no reply at the move as long as it answers a request within 32 frames.
-Commands are not held and do not cancel the update.
+slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. These
+bytes wait in the port's serializer and leave after A. A far end must send
+the last frame of its reply within 30 frames of the last frame of the
+request, so that no reply is sent at the move. Commands are not held and do
+not cancel the update. The quiet frames assembled before the update is
+requested are not held, so a lead shorter than the drop plus 33 frames
+gives fewer quiet frames. A request held in the quiet frames and the drop
+window ages as usual, so ``glb.sc_timeout`` must exceed the longest round
+trip by 95 frames on a port whose fine code can decrease.
 
 9.3 Echo and Round Trip
 -----------------------
