@@ -28,6 +28,7 @@ module nsk_tx_lane
   localparam int W0_DATA_W = WORD_W - HEADER_W;
   localparam int W1_DATA_W = WORD_W - CRC_W;
   localparam int REL_W = 8;
+  localparam int QUIET_FRAMES = 32;
 
   localparam logic [W0_DATA_W-1:0] WHITEN_W0 = WHITEN_PATTERN[PAYLOAD_W-1:W1_DATA_W];
   localparam logic [W1_DATA_W-1:0] WHITEN_W1 = WHITEN_PATTERN[W1_DATA_W-1:0];
@@ -95,9 +96,24 @@ module nsk_tx_lane
   logic                        upset;
   logic                        upset_fatal;
 
+  typedef struct packed {
+    logic [EQ_DEPTH_W-1:0] sched_depth;
+    logic                  sched_parity;
+    logic [FINE_W-1:0]     sched_fine;
+    logic [EQ_DEPTH_W-1:0] applied_depth;
+    logic                  applied_parity;
+    logic [FINE_W-1:0]     fine;
+  } setting_t;
+
+  setting_t                    setting;
+  setting_t                    setting_next;
+  logic                        setting_upset;
+  logic                        setting_upset_fatal;
   logic     [  EQ_DEPTH_W-1:0] sched_depth;
   logic                        sched_parity;
   logic     [      FINE_W-1:0] sched_fine;
+  logic                        fine_down;
+  logic     [       REL_W-1:0] quiet_span;
 
   logic     [  EQ_DEPTH_W-1:0] push_depth;
   logic                        push_parity;
@@ -174,13 +190,14 @@ module nsk_tx_lane
   assign pend_drop = pending.drop;
   assign pend_seen = pending.seen;
 
+  assign sched_depth  = setting.sched_depth;
+  assign sched_parity = setting.sched_parity;
+  assign sched_fine   = setting.sched_fine;
+
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      asm_count    <= '0;
-      sched_depth  <= '0;
-      sched_parity <= 1'b0;
-      sched_fine   <= '0;
-      cancel_q     <= 1'b0;
+      asm_count <= '0;
+      cancel_q  <= 1'b0;
     end else begin
       cancel_q <= 1'b0;
 
@@ -189,10 +206,6 @@ module nsk_tx_lane
         asm_count <= next_count;
         if (cancel_jump || cancel_cmd) begin
           cancel_q <= 1'b1;
-        end else if (take_switch) begin
-          sched_depth  <= pend_depth;
-          sched_parity <= pend_parity;
-          sched_fine   <= pend_fine;
         end
       end
 
@@ -428,8 +441,6 @@ module nsk_tx_lane
   logic                  load_echo;
   logic                  launch_q;
   logic                  perr_q;
-  logic [EQ_DEPTH_W-1:0] applied_depth;
-  logic                  applied_parity;
 
   assign load_s0     = present && !s_parity;
   assign load_h0     = !present && h_parity;
@@ -447,9 +458,6 @@ module nsk_tx_lane
     if (!rst_core_n) begin
       tx_word        <= '0;
       crc0_q         <= '0;
-      tx_fine        <= '0;
-      applied_depth  <= '0;
-      applied_parity <= 1'b0;
       launch_q       <= 1'b0;
       word0_sent     <= 1'b0;
       perr_q         <= 1'b0;
@@ -473,10 +481,7 @@ module nsk_tx_lane
       end
 
       if (load0 && load_switch) begin
-        tx_fine        <= sched_fine;
-        applied_depth  <= sched_depth;
-        applied_parity <= sched_parity;
-        in_flight      <= 1'b0;
+        in_flight <= 1'b0;
       end else if (assemble && take_switch) begin
         in_flight <= 1'b1;
       end
@@ -484,21 +489,62 @@ module nsk_tx_lane
   end
 
   // ===========================================================================
+  // Settings in force
+  // ===========================================================================
+
+  // Assembly takes the new settings at the switch frame, the output side
+  // when that frame's word 0 leaves
+  always_comb begin
+    setting_next = setting;
+    if (assemble && take_switch && !cancel_jump && !cancel_cmd) begin
+      setting_next.sched_depth  = pend_depth;
+      setting_next.sched_parity = pend_parity;
+      setting_next.sched_fine   = pend_fine;
+    end
+    if (load0 && load_switch) begin
+      setting_next.applied_depth  = setting.sched_depth;
+      setting_next.applied_parity = setting.sched_parity;
+      setting_next.fine           = setting.sched_fine;
+    end
+  end
+
+  nsk_tmr_reg #(
+    .WIDTH      ($bits(setting_t)),
+    .RESET_VALUE('0)
+  ) u_setting (
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .load         (1'b1),
+    .d            (setting_next),
+    .q            (setting),
+    .mismatch     (setting_upset),
+    .uncorrectable(setting_upset_fatal)
+  );
+
+  assign tx_fine = setting.fine;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
-  assign tx.drop_window    = pend && pend_dec && sel_rel_near && sel_rel[REL_W-1] &&
-                             ((-sel_rel) <= REL_W'(pend_drop));
+  // A lower fine code moves the far end's upstream words earlier, which can
+  // cost one upstream frame, so requests and echoes are held off longer
+  assign fine_down  = !UPLINK && pend && (pend_fine < sched_fine);
+  assign quiet_span = (pend_dec ? REL_W'(pend_drop) : '0) + REL_W'(QUIET_FRAMES);
+
+  assign tx.drop_window    = pend && sel_rel_near && sel_rel[REL_W-1] &&
+                             ((pend_dec && ((-sel_rel) <= REL_W'(pend_drop))) ||
+                              (fine_down && ((-sel_rel) <= quiet_span)));
   assign tx.launch = launch_q;
   assign tx.launch_fine = tx_fine;
-  assign tx.applied_depth = applied_depth;
-  assign tx.applied_parity = applied_parity;
-  assign tx.applied_fine = tx_fine;
+  assign tx.applied_depth = setting.applied_depth;
+  assign tx.applied_parity = setting.applied_parity;
+  assign tx.applied_fine = setting.fine;
   assign tx.eq_pending = pend || in_flight;
   assign tx.eq_done = done_q;
   assign tx.eq_cancel = cancel_q;
   assign tx.parity_error = perr_q;
-  assign tx.upset = upset;
-  assign tx.upset_fatal = upset_fatal;
+  assign tx.upset = upset || setting_upset;
+  assign tx.upset_fatal = upset_fatal || setting_upset_fatal;
 
 endmodule

@@ -329,15 +329,16 @@ module nsk_tx_lane_tb #(
       fail($sformatf("eq_cancel %0b, expected at cycle %0d", tx.eq_cancel, expect_cancel_cycle));
     if (tx.eq_cancel) cancels_seen++;
 
-    // Drop window, in selector cycles
+    // Drop window, in selector cycles. A lower fine code adds 32 quiet
+    // frames ahead of it on a downstream lane.
     if (ftime.sel) begin
       bit     exp_window;
       longint fc;
-      fc = longint'(ftime.frame_count);
-      exp_window = plan_on && plan_applies && plan_drop > 0 && fc >= plan_frame - plan_drop && fc < plan_frame;
-      if (plan_on && plan_cancel_frame >= 0) begin
-        exp_window = (plan_drop > 0) && fc >= plan_frame - plan_drop && fc < plan_frame && fc <= plan_cancel_frame;
-      end
+      longint span;
+      fc         = longint'(ftime.frame_count);
+      span       = plan_drop + ((!UPLINK && plan_fine < cur_fine) ? 32 : 0);
+      exp_window = plan_on && span > 0 && fc >= plan_frame - span && fc < plan_frame;
+      if (plan_on && plan_cancel_frame >= 0) exp_window = exp_window && fc <= plan_cancel_frame;
       if (tx.drop_window !== exp_window)
         fail($sformatf("drop_window %0b at frame %0d, expected %0b", tx.drop_window, fc, exp_window
              ));
@@ -524,53 +525,49 @@ module nsk_tx_lane_tb #(
   // Upsets of one voted copy
   // ===========================================================================
 
-  localparam int PENDING_W = 1 + LANE_COUNT_W + EQ_DEPTH_W + 1 + FINE_W + 1 + 1 + EQ_DEPTH_W + 1;
-
-  logic [PENDING_W-1:0] pending_upset_value;
-  int                   upsets_seen = 0;
-
-  int                   fatal_seen = 0;
+  int upsets_seen = 0;
+  int fatal_seen = 0;
 
   always @(posedge clk_core) begin
     if (rst_core_n && tx.upset) upsets_seen++;
     if (rst_core_n && tx.upset_fatal) fatal_seen++;
   end
 
-  // The force is released at once, so the copy keeps the inverted value
-  // until the next edge reloads it, as a flipped flop would
-  task automatic upset_pending(input int copy);
-    @(posedge clk_core);
+  // Index of one voted register in the upset registry
+  task automatic voted(input string name, output int index);
+    int found[$];
+    nsk_upset_pkg::registry::match(name, found);
+    index = found.size() == 1 ? found[0] : -1;
+    if (index < 0) fail($sformatf("%0d voted registers named %s", found.size(), name));
+  endtask
+
+  // The bound checker flips the queued bits at the next falling edge and the
+  // vote repairs them at the rising edge after
+  task automatic flip_bits(input int index, input nsk_upset_pkg::copy_e copy, input int first,
+                           input int count);
+    for (int b = first; b < first + count; b++) begin
+      if (!nsk_upset_pkg::registry::flip(index, copy, b)) fail($sformatf("flip of bit %0d refused", b));
+    end
+    @(negedge clk_core);
     #1;
-    case (copy)
-      0: begin
-        pending_upset_value = ~dut.u_pending.copy_a;
-        force dut.u_pending.copy_a = pending_upset_value;
-        release dut.u_pending.copy_a;
-      end
-      1: begin
-        pending_upset_value = ~dut.u_pending.copy_b;
-        force dut.u_pending.copy_b = pending_upset_value;
-        release dut.u_pending.copy_b;
-      end
-      default: begin
-        pending_upset_value = ~dut.u_pending.copy_c;
-        force dut.u_pending.copy_c = pending_upset_value;
-        release dut.u_pending.copy_c;
-      end
-    endcase
+  endtask
+
+  // Every bit of one copy of the pending update
+  task automatic upset_pending(input nsk_upset_pkg::copy_e copy);
+    int index;
+    voted("dut.u_pending", index);
+    if (index < 0) return;
+    flip_bits(index, copy, 0, nsk_upset_pkg::registry::width(index));
   endtask
 
   // Copies a and b hit in different bits of an idle register: no two copies
   // agree, yet the vote keeps its value
   task automatic upset_two_copies();
-    @(posedge clk_core);
-    #1;
-    pending_upset_value = dut.u_pending.copy_a ^ PENDING_W'(1);
-    force dut.u_pending.copy_a = pending_upset_value;
-    release dut.u_pending.copy_a;
-    pending_upset_value = dut.u_pending.copy_b ^ PENDING_W'(2);
-    force dut.u_pending.copy_b = pending_upset_value;
-    release dut.u_pending.copy_b;
+    int index;
+    voted("dut.u_pending", index);
+    if (index < 0) return;
+    void'(nsk_upset_pkg::registry::flip(index, nsk_upset_pkg::COPY_A, 0));
+    flip_bits(index, nsk_upset_pkg::COPY_B, 1, 1);
   endtask
 
   // ===========================================================================
@@ -715,16 +712,16 @@ module nsk_tx_lane_tb #(
       upsets_before = upsets_seen;
       schedule(120, 11, 1, 93, 1'b0);
       cycles(2 * 20);
-      upset_pending(0);
+      upset_pending(nsk_upset_pkg::COPY_A);
       cycles(2 * 30);
-      upset_pending(1);
+      upset_pending(nsk_upset_pkg::COPY_B);
       wait_cycles = 0;
       flipped     = 1'b0;
       while (!tx.eq_done && wait_cycles < 4000) begin
         @(posedge clk_core);
         wait_cycles++;
         if (dut.take_switch && !flipped) begin
-          upset_pending(2);
+          upset_pending(nsk_upset_pkg::COPY_C);
           flipped = 1'b1;
         end
       end
@@ -748,6 +745,25 @@ module nsk_tx_lane_tb #(
       if (tx.applied_fine !== 8'd93) fail("double upset changed the fine code");
     end
     report("pending_update_upsets", e0);
+
+    // One copy of the settings in force hit in every bit: reported, and
+    // the lane keeps its depth, parity and fine code
+    e0 = errors;
+    begin
+      int upsets_before;
+      int index;
+      upsets_before = upsets_seen;
+      voted("dut.u_setting", index);
+      if (index >= 0) flip_bits(index, nsk_upset_pkg::COPY_B, 0, nsk_upset_pkg::registry::width(index));
+      cycles(2 * 20);
+      if (upsets_seen - upsets_before != 1)
+        fail($sformatf("%0d upsets of the settings reported, 1 made", upsets_seen - upsets_before));
+      if (fatal_seen != 1) fail("single-copy upset of the settings reported as uncorrectable");
+      if (!UPLINK && (tx.applied_depth !== 6'd11 || tx.applied_parity !== 1'b1))
+        fail("settings upset changed the depth or parity in force");
+      if (tx.applied_fine !== 8'd93 || tx_fine !== 8'd93) fail("settings upset changed the fine code");
+    end
+    report("setting_upsets", e0);
 
     e0 = errors;
     if (!UPLINK && launches_seen == 0) fail("no echo launch seen");

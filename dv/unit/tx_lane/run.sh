@@ -10,8 +10,10 @@ cd "$root"
 
 sources=(
   rtl/nsk_pkg.sv
+  rtl/chk/nsk_upset_pkg.sv
   rtl/lib/nsk_ram_sp.sv
   rtl/lib/nsk_tmr_reg.sv
+  rtl/chk/nsk_tmr_reg_chk.sv
   rtl/if/nsk_time_if.sv
   rtl/if/nsk_lane_tx_if.sv
   rtl/units/nsk_tx_lane.sv
