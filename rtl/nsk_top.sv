@@ -127,6 +127,8 @@ module nsk_top
     .tx        (up_tx)
   );
 
+  assign up_rx.tx_fine = '0;
+
   assign stat.lane_state[UP_LANE]      = up_rx.state;
   assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
   assign stat.lane_cap_late[UP_LANE]   = up_rx.cap_late;
@@ -190,6 +192,7 @@ module nsk_top
     assign lane_time.timed_late  = ftime.timed_late;
 
     // Received frames
+    assign rx.tx_fine          = tx.applied_fine;
     assign dn_rx.up[p]         = rx.up;
     assign dn_rx.sof[p]        = rx.sof;
     assign dn_rx.eof[p]        = rx.eof;

@@ -21,6 +21,8 @@ module nsk_rx_lane_chk
   input logic              frame_start,
   input logic              frame_end,
   input logic              crc_ok,
+  input logic              realign,
+  input logic              frame_cut,
   input logic              relock,
   input logic              lost,
   input logic              switch_pulse,
@@ -34,13 +36,25 @@ module nsk_rx_lane_chk
   // Frame timing
   // ===========================================================================
 
-  // Word 1 follows word 0 unless a receive reset cuts the frame
+  // Word 1 follows word 0 unless a receive reset or a follow window cuts
+  // the frame
   a_eof_after_sof :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-    frame_start |=> frame_end || !lane_up || !cap_live);
+    frame_start |=> frame_end || frame_cut || !lane_up || !cap_live);
 
+  // A frame passed one word off follows the failed frame's eof
   a_sof_before_eof :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_end |-> $past(frame_start));
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_end && !realign |-> $past(
+    frame_start
+  ));
+
+  a_realign_after_cut :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) realign |-> crc_ok && $past(
+    frame_cut
+  ));
+
+  a_cut_not_passed :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_cut |-> !frame_end);
 
   a_no_back_to_back :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) !(frame_start && frame_end));
@@ -117,6 +131,8 @@ bind nsk_rx_lane nsk_rx_lane_chk u_chk (
   .frame_start    (frame_start),
   .frame_end      (frame_end),
   .crc_ok         (rx.crc_ok),
+  .realign        (realign),
+  .frame_cut      (frame_cut),
   .relock         (relock_q),
   .lost           (lost_q),
   .switch_pulse   (switch_pulse),

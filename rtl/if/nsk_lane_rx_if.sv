@@ -30,18 +30,23 @@ interface nsk_lane_rx_if ();
   logic             upset;        // one voted copy repaired
   logic             upset_fatal;  // vote could not repair
 
+  // Fine code in force on the port's own transmit lane
+  logic [FINE_W-1:0] tx_fine;
+
   modport lane (
     output state, up, sof, eof, crc_ok, dn, up_fields,
     output cap_offset, cap_fall, cap_late,
     output crc_err, hdr_err, relock, lost, cap_switch,
-    output upset, upset_fatal
+    output upset, upset_fatal,
+    input  tx_fine
   );
 
   modport core (
     input  state, up, sof, eof, crc_ok, dn, up_fields,
     input  cap_offset, cap_fall, cap_late,
     input  crc_err, hdr_err, relock, lost, cap_switch,
-    input  upset, upset_fatal
+    input  upset, upset_fatal,
+    output tx_fine
   );
 
 endinterface

@@ -24,6 +24,7 @@ module nsk_rx_cross
   input logic                         force_path,
   input logic                         force_fall,
   input logic                         reselect,
+  input logic                         follow_hold,
   input lane_state_e                  state,
 
   // Core domain
@@ -32,6 +33,7 @@ module nsk_rx_cross
   output logic                  rx_upset,
   output logic                  rx_upset_fatal,
   output logic                  phase_ready,
+  output logic                  phase_taken,
   output logic                  path_valid,
   output logic                  path_fall,
   output logic                  switch_pulse,
@@ -39,7 +41,9 @@ module nsk_rx_cross
   output logic                  cap_late_q,
   output logic [SUBCYCLE_W-1:0] offset_q,
   output logic [    WORD_W-1:0] cap_word,
-  output logic                  cap_live
+  output logic                  cap_live,
+  output logic                  path_upset,
+  output logic                  path_upset_fatal
 );
 
   // Phase thresholds in T/239 units with PHASE_FRAC_W fraction bits
@@ -129,12 +133,20 @@ module nsk_rx_cross
   // Capture path selection
   // ===========================================================================
 
+  typedef struct packed {
+    logic valid;
+    logic fall;
+    logic switched;
+    logic reselect_wait;
+  } path_t;
+
   logic                  lane_up;
   logic [   PHASE_W-1:0] phase_q;
   logic                  phase_ok;
   logic                  phase_update;
   logic [   FRESH_W-1:0] phase_fresh;
-  logic                  reselect_wait;
+  path_t                 path;
+  path_t                 path_next;
   logic                  prefer_fall;
   logic                  low_margin;
   logic [SUBCYCLE_W-1:0] phase_sub_q;
@@ -169,6 +181,7 @@ module nsk_rx_cross
   end
 
   assign phase_ready = phase_fresh == FRESH_W'(PHASE_UPDATES);
+  assign phase_taken = phase_update;
 
   // Direct path inside [T/4, 3T/4), falling-edge path elsewhere. A path keeps
   // at least T/8 from both launch edges before it is switched.
@@ -178,35 +191,47 @@ module nsk_rx_cross
 
   // A software reselect waits for a trusted phase while the lane is up, and
   // otherwise leaves the choice to the next pass through LANE_PHASE
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      path_valid    <= 1'b0;
-      path_fall     <= 1'b0;
-      switch_pulse  <= 1'b0;
-      reselect_wait <= 1'b0;
-    end else begin
-      switch_pulse <= 1'b0;
-      if (force_path) begin
-        path_valid    <= 1'b1;
-        path_fall     <= force_fall;
-        reselect_wait <= 1'b0;
-      end else if ((reselect || reselect_wait) && lane_up) begin
-        reselect_wait <= !(phase_ready && phase_ok);
-        if (phase_ready && phase_ok) path_fall <= prefer_fall;
-      end else if (reselect || reselect_wait) begin
-        path_valid    <= 1'b0;
-        reselect_wait <= 1'b0;
-      end else if (state == LANE_PHASE && phase_ready && phase_ok && !path_valid) begin
-        path_valid <= 1'b1;
-        path_fall  <= prefer_fall;
-      end else if (state == LANE_ALIGN && phase_ok && !path_valid) begin
-        path_fall <= prefer_fall;
-      end else if (lane_up && phase_ready && phase_ok && low_margin) begin
-        path_fall    <= !path_fall;
-        switch_pulse <= 1'b1;
-      end
+  always_comb begin
+    path_next          = path;
+    path_next.switched = 1'b0;
+    if (force_path) begin
+      path_next.valid         = 1'b1;
+      path_next.fall          = force_fall;
+      path_next.reselect_wait = 1'b0;
+    end else if ((reselect || path.reselect_wait) && lane_up) begin
+      path_next.reselect_wait = !(phase_ready && phase_ok);
+      if (phase_ready && phase_ok) path_next.fall = prefer_fall;
+    end else if (reselect || path.reselect_wait) begin
+      path_next.valid         = 1'b0;
+      path_next.reselect_wait = 1'b0;
+    end else if (state == LANE_PHASE && phase_ready && phase_ok && !path.valid) begin
+      path_next.valid = 1'b1;
+      path_next.fall  = prefer_fall;
+    end else if (state == LANE_ALIGN && phase_ok && !path.valid) begin
+      path_next.fall = prefer_fall;
+    end else if (lane_up && phase_ready && phase_ok && low_margin && !follow_hold) begin
+      path_next.fall     = !path.fall;
+      path_next.switched = 1'b1;
     end
   end
+
+  // Path selection voted, so an upset of one copy never moves the capture edge
+  nsk_tmr_reg #(
+    .WIDTH      ($bits(path_t)),
+    .RESET_VALUE('0)
+  ) u_path (
+    .clk          (clk_core),
+    .rst_n        (rst_core_n),
+    .load         (1'b1),
+    .d            (path_next),
+    .q            (path),
+    .mismatch     (path_upset),
+    .uncorrectable(path_upset_fatal)
+  );
+
+  assign path_valid   = path.valid;
+  assign path_fall    = path.fall;
+  assign switch_pulse = path.switched;
 
   // Falling-edge capture of a phase below T/2 lands on the second core edge
   assign cap_late = path_fall && (phase_q < PH_4_8);

@@ -83,6 +83,8 @@ module nsk_rx_lane
   logic                         search_upset;
   logic                         search_upset_fatal;
   logic                         phase_ready;
+  logic                         phase_taken;
+  logic                         follow_hold;
   logic                         path_valid;
   logic                         path_fall;
   logic                         switch_pulse;
@@ -91,6 +93,9 @@ module nsk_rx_lane
   logic        [SUBCYCLE_W-1:0] offset_q;
   logic        [    WORD_W-1:0] cap_word;
   logic                         cap_live;
+  logic                         path_upset;
+  logic                         path_upset_fatal;
+  logic        [    FINE_W-1:0] follow_fine;
   lane_state_e                  state;
 
   if (UPLINK) begin : g_up_force
@@ -100,6 +105,9 @@ module nsk_rx_lane
     assign force_path = cfg.port[LANE].cap_force;
     assign force_fall = cfg.port[LANE].cap_force_fall;
   end
+
+  // The upstream lane never follows a fine-code change
+  assign follow_fine = UPLINK ? '0 : rx.tx_fine;
 
   nsk_rx_cross u_cross (
     .clk_core       (clk_core),
@@ -117,20 +125,24 @@ module nsk_rx_lane
     .force_path     (force_path),
     .force_fall     (force_fall),
     .reselect       (cfg.cap_reselect[LANE]),
+    .follow_hold    (follow_hold),
     .state          (state),
     .rx_active      (rx_active),
     .search_ack_core(search_ack_core),
     .rx_upset       (search_upset),
     .rx_upset_fatal (search_upset_fatal),
     .phase_ready    (phase_ready),
+    .phase_taken    (phase_taken),
     .path_valid     (path_valid),
     .path_fall      (path_fall),
     .switch_pulse   (switch_pulse),
     .cap_late       (cap_late),
     .cap_late_q     (cap_late_q),
     .offset_q       (offset_q),
-    .cap_word       (cap_word),
-    .cap_live       (cap_live)
+    .cap_word        (cap_word),
+    .cap_live        (cap_live),
+    .path_upset      (path_upset),
+    .path_upset_fatal(path_upset_fatal)
   );
 
   // ===========================================================================
@@ -148,6 +160,11 @@ module nsk_rx_lane
   logic               lost_q;
   logic               lock_upset;
   logic               lock_upset_fatal;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               realign;
+  logic               frame_cut;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nsk_rx_lock u_lock (
     .clk_core       (clk_core),
@@ -160,8 +177,10 @@ module nsk_rx_lane
     .path_valid     (path_valid),
     .cap_late       (cap_late),
     .cap_late_q     (cap_late_q),
+    .phase_taken    (phase_taken),
     .lock_good      (cfg.glb.lock_good),
     .loss_bad       (cfg.glb.loss_bad),
+    .tx_fine        (follow_fine),
     .state          (state),
     .search_req     (search_req),
     .lane_up        (lane_up),
@@ -173,6 +192,9 @@ module nsk_rx_lane
     .crc_err_q      (crc_err_q),
     .relock_q       (relock_q),
     .lost_q         (lost_q),
+    .follow_hold    (follow_hold),
+    .realign        (realign),
+    .frame_cut      (frame_cut),
     .upset          (lock_upset),
     .upset_fatal    (lock_upset_fatal)
   );
@@ -196,7 +218,7 @@ module nsk_rx_lane
   assign rx.relock      = relock_q;
   assign rx.lost        = lost_q;
   assign rx.cap_switch  = switch_pulse;
-  assign rx.upset       = lock_upset || search_upset;
-  assign rx.upset_fatal = lock_upset_fatal || search_upset_fatal;
+  assign rx.upset       = lock_upset || search_upset || path_upset;
+  assign rx.upset_fatal = lock_upset_fatal || search_upset_fatal || path_upset_fatal;
 
 endmodule

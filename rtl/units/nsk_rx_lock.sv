@@ -17,8 +17,12 @@ module nsk_rx_lock
   input logic              path_valid,
   input logic              cap_late,
   input logic              cap_late_q,
+  input logic              phase_taken,
   input logic [       7:0] lock_good,
   input logic [       7:0] loss_bad,
+
+  // Fine code in force on the port's own transmit lane
+  input logic [FINE_W-1:0] tx_fine,
 
   // Lock and frames
   output lane_state_e               state,
@@ -32,6 +36,9 @@ module nsk_rx_lock
   output logic                      crc_err_q,
   output logic                      relock_q,
   output logic                      lost_q,
+  output logic                      follow_hold,
+  output logic                      realign,
+  output logic                      frame_cut,
   output logic                      upset,
   output logic                      upset_fatal
 );
@@ -42,6 +49,9 @@ module nsk_rx_lock
   localparam int HDR_MSB = WORD_W - 1;
   localparam int HDR_LSB = WORD_W - HEADER_W;
   localparam int LOCK_CNT_W = 8;
+  localparam int FOLLOW_W = 2;
+  localparam logic [FOLLOW_W-1:0] FOLLOW_CHECK = FOLLOW_W'(2);
+  localparam logic [FOLLOW_W-1:0] FOLLOW_LAST = FOLLOW_W'(3);
 
   typedef struct packed {
     lane_state_e           state;
@@ -56,6 +66,10 @@ module nsk_rx_lock
     logic                  avoid_phase;
     logic [LOCK_CNT_W-1:0] good_count;
     logic [LOCK_CNT_W-1:0] bad_count;
+    logic [FINE_W-1:0]     fine;
+    logic                  follow;
+    logic [FOLLOW_W-1:0]   follow_count;
+    logic                  retry;
   } lock_t;
 
   localparam int LOCK_W = $bits(lock_t);
@@ -73,7 +87,11 @@ module nsk_rx_lock
     avoid_valid : 1'b0,
     avoid_phase : 1'b0,
     good_count  : '0,
-    bad_count   : '0
+    bad_count   : '0,
+    fine        : '0,
+    follow      : 1'b0,
+    follow_count: '0,
+    retry       : 1'b0
   };
   // verilog_format: on
 
@@ -141,6 +159,10 @@ module nsk_rx_lock
   assign good_done = ({1'b0, lock.good_count} + 1'b1) >= {1'b0, lock_good};
   assign bad_done = ({1'b0, lock.bad_count} + 1'b1) >= {1'b0, loss_bad};
 
+  // The frame after a failed one is tried one word later
+  assign realign = lock.follow && lock.retry && (state == LANE_UP) && frame_good;
+  assign follow_hold = lock.follow && (lock.follow_count < FOLLOW_CHECK);
+
   always_comb begin
     state_next = state;
     if (!rx_active || frame_drop) begin
@@ -166,7 +188,7 @@ module nsk_rx_lock
           end
         end
         LANE_UP: begin
-          if (late_moved) begin
+          if (late_moved && !lock.follow) begin
             state_next = LANE_CHECK;
           end else if (eof_slot && !frame_good && bad_done) begin
             state_next = LANE_ALIGN;
@@ -183,6 +205,19 @@ module nsk_rx_lock
     lock_next.state      = state_next;
     lock_next.search_req = (state == LANE_ALIGN) && !search_ack_core && !lock.probing;
     lock_next.word_phase = !lock.word_phase;
+    lock_next.retry      = frame_cut;
+
+    // Follow window of a fine-code change on the port's own transmit lane
+    lock_next.fine = tx_fine;
+    if (tx_fine != lock.fine) begin
+      lock_next.follow       = 1'b1;
+      lock_next.follow_count = '0;
+    end else if (state == LANE_UP && state_next != LANE_UP) begin
+      lock_next.follow = 1'b0;
+    end else if (lock.follow && phase_taken) begin
+      lock_next.follow       = lock.follow_count != FOLLOW_LAST;
+      lock_next.follow_count = lock.follow_count + 1'b1;
+    end
 
     // Probe of a found boundary: PROBE_FRAMES frames with good CRC on the
     // path at hand, or a new search at once. A false boundary in repeated
@@ -223,6 +258,10 @@ module nsk_rx_lock
       lock_next.probe_retry = 1'b0;
       lock_next.good_count  = '0;
       lock_next.bad_count   = '0;
+    end else if (realign) begin
+      lock_next.in_word1   = 1'b0;
+      lock_next.good_count = lock.good_count + 1'b1;
+      lock_next.bad_count  = '0;
     end else if (eof_slot && (lock.probing || state == LANE_CHECK || state == LANE_UP)) begin
       if (frame_good) begin
         lock_next.avoid_valid = 1'b0;
@@ -266,9 +305,16 @@ module nsk_rx_lock
   // Outputs
   // ===========================================================================
 
+  logic slot_end;
+
+  // A failed frame in a follow window ends without an eof, so that a reply
+  // head held by slow control survives a word captured twice. The frame is
+  // still counted as bad.
   assign lane_up     = state == LANE_UP;
-  assign frame_start = lane_up && !lock.in_word1 && cap_live;
-  assign frame_end   = lane_up && lock.in_word1 && cap_live && live0_q;
+  assign slot_end    = lane_up && lock.in_word1 && cap_live && live0_q;
+  assign frame_cut   = slot_end && lock.follow && !frame_good;
+  assign frame_start = lane_up && !lock.in_word1 && cap_live && !realign;
+  assign frame_end   = (slot_end && !frame_cut) || realign;
   assign crc_ok      = frame_end && frame_good;
 
   always_ff @(posedge clk_core) begin
@@ -278,8 +324,8 @@ module nsk_rx_lock
       relock_q  <= 1'b0;
       lost_q    <= 1'b0;
     end else begin
-      hdr_err_q <= frame_end && !hdr0_q;
-      crc_err_q <= frame_end && hdr0_q && !crc_match;
+      hdr_err_q <= slot_end && !hdr0_q;
+      crc_err_q <= slot_end && hdr0_q && !crc_match;
       relock_q  <= (state_next == LANE_UP) && !lane_up;
       lost_q    <= lane_up && (state_next != LANE_UP);
     end

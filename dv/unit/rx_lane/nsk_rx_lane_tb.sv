@@ -48,6 +48,11 @@ module nsk_rx_lane_tb #(
 
   nsk_lane_rx_if rx ();
 
+  // Fine code of the port's own transmit lane
+  logic [FINE_W-1:0] tx_fine = '0;
+
+  assign rx.tx_fine = tx_fine;
+
   nsk_rx_lane #(
     .LANE     (LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -293,6 +298,7 @@ module nsk_rx_lane_tb #(
   bit     forced = 1'b0;
   bit     exact_rule = 1'b1;
   bit     settling = 1'b0;
+  bit     moving = 1'b0;
   bit     rst_q = 1'b0;
   int     quiet = 0;
   bit     skip = 1'b0;
@@ -324,10 +330,11 @@ module nsk_rx_lane_tb #(
     capture_t c;
     bit       good;
 
-    // Event pulses belong to the previous frame end
-    if (rx.hdr_err !== expect_hdr_err)
+    // Event pulses belong to the previous frame end. A frame cut by an
+    // arrival move fails without the source knowing it.
+    if (rx.hdr_err !== expect_hdr_err && !moving)
       fail($sformatf("hdr_err %0b, expected %0b", rx.hdr_err, expect_hdr_err));
-    if (rx.crc_err !== expect_crc_err)
+    if (rx.crc_err !== expect_crc_err && !moving)
       fail($sformatf("crc_err %0b, expected %0b", rx.crc_err, expect_crc_err));
     if (rx.lost && !expect_lost && !lost_allowed) fail("unexpected loss of lock");
     if (expect_lost && !rx.lost) fail("loss of lock expected after bad frames");
@@ -511,10 +518,12 @@ module nsk_rx_lane_tb #(
   // ===========================================================================
 
   localparam int SEARCH_W = 10;
-  localparam int LOCK_W = 28;
+  localparam int LOCK_W = 40;
+  localparam int PATH_W = 4;
 
   logic [SEARCH_W-1:0] search_upset_value;
   logic [  LOCK_W-1:0] lock_upset_value;
+  logic [  PATH_W-1:0] path_upset_value;
   int                  upsets_seen = 0;
 
   always @(posedge clk_core) begin
@@ -539,6 +548,14 @@ module nsk_rx_lane_tb #(
     lock_upset_value = ~dut.u_lock.u_lock.copy_b;
     force dut.u_lock.u_lock.copy_b = lock_upset_value;
     release dut.u_lock.u_lock.copy_b;
+  endtask
+
+  task automatic upset_path();
+    @(posedge clk_core);
+    #1;
+    path_upset_value = ~dut.u_cross.u_path.copy_c;
+    force dut.u_cross.u_path.copy_c = path_upset_value;
+    release dut.u_cross.u_path.copy_c;
   endtask
 
   // ===========================================================================
@@ -753,6 +770,53 @@ module nsk_rx_lane_tb #(
     end
     report("drift_switch", e0);
 
+    // Arrival moves after fine-code changes of the port's own transmit lane:
+    // the lane stays up through each move and its follow window, and the
+    // frames after the window are checked again
+    if (!UPLINK) begin
+      int realigns;
+      int relocks_before;
+      int steps[4];
+      steps = '{200, -187, 120, -120};
+      e0    = errors;
+      set_fiber(400);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      realigns       = 0;
+      relocks_before = relocks_seen;
+      exact_rule     = 1'b0;
+      foreach (steps[i]) begin
+        tx_fine = tx_fine + FINE_W'(steps[i]);
+        core_cycles(2 * 20);
+        settling = 1'b1;
+        moving   = 1'b1;
+        t0 += longint'(steps[i]) * T / 256;
+        repeat (5 * UPDATE_EVERY) begin
+          @(posedge clk_core);
+          if (dut.realign) realigns++;
+        end
+        settling    = 1'b0;
+        moving      = 1'b0;
+        latency_ref = -1;
+        core_cycles(2 * 20);
+        if (!rx.up) fail($sformatf("lane down after a fine step of %0d", steps[i]));
+      end
+      if (relocks_seen != relocks_before)
+        fail($sformatf("%0d relocks during the moves", relocks_seen - relocks_before));
+      if (realigns == 0) fail("no frame passed one word off");
+
+      // The path kept through the moves is sticky, so the exact capture rule
+      // holds again only after a fresh selection
+      tx_fine = '0;
+      core_reset();
+      latency_ref = -1;
+      wait_up(20000, ok);
+      if (!ok) fail("no lock after the moves");
+      core_cycles(4);
+      exact_rule = 1'b1;
+      report("follow_fine_change", e0);
+    end
+
     // Core reset in mid-traffic
     e0 = errors;
     core_cycles(7);
@@ -798,6 +862,9 @@ module nsk_rx_lane_tb #(
         if (!ok) fail("no lock after an upset in mid-search");
         core_cycles(2 * 10 + $urandom_range(0, 1));
         upset_lock();
+        expected_upsets++;
+        core_cycles(2 * 10);
+        upset_path();
         expected_upsets++;
         core_cycles(2 * 20);
       end
