@@ -500,7 +500,8 @@ the registers show follows them.
        chosen word parity
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
-       bad header or CRC error return the lane to ``ALIGN``
+       bad header or CRC error return the lane to ``ALIGN``. A change of the
+       late flag (Section 5.2) returns it to ``CHECK``
 
 ``LOCK_GOOD`` and ``LOSS_BAD`` are register values (``doc/registers.rst``).
 The core takes as word 0 the word that, paired with the next word, passes
@@ -571,6 +572,68 @@ for one extra cycle, so the downstream frame that straddles the move is not
 sent whole and is lost to the receivers. The interrupt is also raised at the
 first upstream lock when the parity differs from the hub's own phase. Every downstream frame
 carries the frame count of the upstream frame it was built from.
+
+5.4 Arrival Move at a Fine-Code Change
+--------------------------------------
+
+An endpoint launches its upstream words from its recovered clock. When a
+port's fine code changes from F to F' at frame A (Section 9.2), the arrival
+of that port's upstream words at the hub moves by (F' - F) x T/256, about
+one round trip after word 0 of frame A leaves. The port's receive lane
+follows this move and stays ``UP``.
+
+When the port's own transmit lane puts a new fine code in force, the receive
+lane of that port opens a follow window. The window closes when the lane has
+received its fourth averaged DDMTD phase after the change, or when the lane
+leaves ``UP``. A further change restarts it. The upstream lane never opens a
+follow window. While the window is open and the lane is ``UP``, the rules in
+the table below replace the corresponding rules of Sections 5.1 and 5.2.
+
+.. list-table:: Follow window rules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Behaviour
+   * - Frame fails at the lane's parity
+     - The frame counts as a bad frame towards ``LOSS_BAD`` and raises its
+       header or CRC error, but it is not passed to the core, so no frame
+       end is seen for it
+   * - Frame one word off
+     - In the cycle after a failed frame, the second word of that frame and
+       the word captured after it are checked once as a frame. If they pass
+       header and CRC, the lane moves its word parity by one word, passes
+       that frame on in that cycle and stays ``UP``. A failed shifted check
+       is not counted
+   * - Late flag changes
+     - The lane stays ``UP`` instead of returning to ``CHECK``. A capture
+       edge moved by one cycle is taken up as a frame one word off
+   * - Low capture margin
+     - The path is not switched before the third averaged phase after the
+       change, because an average whose samples span the move lies between
+       the old and the new phase
+
+``LOSS_BAD`` must be 2 or more for a lane to follow a move, since the frame
+that straddles the move fails. The realigned frame has no start-of-frame
+pulse in the core. Slow control sees the reply frames before and after the
+move as consecutive frame ends, so a reply head and its body stay paired
+across a word captured twice.
+
+A move that crosses the capture edge towards a later arrival captures one
+word twice and loses no frame. A move that crosses it towards an earlier
+arrival loses one word, and with it one upstream frame sent by the far end
+at the move. The quiet frames of Section 9.2 keep replies out of that frame.
+The limits below are not covered by the follow window.
+
+- A path switch from the falling-edge path to the direct path at a phase
+  between 3T/8 and T/2 skips one word and loses one frame, also when the
+  switch follows a move.
+- Until the third averaged phase the capture margin can be below T/8, down
+  to none for a move that ends on the capture edge.
+- A child hub as far end sees the move on its own upstream lane, which does
+  not follow it.
+- The capture offset read by calibration lags the move until the averaged
+  phase catches up, so an echo measured in the window carries that error.
 
 6 Fast Control
 ==============
@@ -726,6 +789,20 @@ update is cancelled and reported, so an update never drops or delays a
 command. An update whose frame A is skipped by a reload of the frame counter
 is cancelled and reported. A change of parity moves the port's frame boundary
 by one word and makes the far end realign. Such an update is disruptive.
+
+An update whose fine code is lower than the one in force moves the port's
+upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
+at the move. For such an update the hub also keeps the 32 frames assembled
+before the drop window (before A when the depth does not decrease) free of
+slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. These
+bytes wait in the port's serializer and leave after A. A far end must send
+the last frame of its reply within 30 frames of the last frame of the
+request, so that no reply is sent at the move. Commands are not held and do
+not cancel the update. The quiet frames assembled before the update is
+requested are not held, so a lead shorter than the drop plus 33 frames
+gives fewer quiet frames. A request held in the quiet frames and the drop
+window ages as usual, so ``glb.sc_timeout`` must exceed the longest round
+trip by 95 frames on a port whose fine code can decrease.
 
 9.3 Echo and Round Trip
 -----------------------
