@@ -293,3 +293,132 @@ by rejecting it.
      - The table now gives ceil(L / 8) and the pace that the test writes from
        its own loop (``doc/slow_control.rst`` Sections 8.3 and 12)
      - ``top_sc_uplink_short``, ``top_sc_uplink_long``
+
+The review of the follow window at a fine-code change (``doc/interface.rst``
+Sections 5.4 and 9.2) gave the findings below. The lane now stays up through
+the change in ``top_eq_traffic``. The findings marked open are listed in
+``doc/known_issues.rst``.
+
+.. list-table:: Review of the follow window
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - A far end that answers later than the quiet frames allow (a 16-word
+       block read that waits for credit, several outstanding requests, or a
+       child hub) sends a reply in the frame lost at a decrease, and the port
+       fails with ``ST_LINK_DOWN``
+     - High
+     - Open. The specification states that the far end must send its reply
+       within 30 frames. Steps of at most 16 codes, which would cross no
+       capture edge, conflict with a setting taking effect at frame A
+     - none yet
+   * - W2
+     - A move that leaves the capture margin below T/8 is followed, about
+       100 us later, by a path switch from the falling-edge to the direct
+       path, which skips a word and loses a frame outside the quiet frames
+     - High
+     - Open. Stated as a limit in Section 5.4
+     - none yet
+   * - W3
+     - A move that ends on the capture edge leaves the capture without margin
+       until the third averaged phase, so frames can fail at random and the
+       lane can fall to ``ALIGN``
+     - High
+     - Open. Stated as a limit in Section 5.4. Selecting the path ahead of
+       the move was not done
+     - none yet
+   * - W4
+     - The quiet frames and the drop window together can reach 95 frames,
+       more than the minimum lead of 64 frames
+     - High
+     - Open. A short lead gives fewer quiet frames, as Section 9.2 states
+     - none yet
+   * - W5
+     - A word captured twice put a failed frame between a reply head and its
+       body, so the staging dropped the head
+     - High
+     - A frame that fails in the window is not passed to the core, so the
+       head and body stay paired
+     - ``top_eq_traffic``, ``rx_lane_unit`` ``follow_fine_change``
+   * - W6
+     - A child hub's upstream lane opens no window, so a move on its upstream
+       link can skip a parent word and a command in it
+     - High
+     - Open. Stated as a limit in Section 5.4
+     - none yet
+   * - W7
+     - An echo measured in the window uses a capture offset that lags the
+       move, so calibration steps can be off by up to 183 ps
+     - High
+     - Open. Stated as a limit in Section 5.4
+     - none yet
+   * - W8
+     - A lost or failed frame drops the port from one frame of aggregation,
+       so an almost-full in it reaches the domain late or throttle toggles
+     - High
+     - Open
+     - none yet
+   * - W9
+     - A fine code that crosses the wrap needs a parity change, which stays
+       disruptive
+     - High
+     - Open
+     - none yet
+   * - W10
+     - Requests held in the forwarder during quiet frames keep ageing
+     - Medium
+     - Stated. ``glb.sc_timeout`` must exceed the longest round trip by 95
+       frames
+     - none yet
+   * - W11
+     - The 32-frame limit had no margin and no end point
+     - Medium
+     - Stated as the last reply frame sent within 30 frames
+     - none yet
+   * - W12
+     - How failures in the window count towards ``LOSS_BAD`` was open
+     - Medium
+     - Only failures at the lane's parity count, a failed shifted check does
+       not, and ``LOSS_BAD`` must be 2 or more
+     - ``rx_lane_unit`` ``follow_fine_change``
+   * - W13
+     - The rules referred to an ``UP`` to ``CHECK`` transition that the lock
+       table did not define, and the window state at a relock was open
+     - Medium
+     - The transition is in Section 5.1 and the window closes when the lane
+       leaves ``UP``
+     - ``rx_lane_unit`` ``follow_fine_change``
+   * - W14
+     - A forward reload of the frame counter can shorten the quiet frames
+     - Medium
+     - Open
+     - none yet
+   * - W15
+     - Requests held for an update that is replaced or cancelled were not
+       defined
+     - Medium
+     - Open
+     - none yet
+   * - W16
+     - Whether ``CREDIT_RESET`` is held in the quiet frames was open
+     - Medium
+     - It is held, with slow-control bytes and echo requests
+     - none yet
+   * - W17
+     - The interpolator at a code change was specified only as a static
+       delay, so what the far end receives in frame A - 1 on a large
+       decrease depends on the model
+     - Medium
+     - Open
+     - none yet
+   * - W18
+     - The lost frame was named too narrowly
+     - Low
+     - One upstream frame sent at the move is lost
+     - none yet
