@@ -58,8 +58,10 @@ cal_spread:
 latency:
 	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000
 
+# Eight runs of 25 relocks on seeds 1 to 8, two at a time, which add up to
+# 200 upstream relocks and 200 relocks of every downstream port
 latency_large:
-	dv/tb/run.sh --large top_latency 1 +relocks=200 +watchdog=100000000
+	dv/tests/top/latency_runs.sh --large 8 25 2
 
 synth:
 	syn/synth.sh large
