@@ -49,7 +49,7 @@ printf '%-5s %9s %11s %7s %7s %9s  %s\n' seed upstream downstream min max unmatc
 for seed in $(seq 1 "$runs"); do
   log=$log_dir/seed$seed.log
   status=$(cat "$log_dir/seed$seed.status" 2>/dev/null || echo missing)
-  counts=$(sed -n -E 's/^latency: ([0-9]+) upstream relocks, ([0-9]+) relocks per downstream port$/\1 \2/p' "$log" | tail -n 1)
+  counts=$(sed -n -E 's/^.*latency: ([0-9]+) upstream relocks, ([0-9]+) relocks per downstream port$/\1 \2/p' "$log" | tail -n 1)
   up=${counts% *}
   down=${counts#* }
   range=$(awk '/^latency: +[0-9]+ +[0-9]+ +[0-9]+ +[0-9]+$/ {
@@ -67,6 +67,7 @@ for seed in $(seq 1 "$runs"); do
     range="- -"
     unmatched=${unmatched:--}
   else
+    [ "$range" != "16 16" ] && result=FAIL && bad=1
     [ "${range% *}" -lt $min_all ] && min_all=${range% *}
     [ "${range#* }" -gt $max_all ] && max_all=${range#* }
   fi
