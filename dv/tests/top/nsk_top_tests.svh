@@ -18,6 +18,7 @@
 `include "nsk_top_sc.svh"
 `include "nsk_top_fair.svh"
 `include "nsk_top_reset_inband.svh"
+`include "nsk_top_reset_first.svh"
 
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
@@ -81,6 +82,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_reset_inband": begin
       nsk_top_reset_inband test = new(env);
+      return test;
+    end
+    "top_reset_first": begin
+      nsk_top_reset_first test = new(env);
       return test;
     end
 `ifdef NSK_UPSET_HOOK
