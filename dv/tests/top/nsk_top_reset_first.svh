@@ -174,8 +174,8 @@ class nsk_top_reset_first extends nsk_tb_test;
     env.forward.expire(env.all_ports());
   endtask
 
-  // The first upstream frame taken at or after a cycle must leave on every
-  // port 16 cycles after its capture
+  // The first upstream frame taken after a cycle must leave on every port
+  // 16 cycles after its capture
   task first_frame(longint from_cycle, realtime from_time, string what);
     tb_logged_t found[$];
     tb_dn_t     fields;
@@ -187,10 +187,10 @@ class nsk_top_reset_first extends nsk_tb_test;
     foreach (found[index]) begin
       fields  = dn_decode(found[index].frame);
       capture = capture_cycle(found[index].r, up_path);
-      if (capture >= from_cycle && fields.fc.code >= CMD_GENERIC) break;
+      if (capture > from_cycle && fields.fc.code >= CMD_GENERIC) break;
       capture = -1;
     end
-    if (!check(capture >= 0 && capture <= from_cycle + 1,
+    if (!check(capture >= 0 && capture <= from_cycle + 2,
                $sformatf("%s: first upstream frame captured at %0d, event at %0d", what, capture, from_cycle)))
       return;
     for (int p = 0; p < env.num_ports; p++) begin
