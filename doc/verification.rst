@@ -237,6 +237,35 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        that requests to a lane out of ``UP`` must end with ``PORT_DOWN``,
        requests outstanding at a lane loss may end with ``LINK_DOWN``, and
        requests in flight at an upstream loss or a core reset may be lost
+   * - ``top_reset``
+     - Section 3.2 of the interface
+     - Each reset alone under tagged frames, without slow control. Latency
+       16 on every frame across ``rst_helper_n``, the almost-full of a
+       relocked port's first frame in the next upstream frame, the first
+       frame after the upstream lock sequence on every port at one capture,
+       zero transmit words and ``PREADY`` low during ``rst_core_n``, and an
+       APB access with its setup or its access phase in the first cycle
+       after it
+   * - ``top_reset_model``
+     - Section 3.2 of the interface
+     - ``rst_helper_n`` and the lock of one downstream lane under random
+       commands and time messages checked by the reference model. The
+       averaged phases are kept, the port leaves status aggregation while
+       its lock is low, and an APB read falls in the first cycle after each
+       release
+   * - ``top_reset_first``
+     - Section 3.2 of the interface
+     - Each reset alone under tagged frames, time messages and a stream of
+       in-band reads of ``ID`` and of one endpoint. When the reset ends, an
+       APB access is made in the first cycle and in-band reads of the hub
+       and of an endpoint are sent at once. The first upstream frame taken
+       after the end, or after the lock sequence where there is one, must
+       leave on every port 16 cycles after its capture. A read of a port
+       whose lock has just risen must end with ``PORT_DOWN``, and the first
+       read once its lane is ``UP`` must return the endpoint's data. After
+       the upstream lock and ``rst_core_n`` the first reads sent once the
+       lane is ``UP`` and the parent's credit reset is acknowledged must
+       return their data
    * - ``top_upset``
      - Registers Section 3
      - Commands in all three positions, time messages, slow-control reads
@@ -276,6 +305,50 @@ Every test checks the invariants of Section 3 in addition to the checks
 named above. The reference model has its own self-test, ``dv/ref/run.sh``,
 which runs hand-worked cases through the model and makes sure that the
 scoreboard reports a missing, repeated, late and cross-domain command.
+
+Every reset is tested alone while traffic runs. The table below names, for
+each reset, the tests that check the hub in the first cycle, the first
+in-band access and the first frame after the reset ends.
+``top_reset_inband`` is a known failure.
+
+.. list-table:: Reset tests
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Reset
+     - Traffic during the reset
+     - APB access in the first cycle
+     - First in-band access
+     - First frame
+   * - ``rst_core_n``
+     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``
+     - ``top_reset`` (read and write), ``top_reset_inband``,
+       ``top_reset_first`` (write, read back)
+     - ``top_reset_first``, ``top_reset_inband``
+     - ``top_reset_first``
+   * - ``rst_helper_n``
+     - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
+       ``top_reset_first``
+     - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
+       ``top_reset_first``
+     - ``top_reset_first``, ``top_reset_inband``
+     - ``top_reset``, ``top_reset_first``
+   * - ``up_rx_lock``
+     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``
+     - ``top_reset_inband``, ``top_reset_first``
+     - ``top_reset_first``, ``top_reset_inband`` (after 64 cycles)
+     - ``top_reset``, ``top_reset_first``
+   * - ``dn_rx_lock`` (one port)
+     - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
+       ``top_reset_first``
+     - ``top_reset_model``, ``top_reset_inband``, ``top_reset_first``
+     - ``top_reset_first``, ``top_reset_inband``
+     - ``top_reset`` (upstream status), ``top_reset_first`` (transmit)
+
+Only ``top_reset_inband`` and ``top_reset_first`` run slow control during
+the resets. Time messages are sent in every reset test but are compared
+only in ``top_reset_model``. None of the reset tests runs on the large
+build.
 
 5 Cover Points
 ==============
@@ -448,9 +521,14 @@ listed below.
 The hub latency over 200 upstream relocks and 200 relocks of every
 downstream port, each at a random bit offset and so at a random recovered
 phase, is measured by ``make latency`` on the small build and by
-``make latency_large`` on the large build. Both run ``top_latency`` with
-``+relocks=200`` and are kept out of continuous integration because of
-their length.
+``make latency_large`` on the large build. ``make latency`` runs
+``top_latency`` with ``+relocks=200`` on seed 1. ``make latency_large``
+runs ``dv/tests/top/latency_runs.sh``, which starts ``top_latency`` with
+``+relocks=25`` on seeds 1 to 8, two at a time, and passes only if every run
+passes, the relocks add up to 200 upstream and 200 on every downstream port,
+and every latency seen is 16. Each run starts from its own reset and first
+lock, which are not counted. Both targets are kept out of continuous
+integration because of their length.
 
 7 Results
 =========
