@@ -87,6 +87,7 @@ class nsk_top_reset_first extends nsk_tb_test;
                 $sformatf("%s: request %0d %s, expected status %0d data %08h", what, id, reply_text(id),
                           status, records[id].data)));
     if (status == ST_OK) replies_ok++;
+    note($sformatf("%s: request %0d sent at cycle %0d, %s", what, id, records[id].sent, reply_text(id)));
   endtask
 
   // Background requests must all be answered with their data, except those
@@ -154,6 +155,8 @@ class nsk_top_reset_first extends nsk_tb_test;
     void'(check(env.parent.requests[id].sent && env.parent.requests[id].sent_frame - frame <= 2,
                 $sformatf("%s: request head left the parent %0d frames after the event", what,
                           env.parent.requests[id].sent_frame - frame)));
+    note($sformatf("%s: request head left the parent %0d frames after the event", what,
+                   env.parent.requests[id].sent_frame - frame));
   endfunction
 
   // ===========================================================================
@@ -199,6 +202,8 @@ class nsk_top_reset_first extends nsk_tb_test;
                   $sformatf("%s: port %0d sent code %02h at %0d, captured at %0d", what, p, fields.fc.code,
                             sent, capture)));
     end
+    note($sformatf("%s: first frame captured %0d cycles after the event, code %02h", what,
+                   capture - from_cycle, fields.fc.code));
   endtask
 
   // The first frame forwarded after a relock must follow the lock sequence
@@ -228,6 +233,8 @@ class nsk_top_reset_first extends nsk_tb_test;
                   $sformatf("%s: port %0d sent code %02h at %0d, captured at %0d", what, p, fields.fc.code,
                             sent, capture)));
     end
+    note($sformatf("%s: first frame forwarded captured at %0d, lane seen down at %0d and UP at %0d", what,
+                   capture, last_down, first_up));
   endtask
 
   // ===========================================================================
