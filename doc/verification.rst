@@ -590,6 +590,18 @@ stood while this plan was written. The results are listed below.
      - 70 of 200 upstream relocks, each with a relock of every downstream
        port, with no latency error when the run was last read. The run
        takes several hours on a loaded machine
+   * - ``top_reset_first``
+     - pass
+     - 141,575 checks on seed 1 and 142,760 on seed 2. Latency 16 on
+       every checked frame of every port. The first frame after
+       ``rst_helper_n`` and after the lock of a port (2, then 5) was taken
+       2 cycles after the event and left every port 16 cycles later. The first frame forwarded after the upstream
+       lock and after ``rst_core_n`` was taken between the last status
+       read that showed the lane down and the first that showed ``UP``.
+       The read of the port just after its lock rose ended ``PORT_DOWN``,
+       and every first read after a reset returned its data. Of the
+       background reads, 6 were lost at the upstream lock and 34 and 43
+       at ``rst_core_n``, where losses are allowed
    * - ``top_reset_inband``
      - fail
      - 1,689,593 checks passed and 21 failed, all from two testbench
