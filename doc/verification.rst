@@ -584,12 +584,15 @@ stood while this plan was written. The results are listed below.
      - pass
      - 2462 checks, run without ``+babbler_sc=1``. The run with it has
        not been made
-   * - ``top_latency`` with ``+relocks=200`` on the large build
+   * - ``top_latency`` on the large build, eight seeds of 25 relocks
        (``make latency_large``)
      - incomplete
-     - 70 of 200 upstream relocks, each with a relock of every downstream
-       port, with no latency error when the run was last read. The run
-       takes several hours on a loaded machine
+     - 8 of 200 upstream relocks (4 on each of seeds 1 and 2), each with a
+       relock of every downstream port, with no latency error, when the
+       runs were stopped. Two runs at a time took about 3 minutes per
+       relock each on a loaded machine, after a build of 90 minutes. An
+       earlier single run of 200 relocks reached 70 with no latency error
+       before it was stopped
    * - ``top_reset_first``
      - pass
      - 141,575 checks on seed 1 and 142,760 on seed 2. Latency 16 on
