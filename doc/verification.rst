@@ -590,7 +590,7 @@ stood while this plan was written. The results are listed below.
      - 8 of 200 upstream relocks (4 on each of seeds 1 and 2), each with a
        relock of every downstream port, with no latency error, when the
        runs were stopped. Two runs at a time took about 3 minutes per
-       relock each on a loaded machine, after a build of 90 minutes. An
+       relock each on a loaded machine, after a build of about 100 minutes. An
        earlier single run of 200 relocks reached 70 with no latency error
        before it was stopped
    * - ``top_reset_first``
