@@ -24,6 +24,7 @@
 `include "nsk_top_lane_states.svh"
 `include "nsk_top_lane_drift.svh"
 `include "nsk_top_eq_corners.svh"
+`include "nsk_top_reset_first.svh"
 
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
@@ -111,6 +112,8 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_eq_corners": begin
       nsk_top_eq_corners test = new(env);
+    "top_reset_first": begin
+      nsk_top_reset_first test = new(env);
       return test;
     end
 `ifdef NSK_UPSET_HOOK
