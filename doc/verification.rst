@@ -504,8 +504,8 @@ stood while this plan was written. The results are listed below.
        pending
    * - ``top_isolation`` on the large build
      - pass
-     - 2462 checks, run without ``+babbler_sc=1``. The run with it has
-       not been made
+     - 2462 checks without ``+babbler_sc=1``, and 2468 checks with it
+       (``top_isolation_large``, 121 requests and 121 replies)
    * - ``top_latency`` with ``+relocks=200`` on the large build
        (``make latency_large``)
      - incomplete
@@ -1094,13 +1094,13 @@ below.
      - Bursts 1 to 3 end the block read with ST_LINK_DOWN after its three
        words, bursts 4 and 5 with ST_TIMEOUT
    * - ``top_sc_lost_large``
-     - not run
-     - Not run on the current design, because the large testbench build
-       did not finish in the time available. On the modulo-4 reply path (commit ``1c63c7d``) a burst of 4 put
-       11 words of the block read 4 places early (word 3 carried address
-       0x0400001C), bursts 1 to 3, 6 and 7 ended with ST_LINK_DOWN, and
-       bursts 5, 8 and 9 with ST_TIMEOUT. The four credits lost in burst 4
-       were still missing at burst 5
+     - pass
+     - 2203 checks, window 8. Bursts 1 to 7 end the block read with
+       ST_LINK_DOWN after its three words, bursts 8 and 9 with ST_TIMEOUT,
+       and no word is out of place. Run with late binding and the
+       receive-lane checker disabled during the lane's reset. On the
+       modulo-4 reply path (commit ``1c63c7d``) a burst of 4 had put 11
+       words of the block read 4 places early
    * - ``top_sc_timeout``
      - fail
      - The read dropped on a busy port ended with ST_TIMEOUT after 12,275
