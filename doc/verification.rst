@@ -506,6 +506,16 @@ stood while this plan was written. The results are listed below.
      - pass
      - 2462 checks without ``+babbler_sc=1``, and 2468 checks with it
        (``top_isolation_large``, 121 requests and 121 replies)
+   * - ``top_sc`` on the large build
+     - pass
+     - 2557 checks in 349 s of wall time (160 s CPU) on a loaded machine.
+       It is not in ``dv/tests.list``, because it takes more than
+       3 minutes there
+   * - ``top_fair`` on the large build
+     - stopped
+     - Stopped after 282 s of wall time, still before the share window
+       of 20,000 frames, so it has no result. It is not in
+       ``dv/tests.list`` for its length
    * - ``top_latency`` with ``+relocks=200`` on the large build
        (``make latency_large``)
      - incomplete
@@ -1063,8 +1073,11 @@ same window, against 188 alone. A read of domain 1 is not sent when the
 parent model has no free tag, so the delay that the flood adds through the
 parent's 16 tags is not part of the figure.
 
-The large build at 100 m was not measured in any sweep, because its
-testbench build did not finish in the time available.
+On the large build at 100 m, seed 1 gave a rise of 20 frames (p99 of 71
+frames alone and 91 frames with the flood, ``REPLY_PACE`` 7), so the limit
+is missed there too. It was run as ``FLOOD_LENGTHS=" " make flood_sweep``
+after the small-build parts. The large build took 88 minutes to compile on
+the loaded machine, and the other seeds were not run.
 
 11.4 Results
 ------------
