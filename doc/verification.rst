@@ -1074,10 +1074,11 @@ parent model has no free tag, so the delay that the flood adds through the
 parent's 16 tags is not part of the figure.
 
 On the large build at 100 m, seed 1 gave a rise of 20 frames (p99 of 71
-frames alone and 91 frames with the flood, ``REPLY_PACE`` 7), so the limit
-is missed there too. It was run as ``FLOOD_LENGTHS=" " make flood_sweep``
-after the small-build parts. The large build took 88 minutes to compile on
-the loaded machine, and the other seeds were not run.
+frames alone and 91 frames with the flood) and seed 2 a rise of 6 frames
+(54 and 60 frames), both with ``REPLY_PACE`` 7, so the limit is missed there
+too. They were run as ``FLOOD_LENGTHS=" " make flood_sweep`` after the
+small-build parts. The large testbench took 88 minutes to compile on the
+loaded machine, and the sweep was stopped before seeds 3 to 5.
 
 11.4 Results
 ------------
