@@ -516,6 +516,12 @@ stood while this plan was written. The results are listed below.
      - Stopped after 282 s of wall time, still before the share window
        of 20,000 frames, so it has no result. It is not in
        ``dv/tests.list`` for its length
+   * - ``top_fair`` with ``+flood=1`` on the large build, seed 2
+     - pass
+     - 2336 checks, ``reply_latency_dom1`` p99 54 frames alone and 57
+       frames with the flood (9.1 m uplink, pace 2), in 957 s of wall time
+       (313 s CPU). It is not in ``dv/tests.list``, because it takes more
+       than 3 minutes on a loaded machine
    * - ``top_latency`` with ``+relocks=200`` on the large build
        (``make latency_large``)
      - incomplete
