@@ -112,6 +112,8 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_eq_corners": begin
       nsk_top_eq_corners test = new(env);
+      return test;
+    end
     "top_reset_first": begin
       nsk_top_reset_first test = new(env);
       return test;
