@@ -1,16 +1,21 @@
 [tasks]
 bmc
 prove
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 9
 prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 24
 multiclock off
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv

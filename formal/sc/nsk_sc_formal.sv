@@ -177,6 +177,57 @@ module nsk_sc_formal
   end
 
   // ===========================================================================
+  // Reserved cells per domain
+  // ===========================================================================
+
+  // A reservation is owed by the forwarder, then in the write stage, then on
+  // a list, then in a read, until the read gives it back
+  logic [31:0] cells_placed[NUM_DOMAINS];
+  logic        owed_match;
+
+  always_comb begin
+    owed_match = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      cells_placed[d] = 32'(owed[d]) + 32'(u_merge.list_count[d])
+                        + 32'(u_merge.rd_pend && 32'(u_merge.rd_dom) == d);
+      if (u_merge.wr_valid && 32'(u_merge.wr_dom) == d) begin
+        cells_placed[d] = cells_placed[d] + 32'd1 + 32'(u_merge.wr_release);
+      end
+      owed_match = owed_match && cells_placed[d] == 32'(stat.sc_dom_cells[d]);
+    end
+  end
+
+  // A reservation inside the unused minimum is always granted
+  logic [11:0] min_free;
+  assign min_free = 12'(min_cells[rsv_domain]) - u_merge.min_used[rsv_domain];
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core_n) begin
+      a_owed_match : assert (owed_match);
+      a_min_granted : assert (!(rsv_valid && 12'(alloc.rsv_cells) <= min_free) || alloc.rsv_ready);
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  logic [31:0] cells_listed;
+  always_comb begin
+    cells_listed = 32'(u_merge.rd_pend);
+    for (int d = 0; d < NUM_DOMAINS; d++) cells_listed = cells_listed + 32'(u_merge.list_count[d]);
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core_n) begin
+      c_all_held : cover (cells_listed == 32'(CELLS - NUM_DOMAINS));
+      c_last_cell : cover (u_merge.write_now && u_merge.free_map == '0 && u_merge.queue_count == 1);
+      c_map_return : cover (u_merge.rd_pend && u_merge.free_map != '0 && u_merge.queue_count == 3);
+      c_long_read : cover (u_merge.rd_pend && u_merge.list_count[1] == 12'd3);
+    end
+  end
+
+  // ===========================================================================
   // Merger
   // ===========================================================================
 
