@@ -196,7 +196,7 @@ ready (Section 4.2). This rests on two assertions of the bound checker of
 that the cells held never exceed the cells reserved (``a_cells_reserved``).
 Both are checked in every slow-control simulation. The first is proved without
 bound for the free-cell supply, given that a write comes only while a cell is
-free, and the second only by the bounded check of Section 13.
+free, and the second by the proof of Section 13.
 
 3.4 Forwarding
 --------------
@@ -834,9 +834,14 @@ reply held and, at a write, the reply being written, that no domain holds more t
 that the pool is never exceeded. Together these give the contract of the
 supply proof.
 
-This check is bounded at 9 steps from reset and is not a complete proof.
-Deeper steps take much longer and were not completed. The unbounded task
-``prove`` (abc pdr) did not finish in 15 minutes. An earlier version of the
+These properties are proved without bound by k-induction at depth 2 (task
+``prove``), with helper invariants that follow each domain list through the
+next pointers of the RAM model (``formal/README.rst`` Section 3). The task
+``cover`` shows that every cell can be held, that a write can take the last
+free cell and that a read can return a cell while the map holds others. The
+proof runs on the dual-port RAM model of the small build only. The staging
+overflow check (``a_no_overflow``) is not in it, because the harness has no
+far-end credit model, and it is checked in simulation. An earlier version of the
 harness, with the forwarder included, found the fault in the release count of
 a block read completed at once by the hub (Section 3.1), which is fixed and
 covered by the ``errors`` test.
