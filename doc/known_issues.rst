@@ -26,50 +26,73 @@ the best figure measured and the command that measured it.
      - Reason and state
    * - A flooding domain raises another domain's 99th-percentile reply
        latency by at most 8 frames, uplinks of 1 m to 100 m
-     - 10 frames at 100 m (``top_sc_uplink_long``, seed 1). Within 8 at
-       1, 20, 50 and 73.5 m on seed 1 (``top_sc_uplink_short``,
-       ``top_sc_flood`` at each length, ``top_fair +flood=1``)
+     - Worst over five seeds with late binding: 5, 7, 11, 11 and 15 frames
+       at 1, 20, 50, 73.5 and 100 m on the small build, and 20 frames at
+       100 m on the large build (seed 1, seed 2 gave 6) (``make
+       flood_sweep``). Seed 1 stays within 8 up to 73.5 m
+       (``top_sc_uplink_short``, ``top_sc_flood`` at each length)
      - The stage that grows is the upstream sender's wait for credit and
        pace. The 8-entry uplink window carries at most 8 replies per credit
        loop (about 49 frames at 100 m), so the pace is ceil(loop / 8) frames.
        Pacing (two attempts), per-domain credit shares (rejected in review,
        ``doc/design_review.rst`` F1 to F4) and late binding of the next reply
-       (16 to 10 frames at 100 m) do not close it. Closing it needs an uplink
-       window of about 25 entries, which needs a wider credit count and
-       sequence field than the frames carry. Over five seeds the sweep before
-       late binding gave worst rises of 5, 7, 14, 17 and 23 frames at 1, 20,
-       50, 73.5 and 100 m (``make flood_sweep``). The sweep has not been
-       repeated with late binding.
+       do not close it. Closing it needs an uplink window of about 25
+       entries, which needs a wider credit count and sequence field than the
+       frames carry. The figure leaves out reads that the parent model could
+       not send for lack of a tag, so it understates the effect of a flood,
+       and the 99th percentile of about 190 samples varies by several frames
+       between seeds.
    * - ``make pnr`` of the small build, whole
-     - Stopped at macro placement (first run), in clock tree synthesis when
-       the second run was stopped, -19.15 ns worst setup slack after
-       placement
-     - Synthesis gives 264,432 cells (124,457 without ABC buffers, 17,497
-       flops, 13 macros). At 1800 x 1800 um the macro placer found no room
-       (``MPL-0065``); the die is now 2400 x 2400 um. No routed, DRC or
-       slack figure exists (``syn/README.rst`` Section 7).
+     - Three runs, none routed. The third synthesized 308,112 cells
+       (145,294 without ABC buffers, 13 macros), placed the macros at
+       2400 x 2400 um and was stopped in global placement (overflow 0.19)
+     - The first run stopped at macro placement at 1800 x 1800 um
+       (``MPL-0065``). The second, on the design before the phase register
+       copies, was in clock tree synthesis when stopped, with -19.15 ns
+       worst setup slack after placement. The third ran on a machine loaded
+       by several test builds, and floorplan alone took 53 minutes. No
+       routed, DRC or slack figure exists (``syn/README.rst`` Section 7).
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Clock tree synthesis done, -7.11 ns worst setup slack, in global
-       routing when stopped
-     - 58,561 cells without ABC buffers, 5 macros placed. Routing was not
-       finished, so no DRC, unrouted-net or sign-off slack figure exists.
-   * - No negative setup or hold slack at the slow and fast corners
-     - -4.09 ns slow, +2.23 ns fast on the reduced build after gain
-       buffering (``syn/time_buffered.sh``)
-     - The one failing path is the search for the first free reply cell in
-       ``nsk_sc_merge`` (262 cells, a ripple chain), worse in the large
-       build. It needs a search tree or a free cell found one cycle ahead.
-       The frame-phase fanout is fixed by a phase register per transmit
-       lane. The small build after gain buffering and the large build have
-       not been timed.
+     - Global routing finished with congestion: 1030 overflows (800 on
+       Metal2) at 18.6% average use, on the design before the free-cell
+       queue. -7.11 ns worst setup slack after clock tree synthesis
+     - The run was continued from its clock tree result. The overflow lies
+       on Metal2 and Metal3 while Metal4 and Metal5 are almost unused, so it
+       is local, likely at the macro pins. No detailed routing, DRC or
+       sign-off slack figure exists. The reduced build with the free-cell
+       queue (146,876 cells, 72,955 without ABC buffers) has not been laid
+       out.
+   * - No negative setup or hold slack at the slow and fast corners, after
+       layout
+     - No figure after layout. Before placement, after gain buffering, the
+       reduced build has +1.83 ns slow and +2.23 ns fast worst setup slack
+       (``syn/time_buffered.sh reduced``)
+     - The free-cell search of ``nsk_sc_merge``, which failed by 4.09 ns, is
+       now a two-level search with a prefetch queue (``nsk_sc_merge_free``),
+       and the port choice of the merger is a tree. The worst path is now a
+       receive crossing under its 2.5 ns maximum delay. The small and large
+       builds have not been timed after buffering.
    * - ``make synth`` of the large build
-     - Not completed
-     - The run passed the memory check that stopped the previous one and was
-       still in Yosys optimization after 100 minutes when it was stopped.
+     - SYNTHESIS_LARGE_FIGURE
+     - SYNTHESIS_LARGE_REASON
    * - Hub latency over 200 relocks per port, large build
-     - 70 of 200 relocks, latency 16 on every frame (``make latency_large``)
-     - The run was stopped at 70 relocks on a loaded machine. A full run
-       takes several hours.
+     - 16 cycles on every frame over 8 of 200 relocks (``make
+       latency_large``, split run stopped), and over 70 of 200 in an earlier
+       single run
+     - ``make latency_large`` now runs eight seeds of 25 relocks, two at a
+       time, and passes only on exactly 200 relocks per port with latency 16
+       throughout. On a loaded machine the large testbench took about 100
+       minutes to build and each relock about 3 minutes, so a full run takes
+       about 5 hours. The runs do not pass ``+new_phase=1``, so the
+       recovered phase varies through the bit offset, the parent phase and
+       the fiber lengths of each seed only.
+   * - ``.ci/run`` on two cores well inside 120 minutes
+     - Not measured on an idle machine. A run under ``taskset -c 0,1`` while
+       the other six cores ran test builds and memory was exhausted took
+       6807 s in the test stage, where two large-build tests reached their
+       3600 s limit while waiting for the large testbench build
+     - The last clean figure, 69 minutes, predates the large-build tests in
+       continuous integration. On eight cores the whole run took 1015 s.
 
 1.2 Failing Tests
 -----------------
@@ -127,19 +150,34 @@ The state of the required proofs is given below.
    * - Arbiter bounded wait, 4 domains
      - Proved by k-induction (``make formal``)
    * - Alignment invariant to bitslip
-     - Bounded at depth 80 for one lane, every bit offset and both capture
-       paths (``formal/rx``). A bitslip may jump to any bit in the proof, and
-       depth 80 covers one lock attempt from any offset plus one more, not a
-       full search of 79 one-bit slips. Phases from 3T/4 up are checked by
-       the simulation twin only. The unbounded run did not converge in 20
-       minutes.
+     - Proved for the last downstream lane of a 4-port configuration and
+       for the uplink instance, at every bit offset and phase
+       (``formal/rx``). Safety holds without bound by k-induction at depth
+       12: once up, the lane stays up with the header at the fixed
+       position, delivers the frame sent with a good CRC, and delivers word
+       0 two core cycles (three with the late flag) after the serializer.
+       The search is proved by induction over bitslips from two bounded
+       lemmas of depth 66 (``rx_align reset`` and ``rx_align attempt``), so
+       with phase updates at most 8 cycles apart the lane locks within 2560
+       core cycles. The proof sends the idle frame only, so the cycle
+       relation is checked modulo one frame. It holds the phase, so path
+       switching, reselection, forced paths and the follow window are not
+       covered. It runs ``rx_clk`` and ``clk_core`` as one clock with a
+       harness model of the falling-edge flop, has no upsets and no reset
+       after start. The uplink search lemmas pass but are not in ``make
+       formal``. The proof was run before the follow window was added to the
+       lane and is rerun by ``make formal``.
    * - Reply buffer loses and duplicates nothing and keeps every reserved
        minimum, 4 ports
-     - Bounded proof to depth 9 (``formal/sc/nsk_sc.sby bmc``), with no
-       argument that this depth covers the longest sequence through the
-       buffer. k-induction at depth 10 did not finish in 7 minutes. That an
-       admitted reply never waits for a cell rests on assertions in
-       simulation, and the staging overflow check is left out of the proof.
+     - Proved without bound by k-induction at depth 2 (``formal/sc/nsk_sc.sby
+       prove``) at 4 ports, 2 domains and 8 cells, on the dual-port RAM
+       model of the small build, with every cell owned exactly once and a
+       write always finding a cell. The free-cell supply is proved without
+       bound at 16 and 64 cells (``nsk_sc_free``), and at 256 cells its
+       induction step did not finish in 15 minutes. The staging overflow
+       check (``a_no_overflow``) is not in the proof, because the harness has
+       no far-end credit model. Reply contents, the discard of stale replies
+       and the sender are outside the proof.
 
 1.4 Design Limitations
 ----------------------
@@ -153,11 +191,21 @@ The limitations below are known in the design as it stands.
    * - Item
      - Reason
    * - State not triplicated
-     - The receive capture-path selection, the transmit lane's applied
-       settings and the calibration per-port flags are single copies. An
-       upset there can disturb one lane or one calibration until it
-       recovers. The credit-reset repeat timer of the forwarder is single,
-       because an upset only moves a repeat.
+     - The credit-reset repeat timer of the forwarder is single, because an
+       upset only moves a repeat. Counters, measured values and the
+       calibration accumulators are single, as they hold no setting.
+   * - Equalization update during traffic
+     - A port's receive lane follows the arrival move of its own fine-code
+       change (``doc/interface.rst`` Section 5.4), but several cases of the
+       review in ``doc/design_review.rst`` (W1 to W4, W6 to W9, W14, W15,
+       W17) are open. A decrease that crosses the capture edge loses one
+       upstream frame, which the quiet frames keep free of replies only for
+       far ends that reply within 30 frames. A path switch after a move can
+       lose a frame, the capture margin can be below T/8 until the third
+       averaged phase, a child hub does not follow a move on its upstream
+       link, an echo measured in the window carries the phase lag, and a
+       fine code that crosses the wrap still needs a disruptive parity
+       change.
    * - Upset reporting
      - Upsets of the receive-domain search are not reported while the
        receive domain resets or in the first two core cycles after it
@@ -173,9 +221,10 @@ The limitations below are known in the design as it stands.
        are being calibrated. Their steps are then cancelled and reported as
        calibration errors.
    * - Area
-     - The small build has about 124,000 cells without ABC buffers before the
-       triplication of every setting and link state machine, which adds
-       several thousand flops. The per-unit table is in ``syn/README.rst``.
+     - The small build has 145,294 cells without ABC buffers and 13 macros
+       with every setting and link state machine triplicated (``make pnr``,
+       synthesis step). The per-unit table in ``syn/README.rst`` was taken
+       on an earlier version of the design.
 
 1.5 Verification Gaps
 ---------------------
@@ -196,11 +245,12 @@ The gaps in the verification are listed below.
        direct capture path, quota 16, a refused pool reservation,
        ``ST_BAD_OP``, late and past timed commands and some equalization
        steps.
-   * - Mutants of the new lane code
-     - The header search and lock logic were rewritten for triplication. The
-       two rows on them whose lines are gone (M24, M28) left the table, and
-       three rows were drawn in their place across the units. No row lies in
-       the rewritten search.
+   * - Mutant table
+     - Rows whose lines are gone left the table: M24 and M28 in the
+       rewritten header search and lock, and M31 in the merger's old port
+       search. M34 left it because it does not build. Rows were drawn in
+       their place (M32, M33, M35), so the table keeps 30 rows. No row lies
+       in the rewritten search or in the follow window of the receive lane.
    * - Gate-level test
      - The synthesized small netlist leaves reset with every control output
        known and passes a directed register and frame check in Icarus
@@ -216,3 +266,14 @@ The gaps in the verification are listed below.
    * - Covergroup binding
      - The quota and timed-merge bins read internal signals of the
        forwarder and the selector.
+   * - Resets
+     - ``top_reset_first`` checks an APB access, in-band reads and the first
+       frame after each reset alone. At ``rst_core_n`` it accepts the loss of
+       every background request sent before its first focused read, resets
+       shorter than 12 cycles are not tested, and no reset test runs on the
+       large build.
+   * - Slow control on the large build
+     - ``top_sc`` (2557 checks) and ``top_fair`` with ``+flood=1`` pass on
+       the large build but took 349 s and 957 s on a loaded machine, so they
+       are not in continuous integration. ``top_fair`` on the large build
+       was stopped before its 20,000-frame window.
