@@ -409,4 +409,36 @@ package nsk_pkg;
     return f;
   endfunction
 
+  // ===========================================================================
+  // Lowest set bit
+  // ===========================================================================
+
+  localparam int LOWEST_SET_W = 6;
+  localparam int LOWEST_SET_SLOTS = 1 << LOWEST_SET_W;
+
+  // Log-depth tree, because a loop that keeps the first hit synthesizes to a
+  // ripple chain as long as the vector. Narrower vectors are zero-extended,
+  // and with no bit set the result is all ones.
+  function automatic logic [LOWEST_SET_W-1:0] lowest_set(input logic [LOWEST_SET_SLOTS-1:0] bits);
+    logic [LOWEST_SET_SLOTS-1:0] valid;
+    logic [    LOWEST_SET_W-1:0] index [LOWEST_SET_SLOTS];
+    valid = bits;
+    for (int i = 0; i < LOWEST_SET_SLOTS; i++) index[i] = '0;
+    for (int level = 0; level < LOWEST_SET_W; level++) begin
+      for (int node = 0; node < (LOWEST_SET_SLOTS >> (level + 1)); node++) begin
+        logic                    left_valid;
+        logic                    right_valid;
+        logic [LOWEST_SET_W-1:0] left_index;
+        logic [LOWEST_SET_W-1:0] right_index;
+        left_valid  = valid[2*node];
+        right_valid = valid[2*node+1];
+        left_index  = index[2*node];
+        right_index = index[2*node+1];
+        valid[node] = left_valid || right_valid;
+        index[node] = left_valid ? left_index : (right_index | LOWEST_SET_W'(1 << level));
+      end
+    end
+    return index[0];
+  endfunction
+
 endpackage

@@ -35,27 +35,9 @@ module nsk_sc_merge
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
 
-  function automatic logic [PORT_W-1:0] lowest_port(input logic [PORT_SLOTS-1:0] bits);
-    logic [PORT_SLOTS-1:0] valid;
-    logic [    PORT_W-1:0] index [PORT_SLOTS];
-    valid = bits;
-    for (int i = 0; i < PORT_SLOTS; i++) index[i] = '0;
-    for (int level = 0; level < PORT_W; level++) begin
-      for (int node = 0; node < (PORT_SLOTS >> (level + 1)); node++) begin
-        logic              left_valid;
-        logic              right_valid;
-        logic [PORT_W-1:0] left_index;
-        logic [PORT_W-1:0] right_index;
-        left_valid  = valid[2*node];
-        right_valid = valid[2*node+1];
-        left_index  = index[2*node];
-        right_index = index[2*node+1];
-        valid[node] = left_valid || right_valid;
-        index[node] = left_valid ? left_index : (right_index | PORT_W'(1 << level));
-      end
-    end
-    return index[0];
-  endfunction
+  if (PORT_SLOTS > LOWEST_SET_SLOTS) begin : g_port_check
+    $error("nsk_sc_merge: more port slots than the lowest-set search covers");
+  end
 
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
@@ -138,7 +120,8 @@ module nsk_sc_merge
       port_above[p] = port_ready[p] && PORT_W'(p) > rr_port;
     end
     port_found = |port_ready;
-    port_pick  = |port_above ? lowest_port(port_above) : lowest_port(port_ready);
+    port_pick = |port_above ? PORT_W'(lowest_set(LOWEST_SET_SLOTS'(port_above))) :
+        PORT_W'(lowest_set(LOWEST_SET_SLOTS'(port_ready)));
   end
 
   staged_t picked;

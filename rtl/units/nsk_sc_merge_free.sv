@@ -31,7 +31,8 @@ module nsk_sc_merge_free #(
   // Groups beyond the cells are padding and stay empty
   localparam int MAP_BITS = NUM_GROUPS * GROUP_SIZE;
 
-  if (NUM_TAILS + QUEUE_DEPTH > NUM_CELLS || INDEX_W > GROUP_W) begin : g_size_check
+  if (NUM_TAILS + QUEUE_DEPTH > NUM_CELLS || INDEX_W > GROUP_W ||
+      GROUP_SIZE > nsk_pkg::LOWEST_SET_SLOTS) begin : g_size_check
     $error("nsk_sc_merge_free: cell count too small for the tails, queue and groups");
   end
 
@@ -39,30 +40,8 @@ module nsk_sc_merge_free #(
   // Tree searches
   // ===========================================================================
 
-  // Log-depth trees, because a loop that keeps the last hit synthesizes to a
-  // ripple chain as long as the vector
-  function automatic logic [GROUP_W-1:0] lowest_set(input logic [GROUP_SIZE-1:0] bits);
-    logic [GROUP_SIZE-1:0] valid;
-    logic [   GROUP_W-1:0] index[GROUP_SIZE];
-    valid = bits;
-    for (int i = 0; i < GROUP_SIZE; i++) index[i] = '0;
-    for (int level = 0; level < GROUP_W; level++) begin
-      for (int node = 0; node < (GROUP_SIZE >> (level + 1)); node++) begin
-        logic               left_valid;
-        logic               right_valid;
-        logic [GROUP_W-1:0] left_index;
-        logic [GROUP_W-1:0] right_index;
-        left_valid  = valid[2*node];
-        right_valid = valid[2*node+1];
-        left_index  = index[2*node];
-        right_index = index[2*node+1];
-        valid[node] = left_valid || right_valid;
-        index[node] = left_valid ? left_index : (right_index | GROUP_W'(1 << level));
-      end
-    end
-    return index[0];
-  endfunction
-
+  // Log-depth tree, because a loop over the bits synthesizes to a ripple
+  // chain as long as the vector
   function automatic logic two_or_more(input logic [GROUP_SIZE-1:0] bits);
     logic [GROUP_SIZE-1:0] any;
     logic [GROUP_SIZE-1:0] two;
@@ -120,7 +99,7 @@ module nsk_sc_merge_free #(
       group_two[g]  = two_or_more(map[g]);
       group_open[g] = group_any[g] && !(search_valid && 32'(search_group) == g && !group_two[g]);
     end
-    issue_group = lowest_set(group_open);
+    issue_group = GROUP_W'(nsk_pkg::lowest_set(nsk_pkg::LOWEST_SET_SLOTS'(group_open)));
   end
 
   // Room is kept for the search result and one returned cell
@@ -133,7 +112,7 @@ module nsk_sc_merge_free #(
   logic [GROUP_W-1:0] found_bit;
   logic [ CELL_W-1:0] found_cell;
 
-  assign found_bit  = lowest_set(map[search_group]);
+  assign found_bit  = GROUP_W'(nsk_pkg::lowest_set(nsk_pkg::LOWEST_SET_SLOTS'(map[search_group])));
   assign found_cell = CELL_W'({search_group, found_bit});
 
   // ===========================================================================
