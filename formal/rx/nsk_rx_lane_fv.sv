@@ -76,6 +76,9 @@ module nsk_rx_lane_fv
   ) phase ();
   nsk_lane_rx_if rx ();
 
+  // No fine-code change, so the follow window never opens
+  assign rx.tx_fine = '0;
+
   logic [PHASE_W-1:0] phase_held;
   logic [        7:0] lock_good_held;
   logic [        7:0] loss_bad_held;
@@ -202,7 +205,9 @@ module nsk_rx_lane_fv
   assign prefer_fall = !(32'(phase_held) >= 2 * EIGHTH && 32'(phase_held) < 6 * EIGHTH);
 
   assign search_copies_equal = u_lane.u_search.u_search.copy_a == u_lane.u_search.u_search.copy_b
-      && u_lane.u_search.u_search.copy_a == u_lane.u_search.u_search.copy_c;
+      && u_lane.u_search.u_search.copy_a == u_lane.u_search.u_search.copy_c
+      && u_lane.u_cross.u_path.copy_a == u_lane.u_cross.u_path.copy_b
+      && u_lane.u_cross.u_path.copy_a == u_lane.u_cross.u_path.copy_c;
 
   assign lock_copies_equal = u_lane.u_lock.u_lock.copy_a == u_lane.u_lock.u_lock.copy_b
       && u_lane.u_lock.u_lock.copy_a == u_lane.u_lock.u_lock.copy_c;
@@ -246,7 +251,7 @@ module nsk_rx_lane_fv
       && !u_lane.u_cross.path_valid
       && u_lane.u_cross.path_fall == prefer_fall
       && !u_lane.u_cross.switch_pulse
-      && !u_lane.u_cross.reselect_wait
+      && !u_lane.u_cross.path.reselect_wait
       && u_lane.u_cross.offset_q == '0
       && u_lane.u_cross.cap_late_q == late_expected
       && u_lane.u_cross.cap_q[WORD_W]
@@ -325,7 +330,7 @@ module nsk_rx_lane_fv
           && u_lane.u_cross.u_active_sync.stage == '1 && u_lane.u_search.rx_live));
       h_path : assert (!settled || (u_lane.u_cross.phase_q == phase_held
           && u_lane.u_cross.phase_ok && u_lane.u_cross.path_fall == prefer_fall
-          && !u_lane.u_cross.reselect_wait));
+          && !u_lane.u_cross.path.reselect_wait));
       h_path_valid : assert (u_lane.u_cross.path_valid == past_align
           || rx.state == LANE_PHASE);
       h_hold : assert (!(past_align || u_lane.u_lock.lock.probing)
