@@ -29,6 +29,18 @@ localparam int          CAL_TARGET_RESET    = 16384;
 localparam real         CAL_SPREAD_LIMIT    = 100.0;
 localparam int          PHASE_FULL_SCALE    = 239 * 256;
 
+// DDMTD averaging. The helper runs at 239/240 of the core clock, so one beat
+// is 240 core cycles and one averaged phase takes 16 beats.
+localparam int          BEAT_CYCLES         = 240;
+localparam int          AVERAGE_BEATS       = 16;
+localparam int          AVERAGE_CYCLES      = AVERAGE_BEATS * BEAT_CYCLES;
+
+// A fine-code change opens a follow window on the port's receive lane that
+// closes at its fourth averaged phase, and PORT_PHASE lags the arrival move
+// until then. One more period covers the round trip to the move and the
+// polling of EQ_PENDING.
+localparam int          FOLLOW_CYCLES       = 5 * AVERAGE_CYCLES;
+
 // One way without the fiber: serializer, one word of bits, deserializer and
 // the input register cycle, alike at the hub and at the endpoint
 localparam realtime     CAL_FIXED_ONE_WAY   = D_SER + 40.0 * T_UI + D_DES + T_CORE;
@@ -83,6 +95,9 @@ class nsk_cal_base extends nsk_tb_test;
   realtime      lane_jitter;
   int           up_path;
 
+  // Core cycle by which each port's last fine code was in force
+  longint       fine_applied[];
+
   // Results
   nsk_cal_probe probe;
   real          worst_spread;
@@ -97,6 +112,7 @@ class nsk_cal_base extends nsk_tb_test;
     wrap_lane     = new[env.num_ports + 1];
     lane_jitter   = 0.0;
     up_path       = PATH_RULE;
+    fine_applied  = new[env.num_ports];
     worst_spread  = 0.0;
     marker_spread = 0.0;
     probe         = new(env.num_ports + 1);
@@ -245,7 +261,11 @@ class nsk_cal_base extends nsk_tb_test;
         phi = upstream_phase();
       end else begin
         eq = '0;
-        if (with_fine) read_reg(port_reg(lane, CAL_PORT_EQ), eq);
+        if (with_fine) begin
+          if (core_cycle < fine_applied[lane] + FOLLOW_CYCLES)
+            env.wait_cycles(fine_applied[lane] + FOLLOW_CYCLES - core_cycle);
+          read_reg(port_reg(lane, CAL_PORT_EQ), eq);
+        end
         phi = port_phase(lane, int'(eq[23:16]));
       end
       read_reg(port_reg(lane, PORT_PHASE), value);
@@ -315,11 +335,13 @@ class nsk_cal_base extends nsk_tb_test;
     bit          pending;
     waited  = 0;
     pending = 1;
+    foreach (fine_applied[p]) fine_applied[p] = -1;
     while (pending && waited < 20000) begin
       pending = 0;
       for (int p = 0; p < env.num_ports; p++) begin
         read_reg(port_reg(p, PORT_STATUS), status);
         if (status[CAL_STATUS_PENDING]) pending = 1;
+        else if (fine_applied[p] < 0) fine_applied[p] = core_cycle;
       end
       if (pending) begin
         env.wait_cycles(200);
