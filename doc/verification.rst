@@ -221,6 +221,25 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        sit at the 0/239 wrap. Calibration, then the arrival spread of
        numbered frames at the endpoints. With ``+helper_jitter_ps`` the
        samples straddle the wrap
+   * - ``top_cal_spread``
+     - Requirement 1, Section 9.3
+     - Random fibers of 1 m to 100 m with a known skew each way, written to
+       ``PORT_ASYM``. Calibration, then ``PORT_RTT``, ``PORT_ONEWAY`` and
+       ``PORT_EQ`` against the fiber delays, the averaged phase of every
+       lane, and the arrival spread of 200 tagged frames and one frame
+       marker. A port's phase is read no earlier than five averaged phases
+       (19,200 cycles) after its update was seen applied, because the
+       follow window of Section 5.4 closes at the fourth
+   * - ``top_cal_jitter``
+     - Requirement 1
+     - As ``top_cal_spread``, with 10 ps of jitter on every recovered clock
+       and the core and helper jitter given by ``+core_jitter_ps`` and
+       ``+helper_jitter_ps``, which the test requires
+   * - ``top_cal_wrap``
+     - Requirement 1, DR-8
+     - As ``top_cal_spread``, with three downstream lanes and the upstream
+       lane placed at the 0/239 wrap. Latency 16 is checked before
+       calibration, and the phases only before it
    * - ``top_sc``
      - Slow control 2 and 3
      - 300 requests of every kind: reads and block reads of endpoints,
