@@ -551,6 +551,17 @@ stood while this plan was written. The results are listed below.
    * - ``top_cal``, and with ``+helper_jitter_ps=20``
      - pass
      - ``arrival_spread`` 41.2 ps and 34.2 ps
+   * - ``top_cal_spread``
+     - pass
+     - 1103 checks, ``arrival_spread`` 37.2 ps, lane phases after
+       calibration within 0.96 count of the prediction
+   * - ``top_cal_jitter`` with ``+core_jitter_ps=4 +helper_jitter_ps=20``
+     - pass
+     - 1013 checks, ``arrival_spread`` 52.2 ps, lane phases after
+       calibration within 0.23 count of the prediction
+   * - ``top_cal_wrap``
+     - pass
+     - 8240 checks, ``arrival_spread`` 42.4 ps
    * - ``top_sc``
      - pass
      - 300 requests, 577 replies matched
