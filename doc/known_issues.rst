@@ -114,36 +114,13 @@ The tests in ``dv/known_failures.txt`` are listed below.
 
    * - Test
      - Reason
-   * - ``top_eq_traffic``
-     - A fine-code change of 200 steps (9.8 ns) on port 1 moves the arrival
-       of the port's upstream words by the same amount, because the
-       endpoint launches from its received clock. The port's receive lane
-       leaves ``LANE_UP`` and takes about 93 us to relock, so requests in
-       that time are answered ``ST_PORT_DOWN``. The fix lies in the
-       transmit or receive lane (smaller fine-code steps, a capture path
-       that follows the port's own scheduled change, or a specification
-       that calls such a change disruptive).
    * - ``top_sc_uplink_long``
      - The flood limit above.
-   * - ``top_sc_lost_large``
-     - Its first run on the modulo-8 reply path stopped on the receive-lane
-       assertion ``a_slip_settles`` before the bursts. The checker now
-       disables that assertion while the lane's reset source is low, because
-       a synchronizer with random initial state can read as released before
-       the first ``rx_clk`` edge. The test has not been rerun.
-       ``top_sc_lost_burst`` passes on the small build.
-   * - ``top_upset``, ``top_upset_double``
-     - Written from the upset-injection section of ``doc/verification.rst``.
-       In their first run a slow-control reply ended with ``ST_LINK_DOWN``
-       where the reference model expected data. The cause is not yet
-       analysed. They flip only register-block, time and domain registers.
-   * - ``top_isolation_sc``, ``top_isolation_large``
-     - With ``+babbler_sc=1``, their first run stopped on the same
-       receive-lane assertion as ``top_sc_lost_large``. Not rerun.
-   * - ``top_reset_inband``
-     - In-band reads of the hub sent around ``rst_core_n`` end with
-       ``ST_LINK_DOWN`` where the test expects data. Whether the test or the
-       design is wrong is not yet analysed.
+   * - ``top_fc_corners``
+     - Written for the command-position cover points. Every check of the
+       scoreboard passes, but the test's own check that ports carried
+       commands in more than one position fails, so its stimulus does not
+       reach the case it was written for. Not yet analysed.
 
 1.3 Proofs
 ----------
