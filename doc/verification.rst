@@ -700,18 +700,15 @@ stood while this plan was written. The results are listed below.
        background reads, 6 were lost at the upstream lock and 34 and 43
        at ``rst_core_n``, where losses are allowed
    * - ``top_reset_inband``
-     - fail
-     - 1,689,593 checks passed and 21 failed, all from two testbench
-       faults. The watch of request frames kept a capped queue whose size
-       stopped changing, so the first wait for a request under
-       ``rst_helper_n`` timed out, and each phase checked its replies
-       while the last five requests were still in flight. Both are
-       corrected and the test has not been run since. Every reply checked
-       was right, ``LINK_DOWN`` and ``PORT_DOWN`` included, and every
-       tagged frame left with latency 16
+     - pass
+     - 312,904 checks. A request in flight at ``rst_core_n`` may end
+       ``LINK_DOWN``, because the parent model ends its open requests so
+       when the hub's upstream words go to zero (interface Section 3.2)
    * - ``top_upset``, ``top_upset_double``
-     - not run
-     - The injection hook is not yet on this branch
+     - pass
+     - 648 and 445 checks. Their earlier failures came from the loss of
+       port 0's receive lane after the test's equalization update, which
+       the follow window now prevents
    * - ``top_isolation_sc``
      - pass
      - Seed 2, 460 checks (Section 11.4)
