@@ -721,11 +721,9 @@ stood while this plan was written. The results are listed below.
 7.1 Coverage Results
 --------------------
 
-``make coverage`` was last run on the small build, on the RTL as it stood
-before main (762ed97) was merged into this branch, with the 17 tests of ``dv/coverage_tests.txt``
-(``top_sc_timeout`` failed, as listed in ``dv/known_failures.txt``, and its
-data was kept). It took 70 minutes on a loaded machine, most of it the C++
-build of the coverage model. The results are listed below.
+``make coverage`` was run by ``.ci/run`` on the small build, from the runs
+of the tests that the test stage made on the shared coverage build. The
+results are listed below.
 
 .. list-table:: Coverage results
    :header-rows: 1
@@ -736,77 +734,24 @@ build of the coverage model. The results are listed below.
      - Result
    * - Lines of ``rtl/`` outside the checkers
      - 90%
-     - 95.2%
+     - 96.7%
    * - Branches of ``rtl/`` outside the checkers
      - 90%
-     - 93.5%
+     - 95.6%
    * - Covergroup bins
      - every bin hit or excluded
-     - 70 of 101 hit, none excluded, so the run fails
+     - 88 of 106 hit, none excluded, 18 known unhit
 
-The bins that no test hit in that run are listed below with the test
-meant to hit them. In that run ``cg_tx_lane_eq`` took the kind of an update
-from the depth alone and counted an update replaced by a new push with the
-kind of the new one. It now compares exit cycles (2 x depth + parity) and
-keeps the kind of the replaced update, and with ``--coverage-user`` the
-``tx_lane_unit`` bench hits every one of its bins except the two of an
-update that keeps its exit cycle. ``cg_rx_lane_relock`` saw 12 exits from
-LANE_UP to LANE_CHECK at the top level but no relock with that cause, while
-the ``rx_lane_unit`` bench hits ``edge_moved`` 3 times. The reason was not
-found.
-
-The tests ``top_fc_corners``, ``top_regs_meet``, ``top_sc_corners``,
-``top_lane_states``, ``top_lane_drift`` and ``top_eq_corners`` were written
-for these bins, and ``top_sc_writes`` was added to the coverage run for
-``bad_op``. The new tests pass Verilator elaboration of the small build
-(``verilator --lint-only`` with the options of ``dv/tb/run.sh``). None of
-them has been run, and ``make coverage`` has not been run with them, because
-the coverage model could not be built on the shared machine in the time
-available. Every bin below therefore stays in ``dv/cov_known_unhit.txt``.
-
-.. list-table:: Unhit bins
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Bins
-     - Test meant to hit them
-   * - ``cg_fc_arb_position.cp_kind0`` and ``cp_kind1``: ``throttle_on``,
-       ``time_sync``
-     - ``top_fc_corners``, upstream throttle-on and time sync in positions
-       0 and 1
-   * - ``cg_fc_arb_position.cp_source1.merged``,
-       ``cg_fc_arb_merge.cp_local_into_upstream``
-     - ``top_fc_corners``, a local throttle-off merged into an upstream
-       throttle-off in position 1
-   * - ``cg_time_timed.cp_outcome``: ``late``, ``reject_past``
-     - ``top_fc_corners``, a blocked fire frame and inserts before the
-       current count. ``top_regs_meet`` also inserts in the past
-   * - ``cg_rx_lane_state.cp_transition``: ``check_align``, ``check_down``,
-       ``check_phase``, ``phase_down``
-     - ``top_lane_states``. Whether a capture reselect during LANE_CHECK
-       returns the lane to LANE_PHASE is not given by the specification
-   * - ``cg_rx_lane_relock.cp_cause.serdes``
-     - ``top_lane_states``, and the lock losses of ``top_reset`` and
-       ``top_timed``
-   * - ``cg_rx_lane_relock.cp_cause.edge_moved``
-     - ``top_lane_drift``, if the realignment after a path switch passes
-       through LANE_CHECK with a loss of lock
-   * - ``cg_rx_lane_switch.cp_switch``: ``to_direct``, ``to_falling``
-     - ``top_lane_drift``
-   * - ``cg_tx_lane_eq``: all 17 bins
-     - ``top_eq_update`` (increases, decreases applied and cancelled) and
-       ``top_eq_corners`` (fine-only updates, parity changes and replaced
-       updates)
-   * - ``cg_sc_fwd_quota.cp_quota.max``
-     - ``top_sc_corners``, 16 reads outstanding on one port at ``QUOTA`` 16
-   * - ``cg_sc_merge_cells.cp_pool_short.refused``
-     - ``top_sc_corners``, block reads of every domain with ``POOL_CELLS``
-       at 4
-   * - ``cg_sc_merge_status.cp_status.bad_op``
-     - ``top_sc_corners`` and ``top_sc_writes``, hub requests with undefined
-       operations
-   * - ``cg_regs_meet``: all 8 bins
-     - ``top_regs_meet``
+The bins that no test hit in that run are listed in
+``dv/cov_known_unhit.txt`` with the test meant to hit them. They are the
+relock causes ``edge_moved`` and ``serdes``, the lane transitions out of
+``CHECK`` and ``PHASE`` and from ``UP`` to ``CHECK``, both capture-path
+switches, an empty free-cell map, and every ``cg_tx_lane_eq`` bin of an
+applied update or a decrease. ``top_lane_states`` and ``top_lane_drift``
+pass but do not reach their lane bins. ``cg_tx_lane_eq`` counts cancelled
+updates at the top level but no applied one, although ``top_eq_update``
+applies updates and checks them, so its sampling of an applied update at
+the top level is suspect. The reason was not found.
 
 8 Formal Proofs
 ===============
