@@ -101,7 +101,9 @@ the best figure measured and the command that measured it.
        6807 s in the test stage, where two large-build tests reached their
        3600 s limit while waiting for the large testbench build
      - The last clean figure, 69 minutes, predates the large-build tests in
-       continuous integration. On eight cores the whole run took 1015 s.
+       continuous integration. The last run on eight cores took 1378 s and
+       7,568 s of CPU (5,775 s in the test stage), so a two-core run takes
+       no less than 63 minutes.
 
 1.2 Failing Tests
 -----------------
