@@ -1,6 +1,6 @@
-===================================
+======================================
 Nsukka-TFC Hub Interface Specification
-===================================
+======================================
 
 1 Design
 ========
