@@ -517,45 +517,30 @@ module nsk_rx_lane_tb #(
   // Upsets of one voted copy
   // ===========================================================================
 
-  localparam int SEARCH_W = 10;
-  localparam int LOCK_W = 40;
-  localparam int PATH_W = 4;
-
-  logic [SEARCH_W-1:0] search_upset_value;
-  logic [  LOCK_W-1:0] lock_upset_value;
-  logic [  PATH_W-1:0] path_upset_value;
-  int                  upsets_seen = 0;
+  int upsets_seen = 0;
 
   always @(posedge clk_core) begin
     if (rst_core_n && rx.upset) upsets_seen++;
     if (rst_core_n && rx.upset_fatal) fail("uncorrectable upset reported for a single copy");
   end
 
-  // An upset inverts one copy right after an edge. The force is released at
-  // once, so the copy keeps the inverted value until the next edge reloads
-  // it, as a flipped flop would.
-  task automatic upset_search();
-    @(posedge rx_clk);
+  // Every bit of one copy of a voted register. The bound checker flips them
+  // at the next falling edge of the register's clock and the vote repairs
+  // them at the rising edge after.
+  task automatic upset_copy(input string name, input nsk_upset_pkg::copy_e copy);
+    int found[$];
+    int index;
+    nsk_upset_pkg::registry::match(name, found);
+    if (found.size() != 1) begin
+      fail($sformatf("%0d voted registers named %s", found.size(), name));
+      return;
+    end
+    index = found[0];
+    for (int b = 0; b < nsk_upset_pkg::registry::width(index); b++) begin
+      if (!nsk_upset_pkg::registry::flip(index, copy, b)) fail($sformatf("flip of bit %0d refused", b));
+    end
+    @(negedge clk_core);
     #1;
-    search_upset_value = ~dut.u_search.u_search.copy_a;
-    force dut.u_search.u_search.copy_a = search_upset_value;
-    release dut.u_search.u_search.copy_a;
-  endtask
-
-  task automatic upset_lock();
-    @(posedge clk_core);
-    #1;
-    lock_upset_value = ~dut.u_lock.u_lock.copy_b;
-    force dut.u_lock.u_lock.copy_b = lock_upset_value;
-    release dut.u_lock.u_lock.copy_b;
-  endtask
-
-  task automatic upset_path();
-    @(posedge clk_core);
-    #1;
-    path_upset_value = ~dut.u_cross.u_path.copy_c;
-    force dut.u_cross.u_path.copy_c = path_upset_value;
-    release dut.u_cross.u_path.copy_c;
   endtask
 
   // ===========================================================================
@@ -849,22 +834,22 @@ module nsk_rx_lane_tb #(
           wait_cycles++;
         end
         if (wait_cycles == 20000) fail("search never reached the upset point");
-        upset_search();
+        upset_copy("dut.u_search.u_search", nsk_upset_pkg::COPY_A);
         expected_upsets++;
         wait_cycles = 0;
         while (dut.state != LANE_ALIGN && wait_cycles < 20000) begin
           @(posedge clk_core);
           wait_cycles++;
         end
-        upset_lock();
+        upset_copy("dut.u_lock.u_lock", nsk_upset_pkg::COPY_B);
         expected_upsets++;
         wait_up(20000, ok);
         if (!ok) fail("no lock after an upset in mid-search");
         core_cycles(2 * 10 + $urandom_range(0, 1));
-        upset_lock();
+        upset_copy("dut.u_lock.u_lock", nsk_upset_pkg::COPY_B);
         expected_upsets++;
         core_cycles(2 * 10);
-        upset_path();
+        upset_copy("dut.u_cross.u_path", nsk_upset_pkg::COPY_C);
         expected_upsets++;
         core_cycles(2 * 20);
       end

@@ -10,9 +10,11 @@ cd "$root"
 
 sources=(
   rtl/nsk_pkg.sv
+  rtl/chk/nsk_upset_pkg.sv
   rtl/lib/nsk_sync_bit.sv
   rtl/lib/nsk_sync_reset.sv
   rtl/lib/nsk_tmr_reg.sv
+  rtl/chk/nsk_tmr_reg_chk.sv
   rtl/if/nsk_cfg_if.sv
   rtl/if/nsk_phase_if.sv
   rtl/if/nsk_lane_rx_if.sv
