@@ -30,7 +30,9 @@ interface nsk_lane_rx_if ();
   logic             upset;        // one voted copy repaired
   logic             upset_fatal;  // vote could not repair
 
-  // Fine code in force on the port's own transmit lane
+  // Fine code in force on the port's own transmit lane. The top level
+  // drives it, so it is no output of the core modport: a core unit that
+  // took it as an output port would drive it against the top's assign.
   logic [FINE_W-1:0] tx_fine;
 
   modport lane (
@@ -45,8 +47,7 @@ interface nsk_lane_rx_if ();
     input  state, up, sof, eof, crc_ok, dn, up_fields,
     input  cap_offset, cap_fall, cap_late,
     input  crc_err, hdr_err, relock, lost, cap_switch,
-    input  upset, upset_fatal,
-    output tx_fine
+    input  upset, upset_fatal
   );
 
 endinterface
