@@ -313,14 +313,18 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        which its request reaches the hub, is measured alone and beside
        domain 0 flooding
    * - ``top_fc_corners``
-     - Section 6.2, Section 7, corner case
-     - Upstream throttle-on and time sync in positions 0 and 1. A local
-       throttle-off of domain 0 in a frame whose upstream throttle-off of
-       domain 2 is in position 1, and in another in position 0, three times
-       each. A timed command whose fire frame and the 11 frames after it
-       have positions 0 and 1 taken by upstream, so that it leaves late.
-       Inserts 50 frames and one frame before the current count, which must
-       be rejected
+     - Sections 6.1 to 6.3, Section 7, corner case
+     - Upstream throttle-on and time sync in positions 0 and 1, and two
+       generic codes beside an upstream throttle-on in position 2, with
+       masks that share a domain. A local throttle-off of domain 0 in a
+       frame whose upstream throttle-off of domain 2 is in position 1 and a
+       generic code of domains 0 and 1 in position 0, and in another frame
+       in position 0 beside a generic code of domain 0, three times each. A
+       timed command whose fire frame and the 11 frames after it have
+       positions 0 and 1 taken by upstream, so that it leaves late. Inserts
+       50 frames and one frame before the current count, which must be
+       rejected. The bench counts the port frames with commands in more than
+       one position and in all three, and both counts must be above zero
    * - ``top_regs_meet``
      - Registers Section 2.3, interface Section 11
      - The cycle in which an in-band access executes is taken from the

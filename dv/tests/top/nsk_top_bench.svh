@@ -102,10 +102,11 @@ class nsk_top_bench extends nsk_tb_listener;
   longint         first_upstream_flag[];
   longint         first_throttle_on[];
 
-  // Frames at the pins with an upstream code beside a throttle-on, and with
-  // commands in more than one position
+  // Frames at the pins with an upstream code beside a throttle-on, with
+  // commands in more than one position, and in all three
   longint         beside_throttle;
   longint         multi_position;
+  longint         three_positions;
 
   // Capture cycles of upstream frames by position-0 code, for latency. A
   // code seen twice within 128 cycles is left out of the figure.
@@ -134,6 +135,7 @@ class nsk_top_bench extends nsk_tb_listener;
     running        = 0;
     beside_throttle = 0;
     multi_position  = 0;
+    three_positions = 0;
     next_base      = -1;
     first_base     = -1;
     move_base      = -1;
@@ -185,6 +187,7 @@ class nsk_top_bench extends nsk_tb_listener;
     tb_up_t                       status;
     tb_cmd_t                      command;
     nsk_ref_pkg::ref_dn_obs_t     obs;
+    int                           positions;
     if (!running || first_base < 0 || cycle < first_base) return;
 
     if (lane == env.up_lane) begin
@@ -215,8 +218,10 @@ class nsk_top_bench extends nsk_tb_listener;
     // model, the capture cycle from the upstream pins.
     if (obs.cmds[2].code == CMD_THROTTLE_ON && first_throttle_on[lane] < 0) first_throttle_on[lane] = cycle;
     if (obs.cmds[2].code == CMD_THROTTLE_ON && obs.cmds[0].code >= CMD_GENERIC) beside_throttle++;
-    if ((obs.cmds[0].code != CMD_NONE) + (obs.cmds[1].code != CMD_NONE) + (obs.cmds[2].code != CMD_NONE) > 1)
-      multi_position++;
+    positions = 0;
+    for (int i = 0; i < 3; i++) if (obs.cmds[i].code != CMD_NONE) positions++;
+    if (positions > 1) multi_position++;
+    if (positions == 3) three_positions++;
     if (obs.cmds[0].code >= CMD_GENERIC && capture_of_code.exists(int'(obs.cmds[0].code)) &&
         !code_ambiguous[int'(obs.cmds[0].code)] && sb.matched_pos0) begin
       latency.add(real'(cycle - capture_of_code[int'(obs.cmds[0].code)] - sb.matched_delay));

@@ -8,12 +8,16 @@ class nsk_top_fc_corners extends nsk_top_base;
     super.new(environment, "top_fc_corners");
   endfunction
 
-  // Throttle-on and time sync from upstream in positions 0 and 1
+  // Throttle-on and time sync from upstream in positions 0 and 1, then
+  // generic codes beside a throttle-on in position 2. Every pair of masks
+  // shares a domain, since each port carries only its own domain's commands.
   task special_codes();
     for (int n = 0; n < 6; n++) begin
-      send_commands(cmd(CMD_THROTTLE_ON, 8'h01), cmd(CMD_TIME_SYNC, 8'h02), none());
+      send_commands(cmd(CMD_THROTTLE_ON, 8'h03), cmd(CMD_TIME_SYNC, 8'h06), none());
       send_commands(none(), none(), none());
-      send_commands(cmd(CMD_TIME_SYNC, 8'h04), cmd(CMD_THROTTLE_ON, 8'h08), none());
+      send_commands(cmd(CMD_TIME_SYNC, 8'h0C), cmd(CMD_THROTTLE_ON, 8'h09), none());
+      send_commands(none(), none(), none());
+      send_commands(cmd(8'(8'h30 + n), 8'h05), cmd(8'(8'h40 + n), 8'h05), cmd(CMD_THROTTLE_ON, 8'h04));
       send_commands(none(), none(), none());
     end
     send_commands(cmd(CMD_THROTTLE_OFF, bench.hub.domain_bits), none(), none());
@@ -22,14 +26,17 @@ class nsk_top_fc_corners extends nsk_top_base;
 
   // A local throttle-off of domain 0 meets an upstream throttle-off of
   // another domain. Even rounds leave position 0 to a generic code, so the
-  // merge lands in position 1.
+  // merge lands in position 1. The generic code also reaches domain 0, so
+  // its ports carry it beside the merged throttle-off and the local
+  // throttle-on. The random codes stay below the timed codes (0xD0 and
+  // up), which the latency figure would otherwise take for upstream ones.
   task local_merges();
     for (int round = 0; round < 6; round++) begin
       for (int n = 0; n < 100; n++) begin
         if (round % 2 == 0) begin
-          send_commands(cmd(8'($urandom_range(255, 16)), 8'h02), cmd(CMD_THROTTLE_OFF, 8'h04), none());
+          send_commands(cmd(8'($urandom_range(8'hCF, 8'h10)), 8'h03), cmd(CMD_THROTTLE_OFF, 8'h04), none());
         end else begin
-          send_commands(cmd(CMD_THROTTLE_OFF, 8'h04), none(), none());
+          send_commands(cmd(CMD_THROTTLE_OFF, 8'h04), cmd(8'($urandom_range(8'hCF, 8'h10)), 8'h01), none());
         end
       end
 
@@ -102,6 +109,9 @@ class nsk_top_fc_corners extends nsk_top_base;
     void'(check(int'(rejects[15:0]) == bench.hub.timed_rejected,
                 $sformatf("TQ_REJECTS %0d, model %0d", rejects[15:0], bench.hub.timed_rejected)));
     void'(check(bench.multi_position > 0, "ports carried commands in more than one position"));
+    void'(check(bench.three_positions > 0, "ports carried commands in all three positions"));
+    note($sformatf("%s: %0d port frames with commands in two positions, %0d in three", name,
+                   bench.multi_position - bench.three_positions, bench.three_positions));
   endtask
 
 endclass
