@@ -118,11 +118,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Reason
    * - ``top_sc_uplink_long``
      - The flood limit above.
-   * - ``top_fc_corners``
-     - Written for the command-position cover points. Every check of the
-       scoreboard passes, but the test's own check that ports carried
-       commands in more than one position fails, so its stimulus does not
-       reach the case it was written for. Not yet analysed.
 
 1.3 Proofs
 ----------
