@@ -176,7 +176,18 @@ module nsk_regs
       .dom_upset       (|dom_upset),
       .dom_upset_fatal (|dom_upset_fatal),
       .irq             (irq),
-      .cfg             (cfg),
+      .glb_cfg         (cfg.glb),
+      .time_sync       (cfg.time_sync),
+      .tq_push         (cfg.tq_push),
+      .tq_entry        (cfg.tq_entry),
+      .cal_start       (cfg.cal_start),
+      .cal_ports       (cfg.cal_ports),
+      .eq_push         (cfg.eq_push),
+      .eq_port         (cfg.eq_port),
+      .eq_frame        (cfg.eq_frame),
+      .eq_depth        (cfg.eq_depth),
+      .eq_parity       (cfg.eq_parity),
+      .eq_fine         (cfg.eq_fine),
       .stat            (stat)
   );
 

@@ -27,9 +27,23 @@ module nsk_regs_glb
     input logic dom_upset,
     input logic dom_upset_fatal,
 
-    output logic            irq,
-           nsk_cfg_if.regs  cfg,
-           nsk_stat_if.regs stat
+    output logic irq,
+
+    // Settings and software commands
+    output glb_cfg_t                       glb_cfg,
+    output logic                           time_sync,
+    output logic                           tq_push,
+    output timed_cmd_t                     tq_entry,
+    output logic                           cal_start,
+    output logic       [    NUM_PORTS-1:0] cal_ports,
+    output logic                           eq_push,
+    output logic       [   PORT_IDX_W-1:0] eq_port,
+    output logic       [FRAME_COUNT_W-1:0] eq_frame,
+    output logic       [   EQ_DEPTH_W-1:0] eq_depth,
+    output logic                           eq_parity,
+    output logic       [       FINE_W-1:0] eq_fine,
+
+    nsk_stat_if.regs stat
 );
 
   // ===========================================================================
@@ -381,26 +395,26 @@ module nsk_regs_glb
   };
 
   // Configuration outputs
-  assign cfg.glb.lock_good        = link_q[7:0];
-  assign cfg.glb.loss_bad         = link_q[15:8];
-  assign cfg.glb.pos_limit        = pos_limit_q;
-  assign cfg.glb.time_auto_sync   = time_ctrl_q[0];
-  assign cfg.glb.time_auto_resync = time_ctrl_q[1];
-  assign cfg.glb.fence_thresh     = fence_thresh_q;
-  assign cfg.glb.ddmtd_offset     = ddmtd_offset_q;
-  assign cfg.glb.cal_target       = cal_target_q;
-  assign cfg.glb.sc_timeout       = sc_timeout_q;
-  assign cfg.glb.reply_pace       = reply_pace_q;
-  assign cfg.glb.pool_cells       = pool_cells_q;
+  assign glb_cfg.lock_good        = link_q[7:0];
+  assign glb_cfg.loss_bad         = link_q[15:8];
+  assign glb_cfg.pos_limit        = pos_limit_q;
+  assign glb_cfg.time_auto_sync   = time_ctrl_q[0];
+  assign glb_cfg.time_auto_resync = time_ctrl_q[1];
+  assign glb_cfg.fence_thresh     = fence_thresh_q;
+  assign glb_cfg.ddmtd_offset     = ddmtd_offset_q;
+  assign glb_cfg.cal_target       = cal_target_q;
+  assign glb_cfg.sc_timeout       = sc_timeout_q;
+  assign glb_cfg.reply_pace       = reply_pace_q;
+  assign glb_cfg.pool_cells       = pool_cells_q;
 
-  assign cfg.cal_ports            = cal_ports_q[NUM_PORTS-1:0];
-  assign cfg.tq_entry.fire_frame  = tq_fire_q;
-  assign cfg.tq_entry.cmd         = tq_cmd_q;
-  assign cfg.eq_port              = eq_port_q;
-  assign cfg.eq_frame             = eq_frame_q;
-  assign cfg.eq_fine              = eq_setting_q[EQ_SETTING_W-1:EQ_DEPTH_W+1];
-  assign cfg.eq_parity            = eq_setting_q[EQ_DEPTH_W];
-  assign cfg.eq_depth             = eq_setting_q[EQ_DEPTH_W-1:0];
+  assign cal_ports           = cal_ports_q[NUM_PORTS-1:0];
+  assign tq_entry.fire_frame = tq_fire_q;
+  assign tq_entry.cmd        = tq_cmd_q;
+  assign eq_port             = eq_port_q;
+  assign eq_frame            = eq_frame_q;
+  assign eq_fine             = eq_setting_q[EQ_SETTING_W-1:EQ_DEPTH_W+1];
+  assign eq_parity           = eq_setting_q[EQ_DEPTH_W];
+  assign eq_depth            = eq_setting_q[EQ_DEPTH_W-1:0];
 
   // ===========================================================================
   // Software commands
@@ -408,15 +422,15 @@ module nsk_regs_glb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg.time_sync <= 1'b0;
-      cfg.tq_push   <= 1'b0;
-      cfg.cal_start <= 1'b0;
-      cfg.eq_push   <= 1'b0;
+      time_sync <= 1'b0;
+      tq_push   <= 1'b0;
+      cal_start <= 1'b0;
+      eq_push   <= 1'b0;
     end else begin
-      cfg.time_sync <= wr && index == R_TIME_CTRL && set_bit(5'd0);
-      cfg.tq_push   <= wr && index == R_TQ_CMD;
-      cfg.cal_start <= wr && index == R_CAL_CTRL && set_bit(5'd0);
-      cfg.eq_push   <= wr && index == R_EQ_SETTING && set_bit(5'd31);
+      time_sync <= wr && index == R_TIME_CTRL && set_bit(5'd0);
+      tq_push   <= wr && index == R_TQ_CMD;
+      cal_start <= wr && index == R_CAL_CTRL && set_bit(5'd0);
+      eq_push   <= wr && index == R_EQ_SETTING && set_bit(5'd31);
     end
   end
 
