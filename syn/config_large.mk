@@ -24,6 +24,12 @@ export SYNTH_HDL_FRONTEND      = slang
 # build without finishing, so it is left out of both builds
 export SYNTH_ARGS              = -noabc -noshare
 
+# Flat synthesis of the large build was still optimizing after 100 minutes,
+# and with every module kept it mapped in 58 minutes. Logic is then not
+# optimized across module boundaries. SYNTH_HIERARCHICAL=0 in the
+# environment gives the flat run.
+export SYNTH_HIERARCHICAL     ?= 1
+
 export SYNTH_CANONICALIZE_TCL  = $(NSK_ROOT)/syn/keep_tmr.tcl
 export ABC_CLOCK_PERIOD_IN_PS  = 12500
 export ABC_AREA                = 1

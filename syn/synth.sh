@@ -69,20 +69,36 @@ openroad -no_init -no_splash -exit sta.tcl > sta.log 2>&1 || { tail -20 sta.log;
 # =============================================================================
 
 stat=$reports/synth_stat.txt
-cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2>/dev/null || true)
+[ -f "$stat" ] || { echo "synth $build: no statistics report"; exit 1; }
+
+# A hierarchical report lists every module on its own and the totals last,
+# under "design hierarchy"
+hierarchical=$(flow --no-print-directory print-SYNTH_HIERARCHICAL | sed -n 's/^SYNTH_HIERARCHICAL: //p')
+if [ "$hierarchical" = 1 ]; then
+  totals=$(sed -n '/^=== design hierarchy ===$/,$p' "$stat")
+  [ -n "$totals" ] || { echo "synth $build: report section missing: design hierarchy"; exit 1; }
+else
+  totals=$(cat "$stat")
+fi
+
+cells=$(awk '/ cells$/ {print $1; exit}' <<< "$totals")
 [ -n "$cells" ] || { echo "synth $build: report section missing: cell count"; exit 1; }
-macros=$(awk '/RM_IHPSG13_/ {n += $1} END {print n + 0}' "$stat")
-buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
-area=$(sed -n "s/^ *Chip area for module '.nsk_top': //p" "$stat")
-macro_area=$(awk '/RM_IHPSG13_/ {a += $2} END {printf "%.0f", a}' "$stat")
+macros=$(awk '/ RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$totals")
+buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' <<< "$totals")
+area=$(sed -n "s/^ *Chip area for \\(top \\)\\?module '.nsk_top': //p" <<< "$totals")
+macro_area=$(awk '/ RM_IHPSG13_/ {a += $2} END {printf "%.0f", a}' <<< "$totals")
+
+# Flops are named after their register, behind the instance path in a flat
+# netlist and at the start of the name inside a kept nsk_tmr_reg
 copies() {
-  grep -cE "\\.copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
+  grep -cE "[\\\\.]copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
 }
 tmr="$(copies a) / $(copies b) / $(copies c)"
 
 summary=$work/summary.txt
 {
   echo "build:                      $build"
+  echo "hierarchy kept:             $([ "$hierarchical" = 1 ] && echo yes || echo no)"
   echo "standard cells:             $((cells - macros))"
   echo "without ABC buffers:        $((cells - macros - buffers))"
   echo "SRAM macros:                $macros"
@@ -102,6 +118,10 @@ for item in "standard cells" "cell area" "worst setup slack slow" "worst setup s
 done
 
 # Equal counts show that no copy of a triplicated register was merged away
+if [ "$(copies a)" -eq 0 ]; then
+  echo "synth $build: no nsk_tmr_reg copy found in the netlist"
+  exit 1
+fi
 if [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
   echo "synth $build: triplicated register copies were merged ($tmr)"
   exit 1
