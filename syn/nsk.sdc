@@ -90,20 +90,27 @@ set_min_delay 0.0 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_cor
 # (stage, hold_data, dst_data). Only the first stage of nsk_sync_bit, the
 # asynchronous reset of nsk_sync_reset and the held word of nsk_sync_handshake
 # see an asynchronous launch, and every other crossing stays timed.
-set sync_first [get_cells -hierarchical -quiet {*.stage[0]$_SDFF_*}]
-set sync_reset [get_pins  -hierarchical -quiet {*.stage[*]$_DFF_PN0_/RESET_B}]
-set hold_word  [get_cells -hierarchical -quiet {*.hold_data[*]$_*}]
-set dst_word   [get_cells -hierarchical -quiet {*.dst_data[*]$_*}]
+# A flat netlist joins the instance path with dots, and a netlist with the
+# hierarchy kept names the flop inside its wrapper, behind a slash. An empty
+# match stops the run, because the crossings would be timed as
+# synchronous paths without any other sign.
+set sync_first [get_cells -hierarchical -quiet {*.stage[0]$_SDFF_* */stage[0]$_SDFF_*}]
+set sync_reset [get_pins  -hierarchical -quiet {*.stage[*]$_DFF_PN0_/RESET_B */stage[*]$_DFF_PN0_/RESET_B}]
+set hold_word  [get_cells -hierarchical -quiet {*.hold_data[*]$_* */hold_data[*]$_*}]
+set dst_word   [get_cells -hierarchical -quiet {*.dst_data[*]$_* */dst_data[*]$_*}]
 
-if {[llength $sync_first] > 0} {
-  set_false_path -to $sync_first
+foreach {name found} [list "first stage of nsk_sync_bit" $sync_first \
+                           "reset of nsk_sync_reset"     $sync_reset \
+                           "hold_data of nsk_sync_handshake" $hold_word \
+                           "dst_data of nsk_sync_handshake"  $dst_word] {
+  if {[llength $found] == 0} {
+    error "nsk.sdc: no $name found in the netlist"
+  }
 }
-if {[llength $sync_reset] > 0} {
-  set_false_path -to $sync_reset
-}
-if {[llength $hold_word] > 0 && [llength $dst_word] > 0} {
-  set_false_path -from $hold_word -to $dst_word
-}
+
+set_false_path -to $sync_first
+set_false_path -to $sync_reset
+set_false_path -from $hold_word -to $dst_word
 
 # =============================================================================
 # Resets before placement
