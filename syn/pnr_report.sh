@@ -108,11 +108,15 @@ done
 
 netlist=$results/6_final.v
 if [ -f "$netlist" ]; then
+  # The path is joined with dots after flat synthesis and with slashes
+  # after synthesis with the hierarchy kept
   copies() {
-    grep -cE "\\.copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
+    grep -cE "[./]copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
   }
   figure "nsk_tmr_reg copies a/b/c" "$(copies a) / $(copies b) / $(copies c)"
-  if [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
+  if [ "$(copies a)" -eq 0 ]; then
+    fail "no nsk_tmr_reg copy found in the netlist"
+  elif [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
     fail "triplicated register copies were merged"
   fi
 else
