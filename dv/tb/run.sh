@@ -97,7 +97,10 @@ fi
 
 flock -u 9
 
+# Runs of one test and seed with other plusargs can run at the same time,
+# so their logs are kept apart by a key of the plusargs
 log=$build/$test.$seed.log
+[ $# -gt 0 ] && log=$build/$test.$seed.$(printf '%s\n' "$@" | md5sum | cut -c1-12).log
 if [ -n "$run_key" ] && [ -f "$run_key.log" ] && [ -f "$run_key.dat" ] && [ "$run_key.log" -nt "$binary" ]; then
   echo "run.sh: $test seed $seed already run on this binary, log and coverage taken from $run_key.log"
   cp "$run_key.log" "$log"
