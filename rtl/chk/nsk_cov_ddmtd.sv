@@ -50,14 +50,22 @@ module nsk_cov_ddmtd
     // Samples near the wrap and across it
     // =========================================================================
 
-    covergroup cg_ddmtd_wrap @(posedge clk_core iff (rst_core_n && sample_valid[l]));
-      cp_band: coverpoint band {bins low = {BAND_LOW}; bins high = {BAND_HIGH};}
-      cp_straddle: coverpoint band_code {
+    // Values are passed to sample(), because a covergroup repeated by a
+    // generate loop reads the last lane's signals only in this Verilator
+    covergroup cg_ddmtd_wrap with function sample (
+        wrap_band_e sampled_band, logic [1:0] sampled_code
+    );
+      cp_band: coverpoint sampled_band {bins low = {BAND_LOW}; bins high = {BAND_HIGH};}
+      cp_straddle: coverpoint sampled_code {
         bins low_to_high = (2'd1 => 2'd2); bins high_to_low = (2'd2 => 2'd1);
       }
     endgroup
 
     cg_ddmtd_wrap cov_wrap = new();
+
+    always_ff @(posedge clk_core) begin
+      if (rst_core_n && sample_valid[l]) cov_wrap.sample(band, band_code);
+    end
   end
 
 endmodule

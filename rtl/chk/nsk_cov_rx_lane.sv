@@ -58,8 +58,11 @@ module nsk_cov_rx_lane
 
   assign state_code = state;
 
-  covergroup cg_rx_lane_state @(posedge clk_core iff rst_core_n);
-    cp_transition: coverpoint state_code {
+  // Values are passed to sample(). In this Verilator release a covergroup of
+  // a module with several instances reads the signals of the last instance
+  // only, whether sampled on its own event or called.
+  covergroup cg_rx_lane_state with function sample (logic [2:0] sampled_state);
+    cp_transition: coverpoint sampled_state {
       bins down_align = (3'd0 => 3'd1);
       bins align_phase = (3'd1 => 3'd2);
       bins align_down = (3'd1 => 3'd0);
@@ -79,28 +82,38 @@ module nsk_cov_rx_lane
   // Relock cause and capture path at lock
   // ===========================================================================
 
-  covergroup cg_rx_lane_relock @(posedge clk_core iff (rst_core_n && relock));
-    cp_cause: coverpoint cause {
+  covergroup cg_rx_lane_relock with function sample (
+      relock_cause_e sampled_cause, logic sampled_fall, logic sampled_late
+  );
+    cp_cause: coverpoint sampled_cause {
       bins first = {CAUSE_FIRST};
       bins serdes = {CAUSE_DOWN};
       bins bad_frames = {CAUSE_ALIGN};
       bins edge_moved = {CAUSE_CHECK};
     }
-    cp_path: coverpoint cap_fall {bins direct = {1'b0}; bins falling = {1'b1};}
-    cp_late: coverpoint cap_late {bins first_edge = {1'b0}; bins second_edge = {1'b1};}
+    cp_path: coverpoint sampled_fall {bins direct = {1'b0}; bins falling = {1'b1};}
+    cp_late: coverpoint sampled_late {bins first_edge = {1'b0}; bins second_edge = {1'b1};}
   endgroup
 
   // ===========================================================================
   // Path switch on low margin
   // ===========================================================================
 
-  covergroup cg_rx_lane_switch @(posedge clk_core iff (rst_core_n && cap_switch));
-    cp_switch: coverpoint cap_fall {bins to_direct = {1'b0}; bins to_falling = {1'b1};}
+  covergroup cg_rx_lane_switch with function sample (logic sampled_fall);
+    cp_switch: coverpoint sampled_fall {bins to_direct = {1'b0}; bins to_falling = {1'b1};}
   endgroup
 
   cg_rx_lane_state  cov_state = new();
   cg_rx_lane_relock cov_relock = new();
   cg_rx_lane_switch cov_switch = new();
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core_n) begin
+      cov_state.sample(state_code);
+      if (relock) cov_relock.sample(cause, cap_fall, cap_late);
+      if (cap_switch) cov_switch.sample(cap_fall);
+    end
+  end
 
 endmodule
 

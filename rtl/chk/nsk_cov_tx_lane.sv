@@ -68,17 +68,26 @@ module nsk_cov_tx_lane
   assign step_sampled   = (cancel && push_q) ? step_before : step;
   assign parity_sampled = (cancel && push_q) ? parity_before : parity_change;
 
-  covergroup cg_tx_lane_eq @(posedge clk_core iff (rst_core_n && (done || cancel)));
-    cp_step: coverpoint step_sampled {
+  // Values are passed to sample(). In this Verilator release a covergroup of
+  // a module with several instances reads the signals of the last instance
+  // only, whether sampled on its own event or called.
+  covergroup cg_tx_lane_eq with function sample (
+      eq_step_e sampled_step, logic sampled_done, logic sampled_parity
+  );
+    cp_step: coverpoint sampled_step {
       bins same = {STEP_SAME}; bins increase = {STEP_INCREASE}; bins decrease = {STEP_DECREASE};
     }
-    cp_end: coverpoint done {bins cancelled = {1'b0}; bins applied = {1'b1};}
-    cp_parity: coverpoint parity_sampled {bins kept = {1'b0}; bins changed = {1'b1};}
+    cp_end: coverpoint sampled_done {bins cancelled = {1'b0}; bins applied = {1'b1};}
+    cp_parity: coverpoint sampled_parity {bins kept = {1'b0}; bins changed = {1'b1};}
     x_step_end: cross cp_step, cp_end;
     x_parity_end: cross cp_parity, cp_end;
   endgroup
 
   cg_tx_lane_eq cov_eq = new();
+
+  always_ff @(posedge clk_core) begin
+    if (rst_core_n && (done || cancel)) cov_eq.sample(step_sampled, done, parity_sampled);
+  end
 
 endmodule
 
