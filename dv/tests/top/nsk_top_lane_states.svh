@@ -11,6 +11,7 @@ class nsk_top_lane_states extends nsk_top_base;
   localparam int          STATE_PHASE   = 2;
   localparam int          LOCK_TIMEOUT  = 60000;
   localparam int          SLOW_LOCK     = 255;
+  localparam int          LONG_BAD_RUN  = 64;
 
   int port;
 
@@ -79,6 +80,12 @@ class nsk_top_lane_states extends nsk_top_base;
     if (!ok) return;
     rx_fiber[port].inject(2 * 6);
     env.wait_cycles(40);
+
+    // A long run of bad frames during CHECK
+    wait_state(LANE_CHECK_STATE, "after six bad frames in CHECK", ok);
+    if (!ok) return;
+    rx_fiber[port].inject(2 * LONG_BAD_RUN);
+    env.wait_cycles(2 * 2 * LONG_BAD_RUN + 40);
 
     // Capture reselect during CHECK
     wait_state(LANE_CHECK_STATE, "after bad frames in CHECK", ok);

@@ -1,5 +1,5 @@
 // =============================================================================
-// nsk_top_sc_corners.svh : bad operations, full quota and a small pool
+// nsk_top_sc_corners.svh : bad operations, quotas, pool and full buffer
 // =============================================================================
 
 class nsk_top_sc_corners extends nsk_top_base;
@@ -9,6 +9,12 @@ class nsk_top_sc_corners extends nsk_top_base;
   localparam int          HUB_ROUTE  = 63;
   localparam int          MAX_QUOTA  = 16;
   localparam int          SMALL_POOL = 4;
+  localparam int          MIN_CELLS  = 16;
+  localparam int          TAGS       = 16;
+  localparam int          WINDOW     = 8;
+  localparam int          HOLD       = 4000;
+  localparam int          FILL       = 3000;
+  localparam logic [11:0] DOM_BLOCK  = 12'h100;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_sc_corners");
@@ -80,6 +86,62 @@ class nsk_top_sc_corners extends nsk_top_base;
     write_reg(POOL_CELLS, cells);
   endtask
 
+  // Every reply cell written and held behind a stalled uplink. The parent
+  // keeps its staging entries for HOLD frames, so the hub runs out of credit
+  // after the first WINDOW replies and the block reads, written within FILL
+  // cycles, stay in the buffer.
+  task full_buffer();
+    logic [31:0] cells;
+    logic [31:0] status;
+    int          total;
+    int          left;
+    int          words;
+    int          domain;
+    int          open;
+    int          free_delay;
+    read_reg(POOL_CELLS, cells);
+    total = int'(cells[11:0]) + MIN_CELLS * env.num_domains;
+    if (total > TAGS * MIN_CELLS) begin
+      note($sformatf("%s: %0d reply cells exceed %0d block reads, buffer not filled", name, total, TAGS));
+      return;
+    end
+
+    // Spend the credit window
+    free_delay             = env.parent.free_delay;
+    env.parent.free_delay  = HOLD;
+    for (int n = 0; n < WINDOW; n++) begin
+      void'(check(sc_request(HUB_ROUTE, HUB_ROUTE, n % env.num_domains, OP_READ, 32'(REG_ID), 32'h0) >= 0,
+                  $sformatf("credit read %0d sent", n)));
+    end
+    wait_idle("reads that spend the credit window");
+
+    // Block reads that reserve every cell. The domain registers are the
+    // only 16 mapped words in a row, so no read ends early on a hole.
+    left = total;
+    for (int n = 0; n < TAGS && left > 0; n++) begin
+      words  = left < MIN_CELLS ? left : MIN_CELLS;
+      domain = n % env.num_domains;
+      left  -= words;
+      void'(check(sc_request(HUB_ROUTE, HUB_ROUTE, domain, OP_READ_BLOCK, 32'(DOM_BLOCK), 32'(words - 1)) >= 0,
+                  $sformatf("block read %0d of %0d words sent", n, words)));
+    end
+    env.parent.free_delay = free_delay;
+    env.wait_cycles(FILL);
+
+    // Nothing can have left yet
+    read_reg(SC_STATUS, status);
+    void'(check(status[11:0] == 12'd0, $sformatf("POOL_FREE %0d with every cell held", status[11:0])));
+    open = 0;
+    for (int d = 0; d < env.num_domains; d++) open += sc_outstanding(d);
+    void'(check(open == (total + MIN_CELLS - 1) / MIN_CELLS,
+                $sformatf("%0d block reads open behind the stalled uplink", open)));
+
+    wait_idle("block reads behind a stalled uplink");
+    env.wait_cycles(8);
+    read_reg(SC_STATUS, status);
+    void'(check(status[11:0] == cells[11:0], $sformatf("POOL_FREE %0d after the buffer drained", status[11:0])));
+  endtask
+
   virtual task run();
     bit ok;
     bring_up(ok);
@@ -89,6 +151,7 @@ class nsk_top_sc_corners extends nsk_top_base;
     bad_operations();
     full_quota();
     small_pool();
+    full_buffer();
     finish_checks();
   endtask
 
