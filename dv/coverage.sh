@@ -143,8 +143,12 @@ for name in sorted(bins):
         # An exclusion says the bin cannot be reached, so a hit refutes it
         result = "HIT, BUT EXCLUDED AS UNREACHABLE"
         failed = True
+    elif count and name in known:
+        # A hit bin left on the list would hide the next regression
+        result = "HIT, BUT LISTED AS KNOWN UNHIT"
+        failed = True
     elif count:
-        result = "hit (listed as known unhit)" if name in known else "hit"
+        result = "hit"
     elif name in exclusions:
         result = "excluded: " + exclusions[name]
     elif name in known:
