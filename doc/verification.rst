@@ -335,13 +335,18 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        with ``BAD_OP``. Sixteen reads outstanding on port 1 with ``QUOTA``
        16 and a reply delay of 300 frames. Three rounds of 16-word block
        reads of every domain with ``POOL_CELLS`` at 4, and ``POOL_FREE``
-       reading 4 before and after them
+       reading 4 before and after them. Block reads of the domain registers
+       that reserve every reply cell while the parent holds its staging
+       entries for 4000 frames, so that the uplink has no credit. ``POOL_FREE``
+       must read 0 with all 16 reads open, every reply must match once the
+       credits return, and ``POOL_FREE`` must read its reset value after
    * - ``top_lane_states``
      - Interface Section 5.1
-     - On port 2, SerDes lock losses during ``PHASE`` and ``CHECK``, and bit
-       errors and a capture reselect during ``CHECK``, with ``LOCK_GOOD`` at
-       255 so that ``CHECK`` lasts 255 frames. The lane must come back up,
-       and ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count
+     - On port 2, SerDes lock losses during ``PHASE`` and ``CHECK``, bit
+       errors in 6 and then in 64 frames in a row and a capture reselect
+       during ``CHECK``, with ``LOCK_GOOD`` at 255 so that ``CHECK`` lasts
+       255 frames. The lane must come back up, and ``PORT_RELOCKS`` and
+       ``PORT_LOSTS`` must count
    * - ``top_lane_drift``
      - Interface Section 5.2
      - The words of port 3 are delayed in 100 ps steps to 600 ps short of
@@ -460,8 +465,15 @@ The cover points of the plan are also written as covergroups in
 ``rtl/chk/nsk_cov_*.sv``, bound to the units like the checkers and listed in
 ``rtl/nsk_chk.f``. Most of them sample the unit's interfaces only. The
 quota bins sample the forwarder's outstanding count and the timed-merge bins
-sample the selector's merge flags, because neither is on an interface. The
-covergroups and their bins are listed below.
+sample the selector's merge flags, because neither is on an interface.
+
+The covergroups of the lanes and of the DDMTD averager take their values as
+arguments of ``sample()``, called from a clocked block of the collector.
+Verilator 5.052 binds the signals that a covergroup reads to one instance of
+the module, so a covergroup that reads them directly counts that instance's
+events and values in every instance. A new covergroup in a module with more
+than one instance must be written in the same way. The covergroups and their
+bins are listed below.
 
 .. list-table:: Covergroups
    :header-rows: 1
@@ -542,7 +554,9 @@ reached at the top level, each with its reason, and a hit on such a bin also
 fails the run. ``dv/cov_known_unhit.txt`` names, for each wanted bin that no
 measured run has hit, the test meant to hit it. Those bins are printed as
 ``KNOWN UNHIT`` with that test. Like the tests in ``dv/known_failures.txt``
-they do not fail the run, and each is listed in ``doc/known_issues.rst``.
+they do not fail the run, and each is listed in ``doc/known_issues.rst``. A
+listed bin that is hit fails the run, so the list holds exactly the bins that
+the last measured run left unhit.
 A test that fails still gives its data to the run.
 
 6 Figures
@@ -742,16 +756,46 @@ results are listed below.
      - every bin hit or excluded
      - 88 of 106 hit, none excluded, 18 known unhit
 
-The bins that no test hit in that run are listed in
-``dv/cov_known_unhit.txt`` with the test meant to hit them. They are the
-relock causes ``edge_moved`` and ``serdes``, the lane transitions out of
-``CHECK`` and ``PHASE`` and from ``UP`` to ``CHECK``, both capture-path
-switches, an empty free-cell map, and every ``cg_tx_lane_eq`` bin of an
-applied update or a decrease. ``top_lane_states`` and ``top_lane_drift``
-pass but do not reach their lane bins. ``cg_tx_lane_eq`` counts cancelled
-updates at the top level but no applied one, although ``top_eq_update``
-applies updates and checks them, so its sampling of an applied update at
-the top level is suspect. The reason was not found.
+That run was made before the lane and DDMTD covergroups passed their values
+to ``sample()``. Its 18 unhit bins were the relock causes ``edge_moved`` and
+``serdes``, the lane transitions out of ``CHECK`` and ``PHASE`` and from
+``UP`` to ``CHECK``, both capture-path switches, an empty free-cell map, and
+every ``cg_tx_lane_eq`` bin of an applied update or a decrease. All but the
+free-cell map were lost to the sampling of one lane. The free-cell map needed
+a test that holds every reply cell, and ``CHECK`` to ``ALIGN`` needed a longer
+run of bad frames.
+
+After the change each bin was measured with the coverage model, one test at
+a time, by ``COVERAGE=1 dv/tb/run.sh <test> 1`` and the bins of its data
+file. Every one of the 18 bins was hit, so ``dv/cov_known_unhit.txt`` is
+empty. The tests that hit them are listed below. ``make coverage`` has not
+been run since, so the figures in the table above are still those of the
+earlier run.
+
+.. list-table:: Bins hit after the sampling change
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Bins
+     - Tests
+   * - ``cg_tx_lane_eq``: ``cp_end.applied``, ``cp_step.decrease``,
+       ``x_step_end.increase_x_applied``, ``decrease_x_applied``,
+       ``x_parity_end.kept_x_applied``
+     - ``top_eq_update``, ``top_eq_corners``
+   * - ``cg_tx_lane_eq``: ``x_step_end.decrease_x_cancelled``
+     - ``top_eq_update``
+   * - ``cg_tx_lane_eq``: ``x_step_end.same_x_applied``,
+       ``x_parity_end.changed_x_applied``
+     - ``top_eq_corners``
+   * - ``cg_rx_lane_state``: ``check_align``, ``check_down``,
+       ``check_phase``, ``phase_down``. ``cg_rx_lane_relock``: ``serdes``
+     - ``top_lane_states`` (``phase_down`` and ``serdes`` also
+       ``top_reset``, ``serdes`` also ``top_timed``)
+   * - ``cg_rx_lane_state``: ``up_check``. ``cg_rx_lane_relock``:
+       ``edge_moved``. ``cg_rx_lane_switch``: ``to_direct``, ``to_falling``
+     - ``top_lane_drift``
+   * - ``cg_sc_merge_free``: ``cp_map_empty.empty``
+     - ``top_sc_corners``
 
 8 Formal Proofs
 ===============
