@@ -30,43 +30,36 @@ module nsk_cov_tx_lane
   // Kind of the update in flight
   // ===========================================================================
 
-  // The kind compares exit cycles (2 x depth + parity). A push that replaces
-  // a pending update cancels it one cycle later, so that cancel is counted
-  // with the kind held before the push.
+  // The kind compares exit cycles (2 x depth + parity). A replaced update
+  // ends without a cancel pulse, so a cancel or done always belongs to the
+  // latest push, also when it comes in the cycle of that push.
   eq_step_e                  step;
-  eq_step_e                  step_before;
+  eq_step_e                  step_now;
   eq_step_e                  step_sampled;
   logic                      parity_change;
-  logic                      parity_before;
+  logic                      parity_now;
   logic                      parity_sampled;
-  logic                      push_q;
   logic     [EQ_DEPTH_W+1:0] push_delay;
   logic     [EQ_DEPTH_W+1:0] applied_delay;
 
-  assign push_delay    = {1'b0, push_depth, push_parity};
+  assign push_delay = {1'b0, push_depth, push_parity};
   assign applied_delay = {1'b0, applied_depth, applied_parity};
+  assign step_now      = (push_delay > applied_delay) ? STEP_INCREASE :
+                         (push_delay < applied_delay) ? STEP_DECREASE : STEP_SAME;
+  assign parity_now = push_parity != applied_parity;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       step          <= STEP_SAME;
-      step_before   <= STEP_SAME;
       parity_change <= 1'b0;
-      parity_before <= 1'b0;
-      push_q        <= 1'b0;
-    end else begin
-      push_q <= push;
-      if (push) begin
-        step_before <= step;
-        parity_before <= parity_change;
-        step          <= (push_delay > applied_delay) ? STEP_INCREASE :
-                         (push_delay < applied_delay) ? STEP_DECREASE : STEP_SAME;
-        parity_change <= push_parity != applied_parity;
-      end
+    end else if (push) begin
+      step          <= step_now;
+      parity_change <= parity_now;
     end
   end
 
-  assign step_sampled   = (cancel && push_q) ? step_before : step;
-  assign parity_sampled = (cancel && push_q) ? parity_before : parity_change;
+  assign step_sampled   = push ? step_now : step;
+  assign parity_sampled = push ? parity_now : parity_change;
 
   // Values are passed to sample(). In this Verilator release a covergroup of
   // a module with several instances reads the signals of the last instance
