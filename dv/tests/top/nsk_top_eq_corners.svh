@@ -1,8 +1,10 @@
 // =============================================================================
-// nsk_top_eq_corners.svh : parity, fine-only and replaced equalization updates
+// nsk_top_eq_corners.svh : parity, fine-only, replaced and late updates
 // =============================================================================
 
 class nsk_top_eq_corners extends nsk_top_base;
+
+  localparam int PASSED_FRAMES = 10;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_eq_corners");
@@ -19,6 +21,17 @@ class nsk_top_eq_corners extends nsk_top_base;
                 setting[23:16] == 8'(expected.fine),
                 $sformatf("port %0d PORT_EQ %08h after %s, model depth %0d parity %0d fine %0d", port, setting,
                           what, expected.depth, expected.parity, expected.fine)));
+  endtask
+
+  // A request for a frame already passed is out of range and cancelled
+  task passed_frame(int port, int depth, int parity, int fine, string what);
+    logic [31:0] irq_status;
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+    eq_update(port, bench.hub.count - PASSED_FRAMES, depth, parity, fine);
+    wait_frame(bench.hub.count + PASSED_FRAMES);
+    read_irq(irq_status);
+    void'(check(irq_status[TOP_IRQ_EQ_CANCEL], $sformatf("EQ_CANCEL after %s for a passed frame", what)));
+    applied(port, bench.hub.count - 20, what);
   endtask
 
   virtual task run();
@@ -55,6 +68,11 @@ class nsk_top_eq_corners extends nsk_top_base;
     eq_update(1, at_frame, 2, 0, 40);
     eq_update(1, at_frame + 10, 1, 0, 40);
     applied(1, at_frame + 10, "a replaced decrease");
+
+    // Increase, fine-only update and parity change for a passed frame
+    passed_frame(2, 2, 0, 0, "an increase");
+    passed_frame(2, 0, 0, 50, "a fine-only update");
+    passed_frame(2, 0, 1, 0, "a parity change");
 
     finish_checks();
   endtask

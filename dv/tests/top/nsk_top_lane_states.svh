@@ -12,6 +12,8 @@ class nsk_top_lane_states extends nsk_top_base;
   localparam int          LOCK_TIMEOUT  = 60000;
   localparam int          SLOW_LOCK     = 255;
   localparam int          LONG_BAD_RUN  = 64;
+  localparam int          LOSS_BAD      = 4;
+  localparam int          LOSS_TIMEOUT  = 4000;
 
   int port;
 
@@ -51,9 +53,12 @@ class nsk_top_lane_states extends nsk_top_base;
   endtask
 
   virtual task run();
-    bit ok;
-    int relocks;
-    int losts;
+    bit     ok;
+    int     relocks;
+    int     losts;
+    int     losts_after;
+    int     state;
+    longint start;
     bring_up(ok);
     if (!ok) return;
     bench.expect_commands = 0;
@@ -97,6 +102,18 @@ class nsk_top_lane_states extends nsk_top_base;
     wait_state(LANE_UP_STATE, "at the end", ok);
     if (!ok) return;
     bench.read_paths();
+
+    // LOSS_BAD bad frames in a row while UP
+    lane_counter(PORT_LOSTS, losts);
+    rx_fiber[port].inject(2 * 2 * LOSS_BAD);
+    start = core_cycle;
+    do lane_state(state); while (state == LANE_UP_STATE && core_cycle - start < LOSS_TIMEOUT);
+    void'(check(state != LANE_UP_STATE, $sformatf("port %0d left UP after %0d bad frames", port, 2 * LOSS_BAD)));
+    wait_state(LANE_UP_STATE, "after bad frames while up", ok);
+    if (!ok) return;
+    lane_counter(PORT_LOSTS, losts_after);
+    void'(check(losts_after == losts + 1, $sformatf("port %0d PORT_LOSTS %0d after the bad frames, %0d before",
+                                                    port, losts_after, losts)));
 
     lane_counter(PORT_RELOCKS, relocks);
     lane_counter(PORT_LOSTS, losts);
