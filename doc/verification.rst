@@ -346,7 +346,9 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        errors in 6 and then in 64 frames in a row and a capture reselect
        during ``CHECK``, with ``LOCK_GOOD`` at 255 so that ``CHECK`` lasts
        255 frames. The lane must come back up, and ``PORT_RELOCKS`` and
-       ``PORT_LOSTS`` must count
+       ``PORT_LOSTS`` must count. Then 8 bad frames while ``UP`` with
+       ``LOSS_BAD`` at 4, after which the lane must leave ``UP``, lock again
+       and count one more loss in ``PORT_LOSTS``
    * - ``top_lane_drift``
      - Interface Section 5.2
      - The words of port 3 are delayed in 100 ps steps to 600 ps short of
@@ -358,8 +360,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Section 9.2, corner case
      - With no commands, a fine-only update and a parity change on port 0,
        then on port 1 an increase, a fine-only update and a decrease, each
-       replaced by a second push 10 frames later. ``PORT_EQ`` must match the
-       model after each
+       replaced by a second push 10 frames later. Then on port 2 an
+       increase, a fine-only update and a parity change, each for a frame 10
+       frames past, which must raise ``EQ_CANCEL``. ``PORT_EQ`` must match
+       the model after each
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
@@ -760,17 +764,25 @@ That run was made before the lane and DDMTD covergroups passed their values
 to ``sample()``. Its 18 unhit bins were the relock causes ``edge_moved`` and
 ``serdes``, the lane transitions out of ``CHECK`` and ``PHASE`` and from
 ``UP`` to ``CHECK``, both capture-path switches, an empty free-cell map, and
-every ``cg_tx_lane_eq`` bin of an applied update or a decrease. All but the
-free-cell map were lost to the sampling of one lane. The free-cell map needed
-a test that holds every reply cell, and ``CHECK`` to ``ALIGN`` needed a longer
-run of bad frames.
+every ``cg_tx_lane_eq`` bin of an applied update or a decrease. The lane and
+DDMTD bins of that run counted the events of one lane only, so its hits on
+them are not evidence either. ``cg_tx_lane_eq`` also gave a cancel in the
+cycle after a push to the update before it. A replaced update ends without a
+cancel pulse (``top_eq_corners`` replaces three and sees none), so a cancel
+is now counted with the latest push.
 
-After the change each bin was measured with the coverage model, one test at
-a time, by ``COVERAGE=1 dv/tb/run.sh <test> 1`` and the bins of its data
-file. Every one of the 18 bins was hit, so ``dv/cov_known_unhit.txt`` is
-empty. The tests that hit them are listed below. ``make coverage`` has not
-been run since, so the figures in the table above are still those of the
-earlier run.
+After these changes the bins were measured with the coverage model, one test
+at a time, by ``COVERAGE=1 dv/tb/run.sh <test> 1`` and ``verilator_coverage``
+on the data files. The runs were ``top_eq_corners``, ``top_lane_states``,
+``top_cal_wrap``, ``top_cal``, ``top_eq_update``, ``top_crc_fc``,
+``top_isolation``, ``top_smoke``, ``top_sc_corners``, ``top_lane_drift``,
+``top_reset``, ``top_timed``, ``top_r1`` and ``top_dr1``, all passing. Every
+bin of ``cg_tx_lane_eq``, ``cg_rx_lane_state``, ``cg_rx_lane_relock``,
+``cg_rx_lane_switch`` and ``cg_ddmtd_wrap``, and the empty free-cell map,
+was hit, so ``dv/cov_known_unhit.txt`` is empty. The tests that hit the 18
+bins and the bins that only the new stimulus reaches are listed below.
+``make coverage`` has not been run since, so the figures in the table above
+are still those of the earlier run.
 
 .. list-table:: Bins hit after the sampling change
    :header-rows: 1
@@ -787,15 +799,25 @@ earlier run.
    * - ``cg_tx_lane_eq``: ``x_step_end.same_x_applied``,
        ``x_parity_end.changed_x_applied``
      - ``top_eq_corners``
-   * - ``cg_rx_lane_state``: ``check_align``, ``check_down``,
-       ``check_phase``, ``phase_down``. ``cg_rx_lane_relock``: ``serdes``
+   * - ``cg_tx_lane_eq``: ``x_step_end.increase_x_cancelled``,
+       ``same_x_cancelled``, ``x_parity_end.changed_x_cancelled``
+     - ``top_eq_corners`` (updates for a passed frame)
+   * - ``cg_rx_lane_state``: ``check_align``
+     - ``top_lane_states`` (64 bad frames in ``CHECK``, 6 were not enough)
+   * - ``cg_rx_lane_state``: ``check_down``, ``check_phase``,
+       ``phase_down``. ``cg_rx_lane_relock``: ``serdes``
      - ``top_lane_states`` (``phase_down`` and ``serdes`` also
        ``top_reset``, ``serdes`` also ``top_timed``)
+   * - ``cg_rx_lane_relock``: ``bad_frames``
+     - ``top_lane_states`` (bad frames while ``UP``), ``top_r1``,
+       ``top_cal``, ``top_cal_wrap``
    * - ``cg_rx_lane_state``: ``up_check``. ``cg_rx_lane_relock``:
        ``edge_moved``. ``cg_rx_lane_switch``: ``to_direct``, ``to_falling``
      - ``top_lane_drift``
+   * - ``cg_ddmtd_wrap``: ``cp_straddle.high_to_low``
+     - ``top_cal_wrap``
    * - ``cg_sc_merge_free``: ``cp_map_empty.empty``
-     - ``top_sc_corners``
+     - ``top_sc_corners`` (every reply cell held)
 
 8 Formal Proofs
 ===============
