@@ -497,7 +497,10 @@ the registers show follows them.
        measured at the new boundary
    * - ``CHECK``
      - ``LOCK_GOOD`` consecutive frames with a good header and CRC at the
-       chosen word parity
+       chosen word parity. A frame that fails restarts the count and moves
+       the next choice of word 0 to the other word, and ``LOSS_BAD``
+       consecutive failures of chosen frames return the lane to ``ALIGN``.
+       Words in which no word 0 can be chosen count neither way
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
        bad header or CRC error return the lane to ``ALIGN``. A change of the
