@@ -795,14 +795,20 @@ upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
 at the move. For such an update the hub also keeps the 32 frames assembled
 before the drop window (before A when the depth does not decrease) free of
 slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. These
-bytes wait in the port's serializer and leave after A. A far end must send
-the last frame of its reply within 30 frames of the last frame of the
-request, so that no reply is sent at the move. Commands are not held and do
-not cancel the update. The quiet frames assembled before the update is
-requested are not held, so a lead shorter than the drop plus 33 frames
-gives fewer quiet frames. A request held in the quiet frames and the drop
-window ages as usual, so ``glb.sc_timeout`` must exceed the longest round
-trip by 95 frames on a port whose fine code can decrease.
+bytes wait in the port's serializer and leave after A, or in the next frames
+when the update is cancelled or replaced. A far end must send the last frame
+of its reply within 30 frames of the last frame of the request, so that no
+reply is sent at the move. Commands are not held and do not cancel the
+update.
+
+Every quiet frame of such an update must be held, so it is cancelled and
+reported when frame A is fewer than k + 33 frames ahead of the frame being
+assembled (k the drop, 0 when the depth does not decrease), either when the
+update is requested or after a reload of the frame counter while it is
+pending. Calibration schedules its updates 104 frames ahead, which leaves
+room for the largest drop of 63 frames. A request held in the quiet frames
+and the drop window ages as usual, so ``glb.sc_timeout`` must exceed the
+longest round trip by 95 frames on a port whose fine code can decrease.
 
 9.3 Echo and Round Trip
 -----------------------
