@@ -779,36 +779,48 @@ credit count is inserted after the buffer, so credits are not delayed.
 
 New settings take effect only at a scheduled frame A, given by frame count,
 at least 64 and less than 32,768 frames ahead of the frame being assembled
-when the update is requested. A request outside that range is cancelled and
+when the update is requested. The frame being assembled is the frame whose
+slot the command selector decides in that cycle or, between two decisions,
+the next frame it decides. A request outside that range is cancelled and
 reported. Frames assembled before A keep the old delay and frames from A on
 use the new one. On an increase the lane inserts idle fill frames into the
 gap. On a decrease by k frames, the frames assembled in the k frames before A
-are never sent. The hub keeps those frames free of slow-control bytes and echo
-requests. If any command for the port's domains falls in that window, the
-update is cancelled and reported, so an update never drops or delays a
-command. An update whose frame A is skipped by a reload of the frame counter
-is cancelled and reported. A change of parity moves the port's frame boundary
-by one word and makes the far end realign. Such an update is disruptive.
+are never sent. The hub keeps those frames free of slow-control bytes and
+echo requests. If any command for the port's domains falls in that window,
+the update is cancelled and reported, so an update never drops or delays a
+command. A change of parity moves the port's frame boundary by one word and
+makes the far end realign. Such an update is disruptive.
+
+A later request replaces the pending update of its port, and the replaced
+update is not reported. A request that is cancelled leaves the pending update
+in place. A reload of the frame counter that changes the count cancels the
+pending update of every port and reports it, because the frames counted
+before A would no longer be the frames assembled before A. A reload while an
+increase inserts its fill frames loses the frames that the fill frames
+replaced.
 
 An update whose fine code is lower than the one in force moves the port's
 upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
 at the move. For such an update the hub also keeps the 32 frames assembled
 before the drop window (before A when the depth does not decrease) free of
-slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. These
-bytes wait in the port's serializer and leave after A, or in the next frames
-when the update is cancelled or replaced. A far end must send the last frame
-of its reply within 30 frames of the last frame of the request, so that no
+slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. The
+bytes wait in the port's serializer and the echo requests in calibration,
+and both leave from frame A on. When the update is cancelled or replaced
+they leave from the next frame that the update then pending does not hold. A far end must send the last frame of
+its reply within 30 frames of the last frame of the request, so that no
 reply is sent at the move. Commands are not held and do not cancel the
 update.
 
 Every quiet frame of such an update must be held, so it is cancelled and
 reported when frame A is fewer than k + 33 frames ahead of the frame being
-assembled (k the drop, 0 when the depth does not decrease), either when the
-update is requested or after a reload of the frame counter while it is
-pending. Calibration schedules its updates 104 frames ahead, which leaves
-room for the largest drop of 63 frames. A request held in the quiet frames
-and the drop window ages as usual, so ``glb.sc_timeout`` must exceed the
-longest round trip by 95 frames on a port whose fine code can decrease.
+assembled at its request (k the drop, 0 when the depth does not decrease).
+Calibration schedules its updates 104 frames ahead, which leaves room for
+the largest drop of 63 frames. A request held in the quiet frames and the
+drop window ages as usual. Frame A and the frames after it can carry a time
+message and an echo request ahead of the held bytes, so ``glb.sc_timeout``
+(register ``SC_TIMEOUT``) must exceed the longest round trip by 97 frames
+(194 core cycles) on a port whose fine code can decrease, plus the frames
+after A that carry commands.
 
 9.3 Echo and Round Trip
 -----------------------
