@@ -37,6 +37,7 @@ package nsk_pkg;
   localparam int EQ_DEPTH_W         = 6;    // equalization depth in frames
   localparam int EQ_FRAMES          = 64;
   localparam int EQ_LEAD_FRAMES     = 64;   // minimum lead of a scheduled update
+  localparam int EQ_QUIET_FRAMES    = 32;   // held ahead of a lower fine code
   localparam int FRAME_COUNT_W      = 48;
   localparam int LANE_COUNT_W       = 16;   // frame count bits a transmit lane keeps
 

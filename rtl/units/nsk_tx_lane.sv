@@ -28,7 +28,7 @@ module nsk_tx_lane
   localparam int W0_DATA_W = WORD_W - HEADER_W;
   localparam int W1_DATA_W = WORD_W - CRC_W;
   localparam int REL_W = 8;
-  localparam int QUIET_FRAMES = 32;
+  localparam int QUIET_LEAD = EQ_QUIET_FRAMES + 1;  // least lead of a lower fine code past its drop
 
   localparam logic [W0_DATA_W-1:0] WHITEN_W0 = WHITEN_PATTERN[PAYLOAD_W-1:W1_DATA_W];
   localparam logic [W1_DATA_W-1:0] WHITEN_W1 = WHITEN_PATTERN[W1_DATA_W-1:0];
@@ -63,6 +63,8 @@ module nsk_tx_lane
   logic [LANE_COUNT_W-1:0] next_count;
   logic [LANE_COUNT_W-1:0] rel_full;
   logic [LANE_COUNT_W-1:0] lead_full;
+  logic                    lead_near;
+  logic [       REL_W-1:0] lead_room;
   logic [LANE_COUNT_W-1:0] sel_rel_full;
   logic [       REL_W-1:0] rel;
   logic [       REL_W-1:0] sel_rel;
@@ -118,6 +120,10 @@ module nsk_tx_lane
   logic     [  EQ_DEPTH_W-1:0] push_depth;
   logic                        push_parity;
   logic                        push_ok;
+  logic                        push_short;
+  logic                        short_sched;
+  logic                        short_pend;
+  logic                        push_take;
   logic                        do_switch;
   logic                        do_gap;
   logic                        take_switch;
@@ -126,6 +132,8 @@ module nsk_tx_lane
   logic                        past_switch;
   logic                        past_frame;
   logic                        cancel_cmd;
+  logic                        jump;
+  logic                        cancel_now;
   logic                        in_window;
   logic                        has_cmd;
   logic                        cancel_q;
@@ -153,16 +161,30 @@ module nsk_tx_lane
   assign lead_full = tx.eq_frame - ftime.frame_count[LANE_COUNT_W-1:0];
   assign push_ok = !lead_full[LANE_COUNT_W-1] && (lead_full >= LANE_COUNT_W'(EQ_LEAD_FRAMES));
 
+  // A lower fine code needs a lead of its drop plus QUIET_LEAD. Both bases
+  // are compared ahead of the switch mux to keep take_switch off the adders.
+  assign lead_near = (lead_full[LANE_COUNT_W-1:REL_W-1] == '0);
+  assign lead_room = REL_W'(lead_full[REL_W-2:0]) + REL_W'(push_depth);
+  assign short_sched = (tx.eq_fine < sched_fine) &&
+                       (lead_room < REL_W'(sched_depth) + REL_W'(QUIET_LEAD));
+  assign short_pend  = (tx.eq_fine < pend_fine) &&
+                       (lead_room < REL_W'(pend_depth) + REL_W'(QUIET_LEAD));
+  assign push_short  = !UPLINK && lead_near &&
+                       ((assemble && take_switch) ? short_pend : short_sched);
+  assign push_take   = tx.eq_push && push_ok && !push_short;
+
   // Switch when frame A leaves at its new delay, insert fill frames while
   // an increase opens the gap
   assign do_switch = pend && rel_near && (rel == REL_W'(pend_depth));
   assign do_gap    = pend && pend_inc && rel_near && !rel[REL_W-1] &&
                      (rel >= REL_W'(sched_depth)) && (rel < REL_W'(pend_depth));
 
-  // A reload that skips A, or moves the count after A, loses the switch point
+  // Any reload that changes the count cancels, as the frames counted before
+  // A are then no longer the frames assembled before it
+  assign jump = tx.valid && (tx.frame_count != asm_count + 1'b1);
   assign past_switch = !rel_near || rel[REL_W-1] || (rel > REL_W'(pend_depth));
   assign past_frame = !rel_full[LANE_COUNT_W-1] && (rel_full != '0);
-  assign cancel_jump = pend && (pend_seen ? past_switch : past_frame);
+  assign cancel_jump = pend && (jump || (pend_seen ? past_switch : past_frame));
 
   // Frames of the drop window must carry no command for the port
   assign in_window = pend_dec && rel_near && rel[REL_W-1] && ((-rel) <= REL_W'(pend_drop));
@@ -174,8 +196,9 @@ module nsk_tx_lane
                         |(tx.shared.payload[CMDS_POS2_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask))));
   assign cancel_cmd = pend && tx.valid && in_window && has_cmd;
 
-  assign take_switch = do_switch && !cancel_jump && !cancel_cmd;
-  assign take_gap = do_gap && !cancel_jump && !cancel_cmd;
+  assign cancel_now = cancel_jump || cancel_cmd;
+  assign take_switch = do_switch && !cancel_now;
+  assign take_gap = do_gap && !cancel_now;
   assign use_depth = take_switch ? pend_depth : sched_depth;
   assign use_parity = take_switch ? pend_parity : sched_parity;
   assign base_depth = (assemble && take_switch) ? pend_depth : sched_depth;
@@ -204,12 +227,12 @@ module nsk_tx_lane
       // Once per frame
       if (assemble) begin
         asm_count <= next_count;
-        if (cancel_jump || cancel_cmd) begin
+        if (cancel_now) begin
           cancel_q <= 1'b1;
         end
       end
 
-      if (tx.eq_push && !push_ok) begin
+      if (tx.eq_push && !push_take) begin
         cancel_q <= 1'b1;
       end
     end
@@ -220,7 +243,7 @@ module nsk_tx_lane
 
     // Once per frame
     if (assemble) begin
-      if (cancel_jump || cancel_cmd || take_switch) begin
+      if (cancel_now || take_switch) begin
         pending_next.valid = 1'b0;
       end else if (pend && rel_near && (rel == '0)) begin
         pending_next.seen = 1'b1;
@@ -229,7 +252,7 @@ module nsk_tx_lane
 
     // New request, after the frame step so that it replaces a pending one
     // even in the cycle that one is applied or cancelled
-    if (tx.eq_push && push_ok) begin
+    if (push_take) begin
       pending_next.valid  = 1'b1;
       pending_next.frame  = tx.eq_frame;
       pending_next.depth  = push_depth;
@@ -496,7 +519,7 @@ module nsk_tx_lane
   // when that frame's word 0 leaves
   always_comb begin
     setting_next = setting;
-    if (assemble && take_switch && !cancel_jump && !cancel_cmd) begin
+    if (assemble && take_switch) begin
       setting_next.sched_depth  = pend_depth;
       setting_next.sched_parity = pend_parity;
       setting_next.sched_fine   = pend_fine;
@@ -530,7 +553,7 @@ module nsk_tx_lane
   // A lower fine code moves the far end's upstream words earlier, which can
   // cost one upstream frame, so requests and echoes are held off longer
   assign fine_down  = !UPLINK && pend && (pend_fine < sched_fine);
-  assign quiet_span = (pend_dec ? REL_W'(pend_drop) : '0) + REL_W'(QUIET_FRAMES);
+  assign quiet_span = (pend_dec ? REL_W'(pend_drop) : '0) + REL_W'(EQ_QUIET_FRAMES);
 
   assign tx.drop_window    = pend && sel_rel_near && sel_rel[REL_W-1] &&
                              ((pend_dec && ((-sel_rel) <= REL_W'(pend_drop))) ||

@@ -127,6 +127,9 @@ module nsk_tx_lane_tb #(
   int     expect_done_cycle = -1;
   int     expect_cancel_cycle = -1;
   int     inject_parity_frames = 0;
+  longint last_slot_frame = -1;
+  int     reload_remaining = -1;
+  int     window_frames_seen = 0;
 
   // ===========================================================================
   // Frame time
@@ -234,6 +237,13 @@ module nsk_tx_lane_tb #(
   bit push_cmd_first = 1'b0;
   bit expect_jump_cancel = 1'b0;
 
+  // A lower fine code on a downstream lane: A needs the drop plus 33 frames
+  function automatic bit lead_too_short(input longint lead, input int depth, input int fine);
+    int drop;
+    drop = (depth < cur_depth) ? cur_depth - depth : 0;
+    return !UPLINK && fine < cur_fine && lead < drop + 33;
+  endfunction
+
   initial begin
     ftime.phase       = 1'b0;
     ftime.sel         = 1'b0;
@@ -339,6 +349,7 @@ module nsk_tx_lane_tb #(
       span       = plan_drop + ((!UPLINK && plan_fine < cur_fine) ? 32 : 0);
       exp_window = plan_on && span > 0 && fc >= plan_frame - span && fc < plan_frame;
       if (plan_on && plan_cancel_frame >= 0) exp_window = exp_window && fc <= plan_cancel_frame;
+      if (tx.drop_window) window_frames_seen++;
       if (tx.drop_window !== exp_window)
         fail($sformatf("drop_window %0b at frame %0d, expected %0b", tx.drop_window, fc, exp_window
              ));
@@ -374,6 +385,12 @@ module nsk_tx_lane_tb #(
   task automatic drive_inputs(input int c);
     longint f;
     slot_t  s;
+
+    // A reload lands in a selector cycle, reload_remaining frames before A
+    if (c[0] && reload_remaining >= 0) begin
+      count_base += plan_frame - longint'(reload_remaining) - frame_of_cycle(c);
+      reload_remaining = -1;
+    end
 
     // Frame time: phase 0 on even cycles, selector in odd cycles
     ftime.phase          = c[0];
@@ -419,6 +436,14 @@ module nsk_tx_lane_tb #(
         s.fill_dom  = '0;
         s.up_shared = '0;
       end
+      // A reload that changes the count cancels the pending update
+      if (s.valid && last_slot_frame >= 0 && f != last_slot_frame + 1 && plan_on && plan_applies) begin
+        expect_cancel_cycle = c + 1;
+        plan_applies        = 1'b0;
+        plan_cancel_frame   = f;
+      end
+      last_slot_frame = s.valid ? f : last_slot_frame + 1;
+
       tx.valid       = s.valid;
       tx.frame_count = s.count[LANE_COUNT_W-1:0];
       tx.fc          = s.fc;
@@ -437,7 +462,8 @@ module nsk_tx_lane_tb #(
     tx.eq_depth  = EQ_DEPTH_W'(push_depth);
     tx.eq_parity = push_parity[0];
     tx.eq_fine   = FINE_W'(push_fine);
-    if (push_lead < EQ_LEAD_FRAMES || push_lead >= 32768) begin
+    if (push_lead < EQ_LEAD_FRAMES || push_lead >= 32768 ||
+        lead_too_short(push_lead, push_depth, push_fine)) begin
       expect_cancel_cycle = c + 1;
       return;
     end
@@ -764,6 +790,86 @@ module nsk_tx_lane_tb #(
       if (tx.applied_fine !== 8'd93 || tx_fine !== 8'd93) fail("settings upset changed the fine code");
     end
     report("setting_upsets", e0);
+
+    // A lower fine code with a drop of 40 needs 73 frames of lead. The
+    // refused one would be applied if taken, as no command is sent.
+    e0 = errors;
+    begin
+      int seen_before;
+      schedule(70, 50, 1, 200, 1'b0);
+      wait_plan();
+      cmd_permille = 0;
+      schedule(72, 10, 1, 100, 1'b0);
+      wait_plan();
+      cycles(2 * 100);
+      cmd_permille = 300;
+      if (!UPLINK && tx.applied_depth !== 6'd50) fail("update with 72 frames of lead applied");
+      seen_before = window_frames_seen;
+      schedule(73, 10, 1, 100, 1'b0);
+      wait_plan();
+      if (!UPLINK && tx.applied_depth !== 6'd10) fail("update with 73 frames of lead not applied");
+      if (tx.applied_fine !== 8'd100) fail("fine code of the update with 73 frames not applied");
+      if (!UPLINK && window_frames_seen - seen_before != 72)
+        fail($sformatf("%0d frames held, 72 expected", window_frames_seen - seen_before));
+    end
+    report("fine_down_lead", e0);
+
+    // Reloads cancel a lower fine code with room for its quiet frames, a
+    // decrease into its drop window, a return before the quiet frames and
+    // a reload onto A
+    e0 = errors;
+    schedule(300, 5, 1, 60, 1'b0);
+    cycles(2 * 20);
+    reload_remaining = 38;
+    while (reload_remaining >= 0) @(negedge clk_core);
+    wait_plan();
+    schedule(300, 0, 1, 120, 1'b0);
+    cycles(2 * 20);
+    reload_remaining = 5;
+    while (reload_remaining >= 0) @(negedge clk_core);
+    wait_plan();
+    schedule(300, 5, 1, 60, 1'b0);
+    cycles(2 * 280);
+    reload_remaining = 200;
+    while (reload_remaining >= 0) @(negedge clk_core);
+    wait_plan();
+    schedule(300, 4, 1, 20, 1'b0);
+    cycles(2 * 20);
+    reload_remaining = 0;
+    while (reload_remaining >= 0) @(negedge clk_core);
+    wait_plan();
+    if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload");
+    if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload");
+    report("cancel_on_any_reload", e0);
+
+    // Held frames go on when the replacing update holds them too, and end
+    // at once when it does not or when the update is cancelled
+    e0 = errors;
+    begin
+      int seen_before;
+      seen_before = window_frames_seen;
+      schedule(70, 40, 1, 120, 1'b0);
+      wait_plan();
+      schedule(100, 40, 1, 90, 1'b0);
+      cycles(2 * 80);
+      schedule(73, 0, 1, 60, 1'b0);
+      wait_plan();
+      if (!UPLINK && tx.applied_depth !== 6'd0) fail("replacing update with 73 frames not applied");
+      schedule(100, 0, 1, 30, 1'b0);
+      cycles(2 * 90);
+      schedule(500, 0, 1, 80, 1'b0);
+      wait_plan();
+      if (tx.applied_fine !== 8'd80) fail("far replacing update not applied");
+      schedule(70, 5, 1, 90, 1'b0);
+      wait_plan();
+      push_cmd_first = 1'b1;
+      schedule(120, 2, 1, 40, 1'b1);
+      wait_plan();
+      push_cmd_first = 1'b0;
+      if (!UPLINK && tx.applied_depth !== 6'd5) fail("update cancelled by a command applied");
+      if (!UPLINK && window_frames_seen == seen_before) fail("no frame held");
+    end
+    report("quiet_hold_release", e0);
 
     e0 = errors;
     if (!UPLINK && launches_seen == 0) fail("no echo launch seen");
