@@ -36,7 +36,9 @@ module nsk_cal
   localparam int TIMER_W        = 16;
   localparam int DELAY_W        = EQ_DEPTH_W + 1 + FINE_W;
   localparam int FINE_TOP       = FINE_STEPS - STEPS;
-  localparam int LEAD_FRAMES    = EQ_LEAD_FRAMES + 8;
+  // Room for the largest drop with its quiet frames, and 8 frames of margin
+  localparam int DROP_LEAD      = EQ_FRAMES - 1 + EQ_QUIET_FRAMES + 1;
+  localparam int LEAD_FRAMES    = (DROP_LEAD > EQ_LEAD_FRAMES ? DROP_LEAD : EQ_LEAD_FRAMES) + 8;
   localparam int SETTLE_UPDATES = 3;
   localparam int PORT_W         = $clog2(NUM_PORTS);
   localparam int PHASE_FX_W     = SUBCYCLE_W + 1 + FRAC_W;

@@ -239,6 +239,14 @@ module nsk_cal_tb;
       int p;
       p = int'(eq.push_port);
       pushes[p]++;
+
+      // Calibration pushes 104 frames ahead of the frame it saw, one cycle
+      // earlier; the bench's software pushes are 200 frames ahead
+      if (longint'(eq.frame) - frame < 103 ||
+          (longint'(eq.frame) - frame > 104 && longint'(eq.frame) - frame < 190)) begin
+        $display("ERROR: push to port %0d %0d frames ahead", p, longint'(eq.frame) - frame);
+        errors++;
+      end
       push_fine[p].push_back(int'(eq.fine));
       if (longint'(eq.frame) < frame + 64 || pending[p]) begin
         eq.cancel[p] <= 1'b1;
