@@ -337,8 +337,11 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
      - The quiet frames and the drop window together can reach 95 frames,
        more than the minimum lead of 64 frames
      - High
-     - Open. A short lead gives fewer quiet frames, as Section 9.2 states
-     - none yet
+     - An update with a lower fine code is cancelled when frame A is fewer
+       than k + 33 frames ahead at its request. Calibration schedules its
+       updates 104 frames ahead
+     - ``tx_lane_unit`` ``fine_down_lead`` with assertion
+       ``a_quiet_frames_held``, ``cal_unit`` (lead of every push)
    * - W5
      - A word captured twice put a failed frame between a reply head and its
        body, so the staging dropped the head
@@ -397,14 +400,19 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
    * - W14
      - A forward reload of the frame counter can shorten the quiet frames
      - Medium
-     - Open
-     - none yet
+     - A reload that changes the count cancels the pending update of every
+       port, whatever its kind
+     - ``tx_lane_unit`` ``cancel_on_any_reload`` with assertion
+       ``a_reload_cancels``
    * - W15
      - Requests held for an update that is replaced or cancelled were not
        defined
      - Medium
-     - Open
-     - none yet
+     - They leave from the next frame that the update then pending does not
+       hold. The hold is derived from the pending update alone
+     - ``tx_lane_unit`` ``quiet_hold_release`` with assertions
+       ``a_hold_ends_on_cancel`` and ``a_hold_follows_pending`` (the lane's
+       hold signal, not the bytes at the top level)
    * - W16
      - Whether ``CREDIT_RESET`` is held in the quiet frames was open
      - Medium
