@@ -392,6 +392,7 @@ class nsk_ref_hub;
       end
       if (up.kind == DN_TIME) begin
         if (sync_armed || (auto_sync && !count_valid)) begin
+          if (count_valid && count != (up.payload << TIME_LOW_BITS)) cancel_eq_updates();
           count       = up.payload << TIME_LOW_BITS;
           count_valid = 1'b1;
           sync_armed  = 1'b0;
@@ -399,6 +400,7 @@ class nsk_ref_hub;
         end else if (count_valid && count != (up.payload << TIME_LOW_BITS)) begin
           time_mismatches++;
           if (auto_resync) begin
+            cancel_eq_updates();
             count = up.payload << TIME_LOW_BITS;
             loads++;
           end
@@ -500,6 +502,15 @@ class nsk_ref_hub;
   // ===========================================================================
   // Equalization updates at their frame
   // ===========================================================================
+
+  // A reload that changes the count cancels every pending update
+  function void cancel_eq_updates();
+    for (int p = 0; p < num_ports; p++) begin
+      if (!eq_pending[p].valid) continue;
+      eq_pending[p].valid = 1'b0;
+      eq_cancelled++;
+    end
+  endfunction
 
   function void apply_eq_updates();
     int drop;
