@@ -376,8 +376,8 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
    * - W10
      - Requests held in the forwarder during quiet frames keep ageing
      - Medium
-     - Stated. ``glb.sc_timeout`` must exceed the longest round trip by 95
-       frames
+     - Stated. ``glb.sc_timeout`` must exceed the longest round trip by 97
+       frames plus the frames after A that carry commands (interface 9.2)
      - none yet
    * - W11
      - The 32-frame limit had no margin and no end point
