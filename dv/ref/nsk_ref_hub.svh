@@ -68,6 +68,13 @@ class nsk_ref_hub;
   int         local_waits;
   int         local_overflows;
 
+  // Upstream rules, counted for the tests
+  int         up_position2_drops;
+  int         up_emptied;
+  int         up_time_syncs;
+  int         emptied_taken;
+  int         hub_pairs;
+
   // Domain controller
   bit         dom_throttled[MAX_DOMAINS];
   longint     clear_ready[MAX_DOMAINS];
@@ -143,6 +150,11 @@ class nsk_ref_hub;
     pending_on_loose = 1'b0;
     local_waits      = 0;
     local_overflows  = 0;
+    up_position2_drops = 0;
+    up_emptied         = 0;
+    up_time_syncs      = 0;
+    emptied_taken      = 0;
+    hub_pairs          = 0;
     eq_applied       = 0;
     eq_cancelled     = 0;
     for (int d = 0; d < MAX_DOMAINS; d++) begin
@@ -373,10 +385,12 @@ class nsk_ref_hub;
     ref_cmd_t  cmd;
     int        domain;
     int        start;
+    bit        emptied[NUM_POSITIONS];
 
-    cmds  = '0;
-    loose = '{default: 1'b0};
-    sel   = base - longint'(SEL_TO_WORD0);
+    cmds    = '0;
+    loose   = '{default: 1'b0};
+    emptied = '{default: 1'b0};
+    sel     = base - longint'(SEL_TO_WORD0);
     seq++;
     if (count_valid) count++;
 
@@ -387,8 +401,21 @@ class nsk_ref_hub;
         cmds[1] = up.cmds[1];
         cmds[2] = up.cmds[2];
       end
+
+      // Only throttle-on may arrive in position 2
+      if (cmds[2].code != CODE_NONE && cmds[2].code != CODE_THROTTLE_ON) begin
+        cmds[2] = '0;
+        up_position2_drops++;
+      end
+
+      // Broadcast filter. A position left with an empty mask is free.
       for (int i = 0; i < NUM_POSITIONS; i++) begin
         if (cmds[i].mask == 8'hFF) cmds[i].mask = bcast_accept & domain_bits;
+        if (cmds[i].code != CODE_NONE && cmds[i].mask == '0) begin
+          cmds[i]    = '0;
+          emptied[i] = 1'b1;
+          up_emptied++;
+        end
       end
       if (up.kind == DN_TIME) begin
         if (sync_armed || (auto_sync && !count_valid)) begin
@@ -405,10 +432,8 @@ class nsk_ref_hub;
         end
       end
 
-      // Time sync to the hub's domains arms a load from a later message
-      for (int i = 0; i < NUM_POSITIONS; i++) begin
-        if (cmds[i].code == CODE_TIME_SYNC && (cmds[i].mask & domain_bits) != '0) sync_armed = 1'b1;
-      end
+      // Time sync is forwarded only. The hub loads after a register sync.
+      for (int i = 0; i < NUM_POSITIONS; i++) if (cmds[i].code == CODE_TIME_SYNC) up_time_syncs++;
     end
 
     // Scheduled equalization updates
@@ -428,6 +453,7 @@ class nsk_ref_hub;
     // Local queues, round robin over domains
     filled = 0;
     start  = round_robin;
+
     for (int k = 0; k < num_domains; k++) begin
       domain = (start + k) % num_domains;
       if (local_queue[domain].size() == 0) continue;
@@ -458,6 +484,10 @@ class nsk_ref_hub;
         timed_fired++;
       end
     end
+
+    // Statistics for the tests
+    if (filled >= 2) hub_pairs++;
+    for (int i = 0; i < 2; i++) if (emptied[i] && cmds[i].code != CODE_NONE) emptied_taken++;
 
     // Per-port contents
     predict_ports(base, cmds, loose);

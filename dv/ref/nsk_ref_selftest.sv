@@ -213,6 +213,44 @@ module nsk_ref_selftest;
     expect_value("third waits", hub.local_queue[2].size(), 1);
   endtask
 
+  // Upstream rules: time sync forwarded only, position 2, emptied masks
+  task automatic case_up_rules();
+    ref_cmds_t     cmds;
+    ref_up_frame_t f;
+    fresh();
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h1000)));
+    cmds = run_frame(118, 1'b1, up_frame(102, c(CODE_TIME_SYNC, 8'h0F), c(0, 0), c(0, 0)));
+    expect_value("time sync forwarded", cmds[0], c(CODE_TIME_SYNC, 8'h0F));
+    f = time_frame(104, 48'h4000);
+    void'(run_frame(120, 1'b1, f));
+    expect_value("no load after an upstream time sync", hub.count, 48'h1002);
+    expect_value("mismatch counted", hub.time_mismatches, 1);
+    hub.arm_sync();
+    void'(run_frame(122, 1'b1, time_frame(106, 48'h4800)));
+    expect_value("load after a register sync", hub.count, 48'h4800);
+
+    // Only throttle-on stays in position 2
+    cmds = run_frame(124, 1'b1, up_frame(108, c(8'h20, 8'h01), c(8'h21, 8'h02), c(8'h22, 8'h04)));
+    expect_value("generic code dropped from position 2", cmds[2].code, 0);
+    expect_value("position 1 kept", cmds[1], c(8'h21, 8'h02));
+    cmds = run_frame(126, 1'b1, up_frame(110, c(0, 0), c(0, 0), c(CODE_THROTTLE_ON, 8'h04)));
+    expect_value("throttle-on kept in position 2", cmds[2], c(CODE_THROTTLE_ON, 8'h04));
+    expect_value("drops counted", hub.up_position2_drops, 1);
+
+    // An all-domain command that no domain accepts leaves its position free
+    hub.bcast_accept = 8'h00;
+    hub.local_command(1, CODE_FIFO_CLEAR);
+    cmds = run_frame(128, 1'b1, up_frame(112, c(8'h30, 8'hFF), c(8'h31, 8'h01), c(0, 0)));
+    expect_value("emptied position 0 taken", cmds[0], c(CODE_FIFO_CLEAR, 8'h02));
+    expect_value("position 1 kept", cmds[1], c(8'h31, 8'h01));
+    hub.bcast_accept = 8'h01;
+    hub.local_command(2, CODE_FIFO_CLEAR);
+    cmds = run_frame(130, 1'b1, up_frame(114, c(8'h32, 8'hFF), c(8'h33, 8'h02), c(0, 0)));
+    expect_value("filtered but not empty", cmds[0], c(8'h32, 8'h01));
+    expect_value("local command waits", hub.local_queue[2].size(), 1);
+  endtask
+
   // Timed commands: exact frame, rejection, late and dropped heads
   task automatic case_timed();
     ref_cmds_t cmds;
@@ -430,6 +468,7 @@ module nsk_ref_selftest;
     case_broadcast();
     case_trunk();
     case_local();
+    case_up_rules();
     case_timed();
     case_eq();
     case_time_message();
