@@ -52,8 +52,11 @@ of the specification each one comes from.
      - 5.3
    * - Upstream commands
      - Taken only from frames that pass CRC, kept in their positions. Mask
-       ``8'hFF`` is reduced to the domains whose broadcast accept is set
-     - 6.2
+       ``8'hFF`` is reduced to the domains whose broadcast accept is set, and
+       a position whose mask is then empty is free. A code other than
+       throttle-on in position 2 is dropped. A time sync is forwarded and
+       does not load the counter
+     - 4.4, 6.2, 7
    * - Local throttle-on
      - Merged into position 2 in the frame whose selector cycle is at least
        2 cycles after the capture of the almost-full word
@@ -115,10 +118,13 @@ below. Each reading was sent to the specification owner as a question.
        prediction
    * - Frame before a move of the frame phase
      - Not predicted, because the hub may shorten or drop it
-   * - Upstream position 2 with a code other than throttle-on
-     - Not sent by any test
-   * - Time-sync command and a time message in one frame
-     - The message loads the counter only from the next frame on
+   * - Upstream command emptied by the broadcast filter, and a local
+       command of the same code
+     - The position is free and the local command takes it as a new
+       command, counted against ``POS_LIMIT``. It could also be read as a
+       merge that takes no position. No test sends this case
+   * - Upstream mask that names only domains the build does not have
+     - Used as it is, so the position stays taken. No test sends this case
 
 3 Correctness Invariants
 ========================
@@ -359,6 +365,26 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        then on port 1 an increase, a fine-only update and a decrease, each
        replaced by a second push 10 frames later. ``PORT_EQ`` must match the
        model after each
+   * - ``top_fc_rules``
+     - Sections 4.4, 6.1 to 6.3 and 7
+     - The parent moves its count by more than 16,384 frames and sends a
+       time sync to every domain 24 frames ahead of the moved message, once
+       with ``AUTO_SYNC`` set and once with it cleared. The hub must forward
+       the sync, keep its own count and count a mismatch. The same follows
+       a ``SYNC`` written to ``TIME_CTRL``, after which the hub must load the
+       moved count. The count each endpoint reconstructs from its time
+       messages must continue across every message except the one after a
+       time sync that follows a register sync, and must stay within one
+       frame of its lag behind the model. Then upstream frames with throttle
+       off, FIFO clear, time sync and generic codes in position 2, which
+       must be dropped, in half the rounds beside a local throttle-on of
+       domain 0. Then all-domain commands in position 0, and in position 1
+       in half the rounds (a command of domain 3 in the others), while
+       domains 1 and 2 reach their clear level, with broadcasts accepted by
+       domains 0 and 1 (the local commands wait) and by no domain (the hub
+       takes the freed positions). Last, ``POS_LIMIT`` 2 with a throttle-off
+       of domain 0 and a FIFO clear of domain 1 pending together, in half
+       the rounds with upstream holding position 0
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
@@ -616,7 +642,7 @@ stood while this plan was written. The results are listed below.
      - Figures and reason
    * - ``ref_selftest``
      - pass
-     - 86 checks
+     - 98 checks
    * - ``top_isolation``, ``top_dr1``, ``top_dr2``, ``top_crc_fc``,
        ``top_eq_update``
      - pass
@@ -721,6 +747,15 @@ stood while this plan was written. The results are listed below.
      - ``reply_latency_dom1`` p99 51 to 59 frames (73.5 m uplink, pace 5)
        and 47 to 50 frames (20.9 m uplink, pace 2). Seed 2 is at the limit
        of 8
+   * - ``top_fc_rules``
+     - pass
+     - 775 checks on seed 1 and 568 on seed 2, with no scoreboard error over
+       2407 commands and 88 time messages. The hub kept its count after
+       both upstream time syncs and loaded once after the register sync.
+       68 position-2 codes were dropped, 10 freed positions were taken by
+       the hub (168 to 170 local waits while domains 0 and 1 accepted
+       broadcasts), and 3 frames carried two hub commands at
+       ``POS_LIMIT`` 2
 
 7.1 Coverage Results
 --------------------
