@@ -69,7 +69,7 @@ class nsk_ref_hub;
   int         local_overflows;
 
   // Upstream rules, counted for the tests
-  int         up_position2_drops;
+  int         position2_drops;
   int         up_emptied;
   int         up_time_syncs;
   int         emptied_taken;
@@ -150,11 +150,11 @@ class nsk_ref_hub;
     pending_on_loose = 1'b0;
     local_waits      = 0;
     local_overflows  = 0;
-    up_position2_drops = 0;
-    up_emptied         = 0;
-    up_time_syncs      = 0;
-    emptied_taken      = 0;
-    hub_pairs          = 0;
+    position2_drops  = 0;
+    up_emptied       = 0;
+    up_time_syncs    = 0;
+    emptied_taken    = 0;
+    hub_pairs        = 0;
     eq_applied       = 0;
     eq_cancelled     = 0;
     for (int d = 0; d < MAX_DOMAINS; d++) begin
@@ -405,7 +405,7 @@ class nsk_ref_hub;
       // Only throttle-on may arrive in position 2
       if (cmds[2].code != CODE_NONE && cmds[2].code != CODE_THROTTLE_ON) begin
         cmds[2] = '0;
-        up_position2_drops++;
+        position2_drops++;
       end
 
       // Broadcast filter. A position left with an empty mask is free.
@@ -453,7 +453,6 @@ class nsk_ref_hub;
     // Local queues, round robin over domains
     filled = 0;
     start  = round_robin;
-
     for (int k = 0; k < num_domains; k++) begin
       domain = (start + k) % num_domains;
       if (local_queue[domain].size() == 0) continue;

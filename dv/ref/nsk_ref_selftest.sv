@@ -236,7 +236,7 @@ module nsk_ref_selftest;
     expect_value("position 1 kept", cmds[1], c(8'h21, 8'h02));
     cmds = run_frame(126, 1'b1, up_frame(110, c(0, 0), c(0, 0), c(CODE_THROTTLE_ON, 8'h04)));
     expect_value("throttle-on kept in position 2", cmds[2], c(CODE_THROTTLE_ON, 8'h04));
-    expect_value("drops counted", hub.up_position2_drops, 1);
+    expect_value("drops counted", hub.position2_drops, 1);
 
     // An all-domain command that no domain accepts leaves its position free
     hub.bcast_accept = 8'h00;

@@ -164,7 +164,7 @@ class nsk_top_fc_rules extends nsk_top_base;
   // throttle-on of domain 0 to take the position
   task position_two();
     int drops;
-    drops = bench.hub.up_position2_drops;
+    drops = bench.hub.position2_drops;
     for (int round = 0; round < 4; round++) begin
       if (round % 2 == 1) env.endpoints[0].force_almost_full = 8'hFF;
       send_commands(cmd(8'(8'h30 + round), 8'h0F), cmd(8'(8'h38 + round), 8'h03), cmd(8'(8'h40 + round), 8'h0C));
@@ -178,8 +178,8 @@ class nsk_top_fc_rules extends nsk_top_base;
       env.endpoints[0].force_almost_full = 8'h00;
       env.wait_cycles(200);
     end
-    void'(check(bench.hub.up_position2_drops == drops + 4 * 17,
-                $sformatf("position 2: %0d drops in the model", bench.hub.up_position2_drops - drops)));
+    void'(check(bench.hub.position2_drops == drops + 4 * 17,
+                $sformatf("position 2: %0d drops in the model", bench.hub.position2_drops - drops)));
   endtask
 
   // ===========================================================================
@@ -296,7 +296,7 @@ class nsk_top_fc_rules extends nsk_top_base;
                 $sformatf("TIME_MISMATCHES rose by %0d, model by %0d", mismatches - mismatches_start,
                           bench.hub.time_mismatches - model_start)));
     note($sformatf("%s: %0d upstream time syncs, %0d position-2 drops, %0d emptied positions, %0d loads",
-                   name, bench.hub.up_time_syncs, bench.hub.up_position2_drops, bench.hub.up_emptied,
+                   name, bench.hub.up_time_syncs, bench.hub.position2_drops, bench.hub.up_emptied,
                    bench.hub.loads));
   endtask
 
