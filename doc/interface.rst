@@ -656,9 +656,13 @@ Commands from upstream are taken only from frames that pass CRC. They are
 never queued. They keep the positions they arrived in and leave after the
 fixed 16 cycles. An upstream command whose mask is ``8'hFF`` is an
 all-domain command and reaches domain d only if that domain's broadcast
-accept bit is set. Other masks are used as they are. A position whose
-upstream command has an empty mask after this filter is free for the hub's
-own commands.
+accept bit is set. Other masks are used as they are, also when they name
+only domains that the build does not have, and such a position stays taken.
+A position whose upstream command has an empty mask after this filter is
+free for the hub's own commands. The upstream command in it no longer
+exists for this hub, so a local command of the same code takes the position
+as a new command and counts against ``POS_LIMIT`` (rule 3 below does not
+apply to it).
 
 Once per frame one selector for the whole hub fills the positions that
 upstream left free, in this order:
