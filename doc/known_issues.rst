@@ -95,15 +95,6 @@ the best figure measured and the command that measured it.
        about 5 hours. The runs do not pass ``+new_phase=1``, so the
        recovered phase varies through the bit offset, the parent phase and
        the fiber lengths of each seed only.
-   * - ``.ci/run`` on two cores well inside 120 minutes
-     - Not measured on an idle machine. A run under ``taskset -c 0,1`` while
-       the other six cores ran test builds and memory was exhausted took
-       6807 s in the test stage, where two large-build tests reached their
-       3600 s limit while waiting for the large testbench build
-     - The last clean figure, 69 minutes, predates the large-build tests in
-       continuous integration. The last run on eight cores took 1378 s and
-       7,568 s of CPU (5,775 s in the test stage), so a two-core run takes
-       no less than 63 minutes.
 
 1.2 Failing Tests
 -----------------

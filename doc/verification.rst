@@ -1456,11 +1456,45 @@ that needs it.
 12.2 Time on Two Cores
 ----------------------
 
-A run of the previous ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
-took 4143 s and passed. The stages took the wall times below, read from
-the file times of that run.
+A run of ``.ci/run`` with the large-build tests, pinned to two cores
+(``taskset -c 0,1``) while every other process of the machine was kept on
+the other six, took 4007 s (66 min 47 s) and 7,301 s of CPU, with a peak
+resident size of 2.2 GB. Its stages took the wall times below. The test
+stage failed on ``top_sc_flood_50m`` only, because the three runs of
+``top_sc_flood`` at 20, 50 and 73.5 m wrote one log file at the same time
+and the summary line of the 50 m run was lost. ``dv/tb/run.sh`` now keys
+the log by the plusargs, and that run passed again alone.
 
-.. list-table:: Previous CI on two cores
+.. list-table:: CI on two cores
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Stage
+     - Wall time
+     - CPU time
+   * - lint
+     - 31 s
+     - 31 s
+   * - test
+     - 2801 s
+     - 5125 s
+   * - formal (beside test)
+     - 527 s
+     - 262 s
+   * - elab
+     - 52 s
+     - 59 s
+   * - coverage
+     - 2 s
+     - 3 s (runs taken from the test stage)
+   * - mutants
+     - 1121 s
+     - 1821 s
+
+An earlier run, before the large-build tests, took 4143 s and passed. Its
+stages took the wall times below, read from the file times of that run.
+
+.. list-table:: Earlier CI on two cores
    :header-rows: 1
    :widths: 20 20 60
 
