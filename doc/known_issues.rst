@@ -171,15 +171,30 @@ The limitations below are known in the design as it stands.
    * - Equalization update during traffic
      - A port's receive lane follows the arrival move of its own fine-code
        change (``doc/interface.rst`` Section 5.4), but several cases of the
-       review in ``doc/design_review.rst`` (W1 to W4, W6 to W9, W14, W15,
-       W17) are open. A decrease that crosses the capture edge loses one
+       review in ``doc/design_review.rst`` (W1 to W3, W6 to W9, W17) are
+       open. A decrease that crosses the capture edge loses one
        upstream frame, which the quiet frames keep free of replies only for
        far ends that reply within 30 frames. A path switch after a move can
        lose a frame, the capture margin can be below T/8 until the third
        averaged phase, a child hub does not follow a move on its upstream
        link, an echo measured in the window carries the phase lag, and a
        fine code that crosses the wrap still needs a disruptive parity
-       change.
+       change. A held request that has already completed with
+       ``ST_TIMEOUT`` or ``ST_LINK_DOWN`` stays in the serializer and can be
+       sent after A, and a far end's late ``CREDIT_ACK`` or echo reply can
+       fall in the lost frame.
+   * - Frame counter reloads and updates
+     - A reload of the frame counter that changes the count cancels every
+       pending equalization update (interface Section 9.2), so calibration
+       fails the ports whose update was pending. The transmit lane compares
+       16 bits of the count, so a reload by a multiple of 65,536 frames is
+       not seen and the update lands at its scheduled distance. A request
+       made between the reload at the selector and the next slot is
+       cancelled as well. A reload while an increase inserts its fill frames
+       loses the frames those fill frames replaced. An upset of the lane's
+       unvoted assembly count looks like a reload and cancels the pending
+       update, which is reported. ``EQ_CANCEL`` does not tell a refused
+       request from a cancelled pending update.
    * - Upset reporting
      - Upsets of the receive-domain search are not reported while the
        receive domain resets or in the first two core cycles after it
