@@ -256,6 +256,24 @@ The gaps in the verification are listed below.
    * - Flooding figure
      - The 99th percentile is taken from about 190 samples, and one length
        varies by several frames between seeds.
+   * - Lane outcomes not checked
+     - ``top_lane_states`` drives bad frames during ``CHECK`` (6 and 64 in
+       a row with ``LOSS_BAD`` at 4) to reach its cover bins, but checks
+       neither outcome against the rule of interface Section 5.1.
+   * - Reference model rules
+     - The model cancels an update whose frame has passed and every pending
+       update at a reload, but has no rule for a request less than 64
+       frames ahead, so ``top_eq_corners`` uses frames already passed. The
+       testbench endpoint loads its frame count from every time message,
+       not only after a time sync. ``top_fc_rules`` applies the rule itself
+       from the endpoint logs.
+   * - Fast-control rules not tested
+     - No test sends an upstream mask that names only domains the build
+       lacks, or a local command whose code equals that of an upstream
+       command emptied by the broadcast filter (interface Section 6.2).
+       ``AUTO_SYNC`` cleared from reset, ``TIME_STATUS``, the mismatch
+       interrupt, ``DOM_WAITS`` and ``POS_LIMIT`` 3 are not checked by
+       ``top_fc_rules``.
    * - Covergroup binding
      - The quota and timed-merge bins read internal signals of the
        forwarder and the selector.
