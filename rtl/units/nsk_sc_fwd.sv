@@ -95,10 +95,9 @@ module nsk_sc_fwd
   logic    [NUM_PORTS-1:0] fail_timeout;
   logic    [    GEN_W-1:0] port_gen       [NUM_PORTS];
   logic    [NUM_PORTS-1:0] reset_start;
-  logic    [    IDX_W-1:0] ser_idx        [NUM_PORTS];
-  sc_req_t                 ser_req        [NUM_PORTS];
   logic    [NUM_PORTS-1:0] admit;
   logic    [    IDX_W-1:0] admit_idx;
+  sc_req_t                 admit_req;
   logic    [NUM_PORTS-1:0] reply_last;
   logic                    reject;
   logic    [NUM_PORTS-1:0] expired;
@@ -131,10 +130,9 @@ module nsk_sc_fwd
       .fail_timeout  (fail_timeout),
       .port_gen      (port_gen),
       .reset_start   (reset_start),
-      .ser_idx       (ser_idx),
-      .ser_req       (ser_req),
       .admit         (admit),
       .admit_idx     (admit_idx),
+      .admit_req     (admit_req),
       .reply_last    (reply_last),
       .expired       (expired),
       .done_timeout  (done_timeout),
@@ -166,11 +164,10 @@ module nsk_sc_fwd
         .reset_id    (alloc.reset_id[p]),
         .admit       (admit[p]),
         .admit_idx   (admit_idx),
+        .admit_req   (admit_req),
         .reply_last  (reply_last[p]),
         .expired     (expired[p]),
-        .ser_req     (ser_req[p]),
         .taken       (scdn.taken[p]),
-        .ser_idx     (ser_idx[p]),
         .ser_busy    (ser_busy[p]),
         .gen         (port_gen[p]),
         .outstanding (port_out[p]),

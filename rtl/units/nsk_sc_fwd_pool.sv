@@ -24,10 +24,9 @@ module nsk_sc_fwd_pool
     input  logic               [NUM_PORTS-1:0] fail_timeout,
     input  logic               [    GEN_W-1:0] port_gen      [NUM_PORTS],
     input  logic               [NUM_PORTS-1:0] reset_start,
-    input  logic               [    IDX_W-1:0] ser_idx       [NUM_PORTS],
-    output sc_req_t                            ser_req       [NUM_PORTS],
     output logic               [NUM_PORTS-1:0] admit,
     output logic               [    IDX_W-1:0] admit_idx,
+    output sc_req_t                            admit_req,
     output logic               [NUM_PORTS-1:0] reply_last,
     output logic               [NUM_PORTS-1:0] expired,
     output logic                               done_timeout,
@@ -515,20 +514,21 @@ module nsk_sc_fwd_pool
   assign done_timeout = complete_take && ent_status[done_idx] == ST_TIMEOUT;
   assign done_link_down = complete_take && ent_status[done_idx] == ST_LINK_DOWN;
 
+  // Head entry read once, the admitted port copies it into its serializer
+  assign admit_req = '{
+          hop0: head_hop0,
+          hop1: ent_hop1[head_idx],
+          domain: ent_dom[head_idx],
+          tag: ent_tag[head_idx],
+          gen: ent_gen[head_idx],
+          op: ent_op[head_idx],
+          addr: ent_addr[head_idx],
+          data: ent_data[head_idx]
+      };
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign admit[p] = action_go && !head_orphan && action == ACT_FORWARD && 32'(head_port) == p;
     assign reply_last[p] = alloc.lookup_hit && lookup_last && 32'(alloc.lookup_port) == p;
-
-    assign ser_req[p] = '{
-            hop0: ent_hop0[ser_idx[p]],
-            hop1: ent_hop1[ser_idx[p]],
-            domain: ent_dom[ser_idx[p]],
-            tag: ent_tag[ser_idx[p]],
-            gen: ent_gen[ser_idx[p]],
-            op: ent_op[ser_idx[p]],
-            addr: ent_addr[ser_idx[p]],
-            data: ent_data[ser_idx[p]]
-        };
   end
 
 endmodule

@@ -21,11 +21,10 @@ module nsk_sc_fwd_port
     input  logic                     reset_id,
     input  logic                     admit,
     input  logic       [  IDX_W-1:0] admit_idx,
+    input  sc_req_t                  admit_req,
     input  logic                     reply_last,
     input  logic                     expired,
-    input  sc_req_t                  ser_req,
     input  logic                     taken,
-    output logic       [  IDX_W-1:0] ser_idx,
     output logic                     ser_busy,
     output logic       [  GEN_W-1:0] gen,
     output logic       [COUNT_W-1:0] outstanding,
@@ -39,17 +38,19 @@ module nsk_sc_fwd_port
     output logic                     upset_fatal
 );
 
-  logic [TIMER_W-1:0] timer;
-  logic [        1:0] ser_frame;
-  logic               rst_send;
-  logic               sent_id;
-  logic [  GEN_W-1:0] gen_next;
-  logic               rst_send_next;
-  logic               sent_id_next;
-  logic               timer_run;
-  logic               timer_expired;
-  logic [COUNT_W-1:0] quota_used;
-  logic               timeout;
+  logic    [TIMER_W-1:0] timer;
+  logic    [  IDX_W-1:0] ser_idx;
+  sc_req_t               ser_req;
+  logic    [        1:0] ser_frame;
+  logic                  rst_send;
+  logic                  sent_id;
+  logic    [  GEN_W-1:0] gen_next;
+  logic                  rst_send_next;
+  logic                  sent_id_next;
+  logic                  timer_run;
+  logic                  timer_expired;
+  logic    [COUNT_W-1:0] quota_used;
+  logic                  timeout;
 
   // ===========================================================================
   // Failure and readiness
@@ -134,6 +135,13 @@ module nsk_sc_fwd_port
           ser_busy <= 1'b0;
         end
       end
+    end
+  end
+
+  // The copy is read only while ser_busy is set, so it needs no reset
+  always_ff @(posedge clk_core) begin
+    if (admit) begin
+      ser_req <= admit_req;
     end
   end
 
