@@ -94,43 +94,55 @@ module nsk_sc_fwd_pool
   assign new_accept = new_valid && free_found && (32'(new_req.domain) < NUM_DOMAINS);
 
   // ===========================================================================
-  // Domain FIFOs of pool indices
+  // Domain queues of pool indices
   // ===========================================================================
 
-  logic [  IDX_W-1:0] fifo_mem  [NUM_DOMAINS] [POOL];
-  logic [  IDX_W-1:0] fifo_rd   [NUM_DOMAINS];
-  logic [  IDX_W-1:0] fifo_wr   [NUM_DOMAINS];
-  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
+  // Each domain queue is a list linked through the pool entries. An entry is
+  // in at most one queue, so one link per entry replaces a full-depth FIFO
+  // per domain.
+  logic [  IDX_W-1:0] ent_next  [       POOL];
   logic [  IDX_W-1:0] fifo_head [NUM_DOMAINS];
+  logic [  IDX_W-1:0] fifo_tail [NUM_DOMAINS];
+  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
   logic               fifo_pop;
   logic [  DOM_W-1:0] pop_dom;
+  logic [  IDX_W-1:0] pop_next;
+
+  assign pop_next = ent_next[fifo_head[pop_dom]];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fifo
-    assign fifo_head[d] = fifo_mem[d][fifo_rd[d]];
+    logic push;
+    logic pop;
+
+    assign push = new_accept && 32'(new_req.domain) == d;
+    assign pop  = fifo_pop && 32'(pop_dom) == d;
 
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
-        fifo_rd[d]    <= '0;
-        fifo_wr[d]    <= '0;
+        fifo_head[d]  <= '0;
+        fifo_tail[d]  <= '0;
         fifo_count[d] <= '0;
       end else begin
-        if (new_accept && 32'(new_req.domain) == d) begin
-          fifo_wr[d] <= fifo_wr[d] + 1'b1;
+        if (push) begin
+          fifo_tail[d] <= free_idx;
         end
-        if (fifo_pop && 32'(pop_dom) == d) begin
-          fifo_rd[d] <= fifo_rd[d] + 1'b1;
+
+        // A push into an empty queue, or one emptied by this pop, is the head
+        if (push && (fifo_count[d] == '0 || (pop && fifo_count[d] == COUNT_W'(1)))) begin
+          fifo_head[d] <= free_idx;
+        end else if (pop) begin
+          fifo_head[d] <= pop_next;
         end
-        fifo_count[d] <= fifo_count[d]
-                         + COUNT_W'(new_accept && 32'(new_req.domain) == d)
-                         - COUNT_W'(fifo_pop && 32'(pop_dom) == d);
+
+        fifo_count[d] <= fifo_count[d] + COUNT_W'(push) - COUNT_W'(pop);
       end
     end
+  end
 
-    // Index storage needs no reset, an index is read only after it is written
-    always_ff @(posedge clk_core) begin
-      if (new_accept && 32'(new_req.domain) == d) begin
-        fifo_mem[d][fifo_wr[d]] <= free_idx;
-      end
+  // Links need no reset, a link is read only after it is written
+  always_ff @(posedge clk_core) begin
+    if (new_accept && fifo_count[new_req.domain[DOM_W-1:0]] != '0) begin
+      ent_next[fifo_tail[new_req.domain[DOM_W-1:0]]] <= free_idx;
     end
   end
 
