@@ -97,9 +97,9 @@ module nsk_sc_fwd_pool
   // Domain queues of pool indices
   // ===========================================================================
 
-  // Each domain queue is a list linked through the pool entries. An entry is
-  // in at most one queue, so one link per entry replaces a full-depth FIFO
-  // per domain.
+  // Each domain queue is a list linked through the pool entries. An entry
+  // waits in at most one queue, so one link per entry is enough for every
+  // domain.
   logic [  IDX_W-1:0] ent_next  [       POOL];
   logic [  IDX_W-1:0] fifo_head [NUM_DOMAINS];
   logic [  IDX_W-1:0] fifo_tail [NUM_DOMAINS];
