@@ -24,10 +24,9 @@ module nsk_sc_fwd_pool
     input  logic               [NUM_PORTS-1:0] fail_timeout,
     input  logic               [    GEN_W-1:0] port_gen      [NUM_PORTS],
     input  logic               [NUM_PORTS-1:0] reset_start,
-    input  logic               [    IDX_W-1:0] ser_idx       [NUM_PORTS],
-    output sc_req_t                            ser_req       [NUM_PORTS],
     output logic               [NUM_PORTS-1:0] admit,
     output logic               [    IDX_W-1:0] admit_idx,
+    output sc_req_t                            admit_req,
     output logic               [NUM_PORTS-1:0] reply_last,
     output logic               [NUM_PORTS-1:0] expired,
     output logic                               done_timeout,
@@ -95,43 +94,55 @@ module nsk_sc_fwd_pool
   assign new_accept = new_valid && free_found && (32'(new_req.domain) < NUM_DOMAINS);
 
   // ===========================================================================
-  // Domain FIFOs of pool indices
+  // Domain queues of pool indices
   // ===========================================================================
 
-  logic [  IDX_W-1:0] fifo_mem  [NUM_DOMAINS] [POOL];
-  logic [  IDX_W-1:0] fifo_rd   [NUM_DOMAINS];
-  logic [  IDX_W-1:0] fifo_wr   [NUM_DOMAINS];
-  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
+  // Each domain queue is a list linked through the pool entries. An entry
+  // waits in at most one queue, so one link per entry is enough for every
+  // domain.
+  logic [  IDX_W-1:0] ent_next  [       POOL];
   logic [  IDX_W-1:0] fifo_head [NUM_DOMAINS];
+  logic [  IDX_W-1:0] fifo_tail [NUM_DOMAINS];
+  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
   logic               fifo_pop;
   logic [  DOM_W-1:0] pop_dom;
+  logic [  IDX_W-1:0] pop_next;
+
+  assign pop_next = ent_next[fifo_head[pop_dom]];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fifo
-    assign fifo_head[d] = fifo_mem[d][fifo_rd[d]];
+    logic push;
+    logic pop;
+
+    assign push = new_accept && 32'(new_req.domain) == d;
+    assign pop  = fifo_pop && 32'(pop_dom) == d;
 
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
-        fifo_rd[d]    <= '0;
-        fifo_wr[d]    <= '0;
+        fifo_head[d]  <= '0;
+        fifo_tail[d]  <= '0;
         fifo_count[d] <= '0;
       end else begin
-        if (new_accept && 32'(new_req.domain) == d) begin
-          fifo_wr[d] <= fifo_wr[d] + 1'b1;
+        if (push) begin
+          fifo_tail[d] <= free_idx;
         end
-        if (fifo_pop && 32'(pop_dom) == d) begin
-          fifo_rd[d] <= fifo_rd[d] + 1'b1;
+
+        // A push into an empty queue, or one emptied by this pop, is the head
+        if (push && (fifo_count[d] == '0 || (pop && fifo_count[d] == COUNT_W'(1)))) begin
+          fifo_head[d] <= free_idx;
+        end else if (pop) begin
+          fifo_head[d] <= pop_next;
         end
-        fifo_count[d] <= fifo_count[d]
-                         + COUNT_W'(new_accept && 32'(new_req.domain) == d)
-                         - COUNT_W'(fifo_pop && 32'(pop_dom) == d);
+
+        fifo_count[d] <= fifo_count[d] + COUNT_W'(push) - COUNT_W'(pop);
       end
     end
+  end
 
-    // Index storage needs no reset, an index is read only after it is written
-    always_ff @(posedge clk_core) begin
-      if (new_accept && 32'(new_req.domain) == d) begin
-        fifo_mem[d][fifo_wr[d]] <= free_idx;
-      end
+  // Links need no reset, a link is read only after it is written
+  always_ff @(posedge clk_core) begin
+    if (new_accept && fifo_count[new_req.domain[DOM_W-1:0]] != '0) begin
+      ent_next[fifo_tail[new_req.domain[DOM_W-1:0]]] <= free_idx;
     end
   end
 
@@ -515,20 +526,21 @@ module nsk_sc_fwd_pool
   assign done_timeout = complete_take && ent_status[done_idx] == ST_TIMEOUT;
   assign done_link_down = complete_take && ent_status[done_idx] == ST_LINK_DOWN;
 
+  // Head entry read once, the admitted port copies it into its serializer
+  assign admit_req = '{
+          hop0: head_hop0,
+          hop1: ent_hop1[head_idx],
+          domain: ent_dom[head_idx],
+          tag: ent_tag[head_idx],
+          gen: ent_gen[head_idx],
+          op: ent_op[head_idx],
+          addr: ent_addr[head_idx],
+          data: ent_data[head_idx]
+      };
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign admit[p] = action_go && !head_orphan && action == ACT_FORWARD && 32'(head_port) == p;
     assign reply_last[p] = alloc.lookup_hit && lookup_last && 32'(alloc.lookup_port) == p;
-
-    assign ser_req[p] = '{
-            hop0: ent_hop0[ser_idx[p]],
-            hop1: ent_hop1[ser_idx[p]],
-            domain: ent_dom[ser_idx[p]],
-            tag: ent_tag[ser_idx[p]],
-            gen: ent_gen[ser_idx[p]],
-            op: ent_op[ser_idx[p]],
-            addr: ent_addr[ser_idx[p]],
-            data: ent_data[ser_idx[p]]
-        };
   end
 
 endmodule
