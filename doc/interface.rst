@@ -723,11 +723,20 @@ removed and reported late instead of blocking the queue.
 =================================
 
 Every frame and for every domain the hub reduces, over the enabled and
-unfenced member ports whose lane is ``UP`` and whose frame passed CRC, the almost-full bits and the
+unfenced member ports whose lane is ``UP``, the almost-full bits and the
 error bits (OR), the fill level (maximum over the ports naming that domain)
 and the number of ports reporting throttled. The upstream frame carries the
 reduced almost-full, error and throttled bits per domain and the maximum fill
 of one domain per frame, rotating over the hub's domains.
+
+Each port contributes the status fields of its last frame that passed CRC.
+A frame that fails CRC, or that the receive lane does not pass to the core
+(Section 5.4), leaves the port's contribution as it was, so that one lost
+frame neither hides an almost-full nor lets the domain controller turn
+throttle off. Repeated failures take the lane out of ``UP`` after
+``LOSS_BAD`` frames (Section 5.1), and a port whose lane is not ``UP``
+contributes nothing from that frame on. After a relock the port contributes
+nothing until its first frame that passes CRC.
 
 The local domain controller turns throttle on when a member port reports
 almost-full or the domain's maximum fill reaches the throttle threshold, and
