@@ -724,25 +724,49 @@ removed and reported late instead of blocking the queue.
 
 Every frame and for every domain the hub reduces, over the enabled and
 unfenced member ports whose lane is ``UP``, the almost-full bits and the
-error bits (OR), the fill level (maximum over the ports naming that domain)
-and the number of ports reporting throttled. The upstream frame carries the
-reduced almost-full, error and throttled bits per domain and the maximum fill
-of one domain per frame, rotating over the hub's domains.
+error bits (OR), the fill level (maximum) and the number of ports reporting
+throttled. The upstream frame carries the reduced almost-full, error and
+throttled bits per domain and the maximum fill of one domain per frame,
+rotating over the hub's domains. Almost-full, error and throttled are levels,
+so a sender keeps a bit set in every frame for as long as its condition
+lasts.
 
-Each port contributes the status fields of its last frame that passed CRC.
-A frame that fails CRC, or that the receive lane does not pass to the core
-(Section 5.4), leaves the port's contribution as it was, so that one lost
-frame neither hides an almost-full nor lets the domain controller turn
-throttle off. Repeated failures take the lane out of ``UP`` after
-``LOSS_BAD`` frames (Section 5.1), and a port whose lane is not ``UP``
-contributes nothing from that frame on. After a relock the port contributes
-nothing until its first frame that passes CRC.
+Each port holds the status fields of its last frame that the receive lane
+passed to the core with a good header and CRC. The hold is loaded from every
+such frame whatever the port's ``ENABLE``, ``FENCE`` and ``DMASK``, and the
+reduction reads it only while the port is enabled, unfenced and a member of
+the domain. The fill level is held per domain. A port with one domain in its
+``DMASK`` loads the fill of that domain from every frame, and a port with
+several domains loads the fill of the domain that the frame names, so every
+domain of a trunk port keeps its fill while the child hub rotates over them.
+The fill of a domain outside ``DMASK`` is zero.
+
+A frame that fails the header or CRC check, or that the receive lane does not
+pass to the core (Section 5.4), leaves the held fields as they were, so that
+a lost frame neither hides an almost-full nor lets the domain controller turn
+throttle off. This covers up to ``LOSS_BAD`` - 1 failed frames in a row. The
+held fields are cleared whenever the lane leaves ``UP``, for any of the
+reasons of Section 5.1. A failed frame that takes the lane out of ``UP`` is
+still held in the cycle of its frame end, and the port contributes nothing
+from the next cycle on. Back in ``UP``, whether after a relock or after
+``CHECK``, the port contributes nothing until its first frame passed to the
+core. With ``LOSS_BAD`` of 1 no failed frame is held.
+
+Note that a port which reports almost-full and then loses its lane drops out
+of the reduction, so its domain can be released by throttle-off while the
+lane relocks, although the port's transmit side still runs. The loss is
+reported by ``LANE_LOST`` and ``PORT_LOSTS`` so that software can act on it.
 
 The local domain controller turns throttle on when a member port reports
 almost-full or the domain's maximum fill reaches the throttle threshold, and
 off when no member reports almost-full and the fill is below the release
-threshold. It issues one FIFO clear when the fill reaches the clear threshold
-and then waits the hold-off before it can issue another.
+threshold. The clear threshold is tested in every frame as a level. The
+controller issues one FIFO clear when the fill is at or above it and no
+hold-off is running, and then starts the hold-off. A fill still at or above
+the threshold when the hold-off ends gives another clear. ``DOM_HOLDOFF``
+must therefore exceed the clear round trip of the domain's ports (hub to
+endpoint, the endpoint's reaction and back) plus ``LOSS_BAD`` frames, because
+a port can hold a fill from before the clear for ``LOSS_BAD`` - 1 frames.
 
 The two reaction figures are measured from the core cycle c in which the last
 word of the endpoint's frame is captured. The chain is as follows.
@@ -753,7 +777,9 @@ word of the endpoint's frame is captured. The chain is as follows.
    * - Cycle
      - Step
    * - c+1
-     - CRC check, domain mask and the OR over ports registered together
+     - CRC check, domain mask and the OR over ports registered together. The
+       OR takes the fields of the frame that passes in c and the held fields
+       of every other port, and the hold of the port loads at the same edge
    * - c+2
      - Upstream: word 0 of the frame carrying the almost-full bit has left
        (at c+1 or c+2). Local: domain controller and selector
