@@ -32,65 +32,110 @@ module nsk_agg
   assign sel = ftime.sel;
 
   // ===========================================================================
+  // Status held per port
+  // ===========================================================================
+
+  // A port keeps the status of its last good frame while its lane is up. The
+  // frame that passes CRC is taken in its own eof cycle, ahead of the held
+  // copy, so the reduction below is not a cycle later than the capture.
+  logic [  NUM_PORTS-1:0] port_good;
+  logic [NUM_DOMAINS-1:0] port_af   [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] port_err  [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] port_thr  [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] held_af_q [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] held_err_q[NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] held_thr_q[NUM_PORTS];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_good[p] = dn_rx.up[p] && dn_rx.eof[p] && dn_rx.crc_ok[p];
+      if (!dn_rx.up[p]) begin
+        port_af[p]  = '0;
+        port_err[p] = '0;
+        port_thr[p] = '0;
+      end else if (port_good[p]) begin
+        port_af[p]  = dn_rx.frame[p].almost_full[NUM_DOMAINS-1:0];
+        port_err[p] = dn_rx.frame[p].error[NUM_DOMAINS-1:0];
+        port_thr[p] = dn_rx.frame[p].throttled[NUM_DOMAINS-1:0];
+      end else begin
+        port_af[p]  = held_af_q[p];
+        port_err[p] = held_err_q[p];
+        port_thr[p] = held_thr_q[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        held_af_q[p]  <= '0;
+        held_err_q[p] <= '0;
+        held_thr_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        held_af_q[p]  <= port_af[p];
+        held_err_q[p] <= port_err[p];
+        held_thr_q[p] <= port_thr[p];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Almost-full and error, one register stage
   // ===========================================================================
 
-  logic [  NUM_PORTS-1:0] port_good;
   logic [NUM_DOMAINS-1:0] af_now;
   logic [NUM_DOMAINS-1:0] err_now;
   logic [NUM_DOMAINS-1:0] af_q;
-  logic [NUM_DOMAINS-1:0] af_prev_q;
   logic [NUM_DOMAINS-1:0] err_q;
-  logic [NUM_DOMAINS-1:0] err_prev_q;
 
   always_comb begin
     af_now  = '0;
     err_now = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_good[p] = dn_rx.up[p] && dn_rx.eof[p] && dn_rx.crc_ok[p];
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        if (port_good[p] && member.dmask[p][d]) begin
-          af_now[d]  = af_now[d] | dn_rx.frame[p].almost_full[d];
-          err_now[d] = err_now[d] | dn_rx.frame[p].error[d];
-        end
-      end
+      af_now  = af_now | (port_af[p] & member.dmask[p][NUM_DOMAINS-1:0]);
+      err_now = err_now | (port_err[p] & member.dmask[p][NUM_DOMAINS-1:0]);
     end
   end
 
-  // Ports end their frames on either cycle parity, so a frame of the hub is
-  // the OR of this cycle and the one before.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      af_q       <= '0;
-      af_prev_q  <= '0;
-      err_q      <= '0;
-      err_prev_q <= '0;
+      af_q  <= '0;
+      err_q <= '0;
     end else begin
-      af_q       <= af_now;
-      af_prev_q  <= af_q;
-      err_q      <= err_now;
-      err_prev_q <= err_q;
+      af_q  <= af_now;
+      err_q <= err_now;
     end
   end
 
-  assign agg.almost_full = af_q | af_prev_q;
-  assign agg.error       = err_q | err_prev_q;
+  assign agg.almost_full = af_q;
+  assign agg.error       = err_q;
 
   // ===========================================================================
   // Throttled count, two register stages
   // ===========================================================================
 
-  logic [COUNT_W-1:0] thr_now   [NUM_DOMAINS];
-  logic [COUNT_W-1:0] thr_q     [NUM_DOMAINS];
-  logic [COUNT_W-1:0] thr_prev_q[NUM_DOMAINS];
-  logic [COUNT_W-1:0] thr_sum_q [NUM_DOMAINS];
+  // Each half of the ports is counted in the first stage and the halves are
+  // added in the second
+  localparam int LOW_PORTS = NUM_PORTS / 2;
+
+  logic [COUNT_W-1:0] thr_low_now [NUM_DOMAINS];
+  logic [COUNT_W-1:0] thr_high_now[NUM_DOMAINS];
+  logic [COUNT_W-1:0] thr_low_q   [NUM_DOMAINS];
+  logic [COUNT_W-1:0] thr_high_q  [NUM_DOMAINS];
+  logic [COUNT_W-1:0] thr_sum_q   [NUM_DOMAINS];
 
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      thr_now[d] = '0;
+      thr_low_now[d]  = '0;
+      thr_high_now[d] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        thr_now[d] = thr_now[d]
-                   + COUNT_W'(port_good[p] && member.dmask[p][d] && dn_rx.frame[p].throttled[d]);
+        if (p < LOW_PORTS) begin
+          thr_low_now[d] = thr_low_now[d] + COUNT_W'(port_thr[p][d] && member.dmask[p][d]);
+        end else begin
+          thr_high_now[d] = thr_high_now[d] + COUNT_W'(port_thr[p][d] && member.dmask[p][d]);
+        end
       end
     end
   end
@@ -98,15 +143,15 @@ module nsk_agg
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        thr_q[d]      <= '0;
-        thr_prev_q[d] <= '0;
+        thr_low_q[d]  <= '0;
+        thr_high_q[d] <= '0;
         thr_sum_q[d]  <= '0;
       end
     end else begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        thr_q[d]      <= thr_now[d];
-        thr_prev_q[d] <= thr_q[d];
-        thr_sum_q[d]  <= thr_q[d] + thr_prev_q[d];
+        thr_low_q[d]  <= thr_low_now[d];
+        thr_high_q[d] <= thr_high_now[d];
+        thr_sum_q[d]  <= thr_low_q[d] + thr_high_q[d];
       end
     end
   end
@@ -117,15 +162,19 @@ module nsk_agg
 
   // The last fill each port reported for each domain is kept, because a
   // trunk port names one domain per frame in turn. A port with one domain
-  // counts for it whatever domain the frame names.
-  logic [          7:0] port_fill_q[  NUM_PORTS] [NUM_DOMAINS];
-  logic [          7:0] leaf       [NUM_DOMAINS] [  NUM_PORTS];
-  logic [          7:0] max_fill   [NUM_DOMAINS];
-  logic [NUM_PORTS-1:0] single;
+  // counts for it whatever domain the frame names. Loads follow the
+  // configured mask rather than the membership, so that a port coming back
+  // from a fence or a disable brings no fill from before it.
+  logic   [          7:0] port_fill_q[  NUM_PORTS] [NUM_DOMAINS];
+  logic   [          7:0] leaf       [NUM_DOMAINS] [  NUM_PORTS];
+  logic   [          7:0] max_fill   [NUM_DOMAINS];
+  dmask_t                 port_mask  [  NUM_PORTS];
+  logic   [NUM_PORTS-1:0] single;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      single[p] = (member.dmask[p] != '0) && ((member.dmask[p] & (member.dmask[p] - 1'b1)) == '0);
+      port_mask[p] = cfg.port[p].dmask & dmask_t'((1 << NUM_DOMAINS) - 1);
+      single[p]    = (port_mask[p] != '0) && ((port_mask[p] & (port_mask[p] - 1'b1)) == '0);
     end
   end
 
@@ -137,10 +186,9 @@ module nsk_agg
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int d = 0; d < NUM_DOMAINS; d++) begin
-          if (!dn_rx.up[p]) begin
+          if (!dn_rx.up[p] || !port_mask[p][d]) begin
             port_fill_q[p][d] <= '0;
-          end else if (port_good[p] && (single[p] ? member.dmask[p][d]
-                                                  : (dn_rx.frame[p].fill_dom == DOM_IDX_W'(d)))) begin
+          end else if (port_good[p] && (single[p] || (dn_rx.frame[p].fill_dom == DOM_IDX_W'(d)))) begin
             port_fill_q[p][d] <= dn_rx.frame[p].fill;
           end
         end
@@ -222,15 +270,15 @@ module nsk_agg
   // Upstream frame contents
   // ===========================================================================
 
-  logic                           tx_valid_q;
-  logic       [ LANE_COUNT_W-1:0] tx_count_q;
-  dmask_t                         tx_throttled_q;
-  logic       [              7:0] tx_fill_q;
-  logic       [    DOM_PTR_W-1:0] fill_ptr_q;
-  logic       [    DOM_PTR_W-1:0] tx_fill_dom_q;
-  up_shared_t                     tx_shared_q;
-  up_shared_t                     echo_reply;
-  dmask_t                         throttled_any;
+  logic                          tx_valid_q;
+  logic       [LANE_COUNT_W-1:0] tx_count_q;
+  dmask_t                        tx_throttled_q;
+  logic       [             7:0] tx_fill_q;
+  logic       [   DOM_PTR_W-1:0] fill_ptr_q;
+  logic       [   DOM_PTR_W-1:0] tx_fill_dom_q;
+  up_shared_t                    tx_shared_q;
+  up_shared_t                    echo_reply;
+  dmask_t                        throttled_any;
 
   // The turnaround runs from the launching rx_clk edge of the request to the
   // launch of the reply, ECHO_TURNAROUND core cycles after its capture.
@@ -251,7 +299,7 @@ module nsk_agg
 
   assign head_blocked  = (upreply.frame.kind == UP_KIND_REPLY_HEAD)
                       && echo_pad_q[PAD_FRAMES-2].valid;
-  assign reply_take    = upreply.valid && !echo_due.valid && !head_blocked;
+  assign reply_take = upreply.valid && !echo_due.valid && !head_blocked;
   assign upreply.taken = sel && reply_take;
 
   always_ff @(posedge clk_core) begin
