@@ -73,6 +73,7 @@ class nsk_ref_hub;
   longint     clear_ready[MAX_DOMAINS];
   longint     status_cycle[][$];
   ref_status_t status_value[][$];
+  longint     down_cycle[][$];
 
   // Predictions per port
   ref_expect_t expected[][$];
@@ -92,6 +93,7 @@ class nsk_ref_hub;
     last_cmd_frame   = new[num_ports];
     status_cycle     = new[num_ports];
     status_value     = new[num_ports];
+    down_cycle       = new[num_ports];
     expected         = new[num_ports];
     time_cycle       = new[num_ports];
     time_payload     = new[num_ports];
@@ -156,6 +158,7 @@ class nsk_ref_hub;
       eq_pending[p].valid = 1'b0;
       status_cycle[p].delete();
       status_value[p].delete();
+      down_cycle[p].delete();
     end
   endfunction
 
@@ -238,36 +241,51 @@ class nsk_ref_hub;
     end
   endfunction
 
-  // Endpoint status captured in cycle c (the cycle of word 1)
+  // Endpoint status captured in cycle c (the cycle of word 1). A frame that
+  // failed CRC changes nothing.
   function void status(int port, longint c, ref_status_t value);
+    if (!value.crc_ok) return;
     status_cycle[port].push_back(c);
     status_value[port].push_back(value);
   endfunction
 
-  // A port sends a frame every two cycles, so a latest frame older than
-  // that means the next one was lost and the port is left out.
+  // The port's lane is not UP from cycle c on
+  function void lane_down(int port, longint c);
+    down_cycle[port].push_back(c);
+  endfunction
+
+  // A port keeps the status of its last good frame while its lane is up, and
+  // has none from the cycle its lane leaves UP until its next good frame.
   function ref_status_t status_at(int port, longint cycle);
     ref_status_t result;
-    ref_status_t none;
-    none   = '{crc_ok: 1'b0, almost_full: '0, error: '0, throttled: '0, fill: 0, fill_domain: 0};
-    result = none;
+    longint      taken;
+    result = '{crc_ok: 1'b0, almost_full: '0, error: '0, throttled: '0, fill: 0, fill_domain: 0};
+    taken  = -1;
     foreach (status_cycle[port][i]) begin
       if (status_cycle[port][i] > cycle) break;
-      result = status_cycle[port][i] > cycle - longint'(FRAME_CYCLES) ? status_value[port][i] : none;
+      result = status_value[port][i];
+      taken  = status_cycle[port][i];
+    end
+    foreach (down_cycle[port][i]) begin
+      if (down_cycle[port][i] > cycle) break;
+      if (down_cycle[port][i] > taken) result.crc_ok = 1'b0;
     end
     return result;
   endfunction
 
+  // The latest status and down cycle older than 64 cycles are kept, since
+  // they still decide the port's contribution
   function void trim_status(longint cycle);
     for (int p = 0; p < num_ports; p++) begin
       while (status_cycle[p].size() > 1 && status_cycle[p][1] <= cycle - 64) begin
         void'(status_cycle[p].pop_front());
         void'(status_value[p].pop_front());
       end
+      while (down_cycle[p].size() > 1 && down_cycle[p][1] <= cycle - 64) void'(down_cycle[p].pop_front());
     end
   endfunction
 
-  // Almost-full and error per domain over members with a good frame
+  // Almost-full and error per domain over members with a status
   function logic [15:0] reduce_flags(longint cycle);
     logic [7:0]  almost_full;
     logic [7:0]  error;

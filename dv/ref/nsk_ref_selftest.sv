@@ -365,7 +365,48 @@ module nsk_ref_selftest;
     st.fill        = 230;
     hub.status(1, 303, st);
     expect_value("trunk port named domain", hub.max_fill(1, 303), 230);
-    expect_value("stale status left out", hub.max_fill(1, 306), 0);
+    expect_value("fill held without a newer frame", hub.max_fill(1, 306), 230);
+    hub.lane_down(1, 308);
+    expect_value("fill held until the lane leaves UP", hub.max_fill(1, 307), 230);
+    expect_value("port 1 left out once its lane is down", hub.max_fill(1, 308), 220);
+  endtask
+
+  // Lost and failed frames keep the port's almost-full, a lane that leaves
+  // UP drops it
+  task automatic case_hold();
+    ref_status_t st;
+    ref_cmds_t   cmds;
+    fresh();
+    st = '{crc_ok: 1'b1, almost_full: 8'h00, error: 8'h00, throttled: 8'h00, fill: 0, fill_domain: 1};
+    for (longint c = 195; c < 201; c += 2) hub.status(5, c, st);
+    st.almost_full = 8'hFF;
+    hub.status(5, 201, st);
+    st.crc_ok      = 1'b0;
+    st.almost_full = 8'h00;
+    hub.status(5, 203, st);
+    st.crc_ok      = 1'b1;
+    st.almost_full = 8'hFF;
+    hub.status(5, 207, st);
+    hub.status(5, 209, st);
+    hub.lane_down(5, 212);
+
+    expect_value("held over a failed frame", hub.upstream_almost_full(204), 8'h02);
+    expect_value("held over a lost frame", hub.upstream_almost_full(206), 8'h02);
+    cmds = idle_frame(206);
+    expect_value("throttle at c+5", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
+    for (longint base = 208; base <= 216; base += 2) begin
+      cmds = idle_frame(base);
+      expect_value($sformatf("no throttle-off at %0d", base), cmds[0].code, 0);
+    end
+    expect_value("held up to the lane leaving UP", hub.upstream_almost_full(212), 8'h02);
+    expect_value("dropped with the lane", hub.upstream_almost_full(214), 8'h00);
+    cmds = idle_frame(218);
+    expect_value("throttle-off after the lane left UP", cmds[0], c(CODE_THROTTLE_OFF, 8'h02));
+
+    st.almost_full = 8'h00;
+    hub.status(5, 221, st);
+    expect_value("first good frame after the relock", hub.upstream_almost_full(222), 8'h00);
+    expect_value("nothing before it", hub.upstream_almost_full(220), 8'h00);
   endtask
 
   // Slow-control matching
@@ -435,6 +476,7 @@ module nsk_ref_selftest;
     case_time_message();
     case_reaction();
     case_fill();
+    case_hold();
     case_sc();
     case_time();
     if (failures == 0) $display("PASS nsk_ref_selftest: %0d checks", checks);
