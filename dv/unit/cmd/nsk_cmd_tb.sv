@@ -248,6 +248,12 @@ module nsk_cmd_tb
   logic   [7:0] ep_fill   [NUM_PORTS];
   int           ep_af_at  [NUM_PORTS];  // one-frame almost-full at this eof
   dmask_t       ep_af_once[NUM_PORTS];
+  dmask_t       ep_err    [NUM_PORTS];
+  logic         ep_bad    [NUM_PORTS];  // frames fail CRC, fields random
+  int           ep_fdom   [NUM_PORTS];  // fill domain field, -1 for the first domain
+  logic         ep_rotate [NUM_PORTS];  // fill names the port's domains in turn
+  logic   [7:0] ep_dom_fill[NUM_PORTS][NUM_DOMAINS];
+  int           ep_next_dom[NUM_PORTS];
 
   always @(posedge clk_core) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -258,12 +264,22 @@ module nsk_cmd_tb
       f.almost_full = ep_af[p];
       f.throttled   = ep_thr[p];
       f.fill        = ep_fill[p];
-      f.fill_dom    = DOM_IDX_W'(first_domain(p));
+      f.error       = ep_err[p];
+      f.fill_dom    = DOM_IDX_W'(ep_fdom[p] < 0 ? first_domain(p) : ep_fdom[p]);
+      if (eof_next && ep_rotate[p]) begin
+        int dom;
+        dom = ep_next_dom[p];
+        for (int i = 0; i < NUM_DOMAINS && !port_dmask[p][dom]; i++) dom = (dom + 1) % NUM_DOMAINS;
+        f.fill_dom     = DOM_IDX_W'(dom);
+        f.fill         = ep_dom_fill[p][dom];
+        ep_next_dom[p] = (dom + 1) % NUM_DOMAINS;
+      end
       if (eof_next && ep_af_at[p] == cyc + 1) f.almost_full = f.almost_full | ep_af_once[p];
+      if (ep_bad[p]) f = up_frame_t'($bits(up_frame_t)'({$urandom, $urandom}));
       dn_rx.up[p]     <= ep_up[p];
       dn_rx.eof[p]    <= eof_next;
       dn_rx.sof[p]    <= ep_up[p] && rst_core_n && !eof_next;
-      dn_rx.crc_ok[p] <= eof_next;
+      dn_rx.crc_ok[p] <= eof_next && !ep_bad[p];
       dn_rx.frame[p]  <= f;
     end
   end
@@ -536,6 +552,12 @@ module nsk_cmd_tb
       ep_fill[p]          = '0;
       ep_af_at[p]         = -1;
       ep_af_once[p]       = '0;
+      ep_err[p]           = '0;
+      ep_bad[p]           = 1'b0;
+      ep_fdom[p]          = -1;
+      ep_rotate[p]        = 1'b0;
+      ep_next_dom[p]      = 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) ep_dom_fill[p][d] = '0;
       sc_seq[p]           = 0;
       dn_rx.crc_err[p]    = 1'b0;
       dn_rx.hdr_err[p]    = 1'b0;
@@ -662,6 +684,7 @@ module nsk_cmd_tb
       "echo_reply":        t_echo_reply();
       "autofence":         t_autofence();
       "aggregate":         t_aggregate();
+      "agg_hold":          t_agg_hold();
       "drop_window":       t_drop_window();
       "reset_traffic":     t_reset_traffic();
       default:             fail("unknown test");

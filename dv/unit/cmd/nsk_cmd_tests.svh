@@ -647,6 +647,154 @@ task automatic t_aggregate();
 endtask
 
 // ===========================================================================
+// Held status over failed frames, lane exits and fences
+// ===========================================================================
+
+// Expected reduction of one domain from the bench's own view of the ports.
+// A port counts with its last good fields while up, which the caller keeps
+// in the ep_ arrays by changing them only while frames are good.
+function automatic int thr_count(input int d, input logic [NUM_PORTS-1:0] counted);
+  int n;
+  n = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (counted[p] && port_mask(p) [d] && ep_thr[p][d]) n++;
+  return n;
+endfunction
+
+task automatic check_domain(input int d, input logic af, input logic err, input int thr,
+                            input logic [7:0] fill, input string what);
+  if (agg.almost_full[d] != af) fail($sformatf("%s: almost-full %0d, want %0d", what, agg.almost_full[d], af));
+  if (agg.error[d] != err) fail($sformatf("%s: error %0d, want %0d", what, agg.error[d], err));
+  if (int'(stat.agg_throttled[d]) != thr)
+    fail($sformatf("%s: throttled %0d, want %0d", what, stat.agg_throttled[d], thr));
+  if (agg.max_fill[d] != fill) fail($sformatf("%s: max fill %0d, want %0d", what, agg.max_fill[d], fill));
+endtask
+
+function automatic int count_code_for(input code_t code, input int d, input int from);
+  int n;
+  n = 0;
+  foreach (slot_log[c]) begin
+    if (c < from) continue;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < NUM_POSITIONS; i++) begin
+        if (pos_of(slot_log[c], p, i).code == code && pos_of(slot_log[c], p, i).mask[d]) n++;
+      end
+    end
+  end
+  return n;
+endfunction
+
+task automatic t_agg_hold();
+  int                   p;
+  int                   d;
+  int                   trunk;
+  int                   start;
+  int                   down_at;
+  logic [NUM_PORTS-1:0] all_up;
+  logic [NUM_PORTS-1:0] without;
+
+  strict_hub  = 1'b0;
+  check_order = 1'b1;
+  hub_codes   = {CODE_THROTTLE_OFF};
+  start_upstream();
+  p       = 0;
+  d       = first_domain(p);
+  all_up  = '1;
+  without = '1;
+  without[p] = 1'b0;
+  for (int q = 0; q < NUM_PORTS; q++) ep_thr[q] = (q % 3 == 1) ? port_dmask[q] : '0;
+
+  // Almost-full, error, throttled and fill on port 0, the only almost-full
+  // member of its domain
+  ep_af[p]   = port_dmask[p];
+  ep_err[p]  = port_dmask[p];
+  ep_thr[p]  = port_dmask[p];
+  ep_fill[p] = 8'd150;
+  tick(20);
+  if (!stat.dom_throttling[d]) fail("throttle not on after almost-full");
+  check_domain(d, 1'b1, 1'b1, thr_count(d, all_up), 8'd150, "before the failed frames");
+
+  // Three failed frames in a row with random fields change nothing
+  start = cyc;
+  @(negedge clk_core);
+  ep_bad[p] = 1'b1;
+  repeat (6) begin
+    @(negedge clk_core);
+    check_domain(d, 1'b1, 1'b1, thr_count(d, all_up), 8'd150, "failed frames");
+    if (!stat.dom_throttling[d]) fail("throttle released by a failed frame");
+  end
+  ep_bad[p] = 1'b0;
+  repeat (12) begin
+    @(negedge clk_core);
+    check_domain(d, 1'b1, 1'b1, thr_count(d, all_up), 8'd150, "after the failed frames");
+  end
+  if (count_code_for(CODE_THROTTLE_OFF, d, start) != 0) fail("throttle-off issued for a failed frame");
+
+  // The lane leaves UP: the port drops out at once and the domain is released
+  @(negedge clk_core);
+  ep_up[p] = 1'b0;
+  @(posedge clk_core);
+  down_at = cyc;
+  @(negedge clk_core);
+  if (dn_rx.up[p]) fail("lane still up in the bench");
+  @(negedge clk_core);
+  if (agg.almost_full[d] || agg.error[d]) fail("almost-full or error kept one cycle after the lane left UP");
+  tick(8);
+  @(negedge clk_core);
+  check_domain(d, 1'b0, 1'b0, thr_count(d, without), 8'd0, "lane down");
+  tick(20);
+  if (count_code_for(CODE_THROTTLE_OFF, d, down_at) == 0) fail("no throttle-off after the lane left UP");
+
+  // Back in UP with failed frames first: nothing until the first good frame
+  @(negedge clk_core);
+  ep_bad[p] = 1'b1;
+  ep_up[p]  = 1'b1;
+  repeat (8) begin
+    @(negedge clk_core);
+    check_domain(d, 1'b0, 1'b0, thr_count(d, without), 8'd0, "up again before a good frame");
+  end
+  ep_bad[p] = 1'b0;
+  tick(8);
+  @(negedge clk_core);
+  check_domain(d, 1'b1, 1'b1, thr_count(d, all_up), 8'd150, "first good frame after the lane came back");
+
+  // A disabled port keeps loading, so it brings no fill from before it. The
+  // fill domain field names another domain, which a one-domain port ignores.
+  ep_af[p]   = '0;
+  ep_err[p]  = '0;
+  ep_fill[p] = 8'd250;
+  ep_fdom[p] = (d + 1) % NUM_DOMAINS;
+  tick(10);
+  port_on[p] = 1'b0;
+  apply_cfg();
+  tick(4);
+  ep_fill[p] = 8'd30;
+  tick(10);
+  @(negedge clk_core);
+  ep_bad[p] = 1'b1;
+  port_on[p] = 1'b1;
+  apply_cfg();
+  tick(10);
+  @(negedge clk_core);
+  check_domain(d, 1'b0, 1'b0, thr_count(d, all_up), 8'd30, "enabled again while its frames fail");
+  ep_bad[p]  = 1'b0;
+  ep_fdom[p] = -1;
+
+  // A trunk port keeps the fill of every domain while it names them in turn
+  trunk                    = NUM_PORTS - 3;
+  ep_rotate[trunk]         = 1'b1;
+  ep_dom_fill[trunk][0]    = 8'd200;
+  ep_dom_fill[trunk][1]    = 8'd20;
+  for (int q = 0; q < NUM_PORTS; q++) if (q != trunk) ep_fill[q] = 8'd10;
+  tick(20);
+  repeat (16) begin
+    @(negedge clk_core);
+    if (agg.max_fill[0] != 8'd200) fail($sformatf("domain 0 fill %0d with the trunk naming another domain",
+                                                  agg.max_fill[0]));
+    if (agg.max_fill[1] != 8'd20) fail($sformatf("domain 1 fill %0d, want 20", agg.max_fill[1]));
+  end
+endtask
+
+// ===========================================================================
 // Drop window keeps slow control and echo off a port
 // ===========================================================================
 
