@@ -25,6 +25,7 @@
 `include "nsk_top_lane_drift.svh"
 `include "nsk_top_eq_corners.svh"
 `include "nsk_top_reset_first.svh"
+`include "nsk_top_agg_hold.svh"
 
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
@@ -116,6 +117,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_reset_first": begin
       nsk_top_reset_first test = new(env);
+      return test;
+    end
+    "top_agg_hold": begin
+      nsk_top_agg_hold test = new(env);
       return test;
     end
 `ifdef NSK_UPSET_HOOK
