@@ -362,8 +362,11 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
      - A lost or failed frame drops the port from one frame of aggregation,
        so an almost-full in it reaches the domain late or throttle toggles
      - High
-     - Open
-     - none yet
+     - A port contributes the status of its last frame passed with a good
+       header and CRC, and the fill of each of its domains, until its lane
+       leaves ``UP`` (Section 8). ``LOSS_BAD`` failed frames in a row still
+       drop the port and can release its domain, which Section 8 states
+     - ``top_agg_hold``, ``cmd_unit`` ``agg_hold``
    * - W9
      - A fine code that crosses the wrap needs a parity change, which stays
        disruptive
