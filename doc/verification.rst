@@ -394,6 +394,15 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        takes the freed positions). Last, ``POS_LIMIT`` 2 with a throttle-off
        of domain 0 and a FIFO clear of domain 1 pending together, in half
        the rounds with upstream holding position 0
+   * - ``top_agg_hold``
+     - Section 8
+     - An endpoint of domain 0 reports almost-full, then single frames of
+       its port are corrupted, then a run of ``LOSS_BAD`` - 1. The port must
+       keep its status, the upstream almost-full bit must stay set and no
+       throttle-off may leave. Then a run of ``LOSS_BAD`` corrupted frames
+       takes the lane out of ``UP``, and the port must drop out of the
+       reduction. Upstream bits and commands at the ports are checked
+       against the model
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
