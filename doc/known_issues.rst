@@ -195,6 +195,21 @@ The limitations below are known in the design as it stands.
        unvoted assembly count looks like a reload and cancels the pending
        update, which is reported. ``EQ_CANCEL`` does not tell a refused
        request from a cancelled pending update.
+   * - Status of a lost port
+     - A port whose lane leaves ``UP``, for example after ``LOSS_BAD``
+       failed frames in a row, drops out of status aggregation, so its
+       domain can be released by throttle-off while the lane relocks
+       (interface Section 8). ``DOM_HOLDOFF`` must exceed the clear round
+       trip plus ``LOSS_BAD`` frames, which the hub does not check, and a
+       shorter hold-off can give a second FIFO clear on a held fill. The
+       register map allows ``LOSS_BAD`` of 0 and 1, with which no failed
+       frame is held and no fine-code move is followed. No register shows
+       that a port contributes held status.
+   * - Reply ahead of its request
+     - A reply that frees a request's pool entry before the last frame of
+       the request has been sent leaves the serializer sending the request
+       it admitted, not the entry's new content. Only a far end that
+       answers a request it has not fully received can cause this.
    * - Upset reporting
      - Upsets of the receive-domain search are not reported while the
        receive domain resets or in the first two core cycles after it
@@ -267,6 +282,12 @@ The gaps in the verification are listed below.
        testbench endpoint loads its frame count from every time message,
        not only after a time sync. ``top_fc_rules`` applies the rule itself
        from the endpoint logs.
+   * - Lost lanes in the reference model
+     - The top-level bench tells the model that a lane left ``UP`` only in
+       ``top_agg_hold``. Elsewhere the model keeps a lost port's last status
+       until its next frame, which is harmless while such ports report no
+       status. The new aggregation assertions mirror the design's structure
+       and do not compute the expected value on their own.
    * - Fast-control rules not tested
      - No test sends an upstream mask that names only domains the build
        lacks, or a local command whose code equals that of an upstream
