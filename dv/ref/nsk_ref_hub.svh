@@ -47,6 +47,11 @@ class nsk_ref_hub;
   longint         last_cmd_frame[];
   int             eq_applied;
   int             eq_cancelled;
+  int             eq_refused;
+
+  // Selector cycles and numbers of the latest frames
+  longint         decided_sel[$];
+  longint         decided_frame[$];
 
   // Timed-command queue
   longint     timed_fire[$];
@@ -157,6 +162,9 @@ class nsk_ref_hub;
     hub_pairs        = 0;
     eq_applied       = 0;
     eq_cancelled     = 0;
+    eq_refused       = 0;
+    decided_sel.delete();
+    decided_frame.delete();
     for (int d = 0; d < MAX_DOMAINS; d++) begin
       local_queue[d].delete();
       local_loose[d].delete();
@@ -211,8 +219,32 @@ class nsk_ref_hub;
     return 1'b1;
   endfunction
 
-  // A later request replaces a pending one
-  function void schedule_eq(int port, longint at_frame, ref_eq_t setting);
+  // The frame being assembled in a cycle is the one the selector decides
+  // in it or, between two decisions, the next one.
+  function longint assembled_frame(longint cycle);
+    int last;
+    foreach (decided_sel[i]) if (decided_sel[i] >= cycle) return decided_frame[i];
+    last = decided_sel.size() - 1;
+    if (last < 0) return count + 1;
+    return decided_frame[last] + (cycle - decided_sel[last] + 1) / longint'(FRAME_CYCLES);
+  endfunction
+
+  // A later request replaces a pending one. A request out of range, or a
+  // lower fine code without room for its quiet frames, is cancelled and
+  // leaves the pending update in place. Without a request cycle the
+  // request is taken as made after the latest decision.
+  function void schedule_eq(int port, longint at_frame, ref_eq_t setting, longint request_cycle = -1);
+    longint lead;
+    int     drop;
+    lead = at_frame - (request_cycle < 0 ? assembled_frame(decided_sel.size() > 0 ? decided_sel[$] + 1 : 0)
+                                          : assembled_frame(request_cycle));
+    drop = eq[port].depth > setting.depth ? eq[port].depth - setting.depth : 0;
+    if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD) ||
+        (setting.fine < eq[port].fine && lead < longint'(drop) + longint'(EQ_QUIET) + 1)) begin
+      eq_cancelled++;
+      eq_refused++;
+      return;
+    end
     eq_pending[port] = '{valid: 1'b1, at_frame: at_frame, setting: setting};
   endfunction
 
@@ -436,6 +468,14 @@ class nsk_ref_hub;
 
       // Time sync is forwarded only. The hub loads after a register sync.
       for (int i = 0; i < NUM_POSITIONS; i++) if (cmds[i].code == CODE_TIME_SYNC) up_time_syncs++;
+    end
+
+    // Frame numbers by selector cycle, for update requests
+    decided_sel.push_back(sel);
+    decided_frame.push_back(count_valid ? count : seq);
+    if (decided_sel.size() > 8) begin
+      void'(decided_sel.pop_front());
+      void'(decided_frame.pop_front());
     end
 
     // Scheduled equalization updates

@@ -23,6 +23,11 @@ package nsk_ref_pkg;
   localparam int FINE_STEPS     = 256;
   localparam int TIME_LOW_BITS  = 11;
 
+  // Scheduled update leads in frames
+  localparam int EQ_MIN_LEAD    = 64;
+  localparam int EQ_MAX_LEAD    = 32768;
+  localparam int EQ_QUIET       = 32;
+
   // Command codes
   localparam logic [7:0] CODE_NONE         = 8'h00;
   localparam logic [7:0] CODE_THROTTLE_ON  = 8'h01;

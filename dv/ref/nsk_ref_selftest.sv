@@ -313,11 +313,12 @@ module nsk_ref_selftest;
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
-    hub.schedule_eq(3, 48'h803, '{depth: 1, parity: 0, fine: 9});
-    void'(run_frame(118, 1'b1, up_frame(102, c(8'h61, 8'h08), c(0, 0), c(0, 0))));
-    void'(idle_frame(120));
-    void'(idle_frame(122));
+    hub.schedule_eq(3, 48'h846, '{depth: 1, parity: 0, fine: 9});
+    for (longint b = 118; b <= 248; b += 2) void'(idle_frame(b));
+    void'(run_frame(250, 1'b1, up_frame(234, c(8'h61, 8'h08), c(0, 0), c(0, 0))));
+    for (longint b = 252; b <= 258; b += 2) void'(idle_frame(b));
     expect_value("cancelled", hub.eq_cancelled, 1);
+    expect_value("cancelled at its frame", hub.eq_refused, 0);
     expect_value("kept depth", hub.eq[3].depth, 4);
 
     // Same update without the command applies
@@ -325,12 +326,45 @@ module nsk_ref_selftest;
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
-    hub.schedule_eq(3, 48'h803, '{depth: 1, parity: 0, fine: 9});
-    for (longint b = 118; b <= 122; b += 2) void'(idle_frame(b));
+    hub.schedule_eq(3, 48'h846, '{depth: 1, parity: 0, fine: 9});
+    for (longint b = 118; b <= 256; b += 2) void'(idle_frame(b));
     expect_value("applied", hub.eq_applied, 1);
-    void'(run_frame(124, 1'b1, up_frame(108, c(8'h62, 8'h08), c(0, 0), c(0, 0))));
-    expect_value("new exit", hub.expected[3][0].earliest, 124 + 2);
+    void'(run_frame(258, 1'b1, up_frame(242, c(8'h62, 8'h08), c(0, 0), c(0, 0))));
+    expect_value("new exit", hub.expected[3][0].earliest, 258 + 2);
     expect_value("new fine", hub.expected[3][0].fine, 9);
+
+    // Frame being assembled: decided in the cycle, else the next one
+    fresh();
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
+    expect_value("assembled at its decision", hub.assembled_frame(113), 48'h800);
+    expect_value("assembled after a decision", hub.assembled_frame(114), 48'h801);
+    expect_value("assembled before the next", hub.assembled_frame(115), 48'h801);
+    expect_value("assembled two later", hub.assembled_frame(117), 48'h802);
+
+    // Leads of 63 and 32,768 frames are refused, 64 and 32,767 taken
+    hub.schedule_eq(3, 48'h800 + 63, '{depth: 2, parity: 0, fine: 20}, 113);
+    expect_value("lead 63 refused", hub.eq_refused, 1);
+    expect_value("lead 63 leaves nothing pending", hub.eq_pending[3].valid, 0);
+    hub.schedule_eq(3, 48'h800 + 32768, '{depth: 2, parity: 0, fine: 20}, 113);
+    expect_value("lead 32768 refused", hub.eq_refused, 2);
+    hub.schedule_eq(3, 48'h800 + 32767, '{depth: 2, parity: 0, fine: 20}, 113);
+    expect_value("lead 32767 taken", hub.eq_pending[3].at_frame, 48'h800 + 32767);
+    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 113);
+    expect_value("lead 64 taken", hub.eq_pending[3].at_frame, 48'h800 + 64);
+    hub.schedule_eq(3, 48'h801 + 63, '{depth: 3, parity: 0, fine: 20}, 114);
+    expect_value("refused request keeps the pending one", hub.eq_pending[3].at_frame, 48'h800 + 64);
+    expect_value("lead 63 between decisions refused", hub.eq_refused, 3);
+
+    // Lower fine code needs k + 33 frames, k the drop
+    hub.force_eq(4, '{depth: 50, parity: 0, fine: 100});
+    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 50}, 113);
+    expect_value("fine down at k + 32 refused", hub.eq_refused, 4);
+    hub.schedule_eq(4, 48'h800 + 73, '{depth: 10, parity: 0, fine: 50}, 113);
+    expect_value("fine down at k + 33 taken", hub.eq_pending[4].at_frame, 48'h800 + 73);
+    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 100}, 113);
+    expect_value("same fine code at k + 32 taken", hub.eq_pending[4].at_frame, 48'h800 + 72);
+    expect_value("refusals counted as cancels", hub.eq_cancelled, 4);
   endtask
 
   // Time messages expected on free shared slots only
