@@ -90,6 +90,9 @@ class nsk_tb_endpoint;
   realtime        time_arrivals[$];
   longint         local_count;
   bit             local_count_valid;
+  bit             sync_armed;
+  longint         time_loads;
+  longint         time_mismatches;
 
   // Buffer under the burst profile, per domain
   real            fill[8];
@@ -159,6 +162,9 @@ class nsk_tb_endpoint;
     realigns         = 0;
     local_count      = 0;
     local_count_valid = 0;
+    sync_armed       = 0;
+    time_loads       = 0;
+    time_mismatches  = 0;
     tx_word1         = 0;
     tx_frames        = 0;
     force_almost_full = '0;
@@ -234,6 +240,7 @@ class nsk_tb_endpoint;
         end else begin
           crc_errors++;
           bad_frames++;
+          local_count++;
           if (bad_frames >= 4) begin
             aligned = 0;
             realigns++;
@@ -292,8 +299,16 @@ class nsk_tb_endpoint;
       DN_TIME: begin
         time_messages.push_back(longint'(fields.payload) << 11);
         time_arrivals.push_back(t_word0);
-        local_count       = longint'(fields.payload) << 11;
-        local_count_valid = 1;
+
+        // Loaded only after a time sync, otherwise compared
+        if (sync_armed) begin
+          local_count       = longint'(fields.payload) << 11;
+          local_count_valid = 1;
+          sync_armed        = 0;
+          time_loads++;
+        end else if (local_count_valid && local_count != longint'(fields.payload) << 11) begin
+          time_mismatches++;
+        end
       end
       DN_ECHO_REQ: begin
         if (mode != EP_SILENT) begin
@@ -374,6 +389,7 @@ class nsk_tb_endpoint;
     case (command.code)
       CMD_THROTTLE_ON:  throttled |= command.mask & dmask;
       CMD_THROTTLE_OFF: throttled &= ~(command.mask & dmask);
+      CMD_TIME_SYNC:    sync_armed = 1;
       CMD_FIFO_CLEAR: begin
         for (int d = 0; d < 8; d++) if (command.mask[d] && dmask[d]) fill[d] = 0.0;
         clears++;
