@@ -79,6 +79,20 @@ of the specification each one comes from.
        A decrease with a command in the drop window, or a skipped frame A,
        cancels the update
      - 9.1, 9.2
+   * - Update request
+     - Cancelled, with the pending update kept, when frame A is fewer than
+       64 or 32,768 or more frames ahead of the frame being assembled, or
+       when its fine code is lower than the one in force and A is fewer
+       than k + 33 frames ahead (k the drop in depth, or 0). The frame
+       being assembled is the one the selector decides in the request
+       cycle, else the next one. The model takes the cycle in which the
+       ``EQ_SETTING`` write executes (the second access cycle) as the
+       request cycle. The cycle after it would give a frame one later when
+       the selector decides in the execution cycle, so the tests near the
+       limits avoid that phase. A request through ``eq_update`` of the test
+       base carries no cycle and is taken as made just after the latest
+       decision
+     - 9.2
    * - Time message
      - In every frame with count bits [10:0] zero whose positions 1 and 2
        are empty at the port, from the frame that loads the counter on
@@ -352,13 +366,19 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        credits return, and ``POOL_FREE`` must read its reset value after
    * - ``top_lane_states``
      - Interface Section 5.1
-     - On port 2, SerDes lock losses during ``PHASE`` and ``CHECK``, bit
-       errors in 6 and then in 64 frames in a row and a capture reselect
-       during ``CHECK``, with ``LOCK_GOOD`` at 255 so that ``CHECK`` lasts
-       255 frames. The lane must come back up, and ``PORT_RELOCKS`` and
-       ``PORT_LOSTS`` must count. Then 8 bad frames while ``UP`` with
-       ``LOSS_BAD`` at 4, after which the lane must leave ``UP``, lock again
-       and count one more loss in ``PORT_LOSTS``
+     - On port 2, with ``LOCK_GOOD`` at 255 so that ``CHECK`` lasts 255
+       frames and ``LOSS_BAD`` at 4, SerDes lock losses during ``PHASE``
+       and ``CHECK``. Then one frame with bit errors 150 frames into
+       ``CHECK``, after which the lane must not be read in ``ALIGN`` or
+       ``PHASE`` and must not be read ``UP`` until 255 frames (less 4
+       frames of slack) after the errors were sent. Then bit errors in 6
+       and then in 64 frames in a row during ``CHECK``. Any choice of word 0
+       meets at least 4 failed frames in such a run, so the lane must be
+       read in ``ALIGN`` or ``PHASE`` before it is read ``UP``. A capture
+       reselect during ``CHECK`` follows. The lane must come back up, and
+       ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count. Then 8 bad frames
+       while ``UP``, after which the lane must leave ``UP``, lock again and
+       count one more loss in ``PORT_LOSTS``
    * - ``top_lane_drift``
      - Interface Section 5.2
      - The words of port 3 are delayed in 100 ps steps to 600 ps short of
@@ -372,8 +392,18 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        then on port 1 an increase, a fine-only update and a decrease, each
        replaced by a second push 10 frames later. Then on port 2 an
        increase, a fine-only update and a parity change, each for a frame 10
-       frames past, which must raise ``EQ_CANCEL``. ``PORT_EQ`` must match
-       the model after each
+       frames past, which must raise ``EQ_CANCEL``. Then on port 3 increases
+       requested 60, 68, 63 and 64 frames ahead, and decreases with a lower
+       fine code and a drop of 40 frames (depth 50 to 10, fine code 100 to
+       50) requested 70, 72, 76 and 73 frames ahead, each of the last two
+       after an increase back to depth 50. The ``EQ_SETTING`` write of
+       these is placed so that it executes in the cycle before a selector
+       decision, so the frame being assembled is the same whether the
+       request is taken in that cycle or in the next. ``EQ_CANCEL`` must be
+       raised exactly when the model cancels (at 60, 63, 70 and 72 frames),
+       and ``PORT_EQ`` must match the model 84 frames after frame A. The
+       leads 60, 68, 70 and 76 hold under either reading of the request
+       cycle and any other one-frame offset
    * - ``top_fc_rules``
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a

@@ -1,10 +1,12 @@
 // =============================================================================
-// nsk_top_eq_corners.svh : parity, fine-only, replaced and late updates
+// nsk_top_eq_corners.svh : parity, fine-only, replaced, late and near updates
 // =============================================================================
 
 class nsk_top_eq_corners extends nsk_top_base;
 
   localparam int PASSED_FRAMES = 10;
+  localparam int NEAR_PORT     = 3;
+  localparam int PLAN_CYCLES   = 40;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_eq_corners");
@@ -32,6 +34,60 @@ class nsk_top_eq_corners extends nsk_top_base;
     read_irq(irq_status);
     void'(check(irq_status[TOP_IRQ_EQ_CANCEL], $sformatf("EQ_CANCEL after %s for a passed frame", what)));
     applied(port, bench.hub.count - 20, what);
+  endtask
+
+  // Update pushed in a chosen cycle. The write executes in the cycle
+  // before the selector decides, so both readings of the request cycle
+  // (execution or the first cycle after it) give the same frame being
+  // assembled.
+  task near_update(int port, int lead, int depth, int parity, int fine, string what);
+    logic [31:0] irq_status;
+    logic [31:0] unused;
+    bit          slave_error;
+    bit          timed_out;
+    longint      request;
+    longint      next_sel;
+    longint      assembled;
+    longint      at_frame;
+    int          cancelled;
+    nsk_ref_pkg::ref_eq_t setting;
+
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+    write_reg(TOP_EQ_PORT, 32'(port));
+
+    // Request cycle one before a decision
+    next_sel = bench.next_base - longint'(nsk_ref_pkg::SEL_TO_WORD0);
+    request  = core_cycle + PLAN_CYCLES;
+    if ((request + 1 - next_sel) % 2 != 0) request++;
+    assembled = bench.hub.assembled_frame(request);
+    at_frame  = assembled + longint'(lead);
+    write_reg(TOP_EQ_FRAME_LO, at_frame[31:0]);
+    write_reg(TOP_EQ_FRAME_HI, {16'h0, at_frame[47:32]});
+
+    // Setup phase at the falling edge two cycles before execution
+    do @(negedge env.bus.clk_core); while (core_cycle < request - 2);
+    cancelled = bench.hub.eq_cancelled;
+    setting   = '{depth: depth, parity: parity, fine: fine};
+    env.apb.transfer(1, TOP_EQ_SETTING, {1'b1, 7'b0, 8'(fine), 7'b0, 1'(parity), 2'b0, 6'(depth)}, 4'hF,
+                     unused, slave_error, timed_out, 1);
+    void'(check(!slave_error && !timed_out && env.apb.sample_cycle == request,
+                $sformatf("EQ_SETTING for %s executed in cycle %0d, planned %0d", what, env.apb.sample_cycle,
+                          request)));
+    bench.hub.schedule_eq(port, at_frame, setting, request);
+    void'(check(bench.hub.assembled_frame(request) == assembled,
+                $sformatf("frame being assembled at %s is %0h, planned %0h", what,
+                          bench.hub.assembled_frame(request), assembled)));
+
+    // Cancel flag and setting against the model
+    wait_frame(at_frame + 20);
+    read_irq(irq_status);
+    void'(check(irq_status[TOP_IRQ_EQ_CANCEL] == (bench.hub.eq_cancelled != cancelled),
+                $sformatf("EQ_CANCEL %0d after %s %0d frames ahead, model cancels %0d", irq_status[TOP_IRQ_EQ_CANCEL],
+                          what, lead, bench.hub.eq_cancelled - cancelled)));
+
+    // An increase shows in PORT_EQ only once frame A has left the buffer
+    wait_frame(at_frame + nsk_ref_pkg::EQ_MIN_LEAD + 20);
+    applied(port, at_frame, what);
   endtask
 
   virtual task run();
@@ -73,6 +129,20 @@ class nsk_top_eq_corners extends nsk_top_base;
     passed_frame(2, 2, 0, 0, "an increase");
     passed_frame(2, 0, 0, 50, "a fine-only update");
     passed_frame(2, 0, 1, 0, "a parity change");
+
+    // Increases around the least lead, a frame from it last
+    near_update(NEAR_PORT, 60, 2, 0, 20, "an increase");
+    near_update(NEAR_PORT, 68, 2, 0, 20, "an increase");
+    near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD - 1, 3, 0, 21, "an increase");
+    near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD, 3, 0, 21, "an increase");
+
+    // Lower fine code with a drop of 40 frames, k + 30 to k + 36 ahead
+    near_update(NEAR_PORT, 100, 50, 0, 100, "a deep increase");
+    near_update(NEAR_PORT, 40 + 30, 10, 0, 50, "a fine-down decrease");
+    near_update(NEAR_PORT, 40 + nsk_ref_pkg::EQ_QUIET, 10, 0, 50, "a fine-down decrease");
+    near_update(NEAR_PORT, 40 + 36, 10, 0, 50, "a fine-down decrease");
+    near_update(NEAR_PORT, 100, 50, 0, 100, "a deep increase");
+    near_update(NEAR_PORT, 40 + nsk_ref_pkg::EQ_QUIET + 1, 10, 0, 50, "a fine-down decrease");
 
     finish_checks();
   endtask

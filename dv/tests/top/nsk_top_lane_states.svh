@@ -8,12 +8,15 @@ class nsk_top_lane_states extends nsk_top_base;
   localparam int          PORT_CMD      = 'h08;
   localparam int          PORT_RELOCKS  = 'h28;
   localparam int          PORT_LOSTS    = 'h2C;
+  localparam int          STATE_ALIGN   = 1;
   localparam int          STATE_PHASE   = 2;
   localparam int          LOCK_TIMEOUT  = 60000;
   localparam int          SLOW_LOCK     = 255;
   localparam int          LONG_BAD_RUN  = 64;
   localparam int          LOSS_BAD      = 4;
   localparam int          LOSS_TIMEOUT  = 4000;
+  localparam int          INTO_CHECK    = 300;
+  localparam int          STATUS_SLACK  = 8;
 
   int port;
 
@@ -46,6 +49,39 @@ class nsk_top_lane_states extends nsk_top_base;
     serdes[port].restore_lock();
   endtask
 
+  // Polls the lane until it is UP, or until it is seen in ALIGN or PHASE
+  // when stop_on_realign is set
+  task watch(bit stop_on_realign, output bit realigned, output longint up_at);
+    int     state;
+    longint start;
+    start     = core_cycle;
+    realigned = 0;
+    up_at     = -1;
+    while (core_cycle - start < LOCK_TIMEOUT) begin
+      lane_state(state);
+      if (state == STATE_ALIGN || state == STATE_PHASE) realigned = 1;
+      if (state == LANE_UP_STATE) begin
+        up_at = core_cycle;
+        break;
+      end
+      if (realigned && stop_on_realign) break;
+    end
+  endtask
+
+  // A run of bad words in CHECK gives LOSS_BAD or more failed frames at
+  // either choice of word 0, so the lane must go back to ALIGN.
+  task bad_run_in_check(int frames, string what);
+    bit     realigned;
+    longint up_at;
+    rx_fiber[port].inject(2 * frames);
+    watch(1, realigned, up_at);
+    void'(check(realigned, $sformatf("port %0d back to ALIGN after %s in CHECK (LOSS_BAD %0d)", port, what,
+                                     LOSS_BAD)));
+
+    // Back to CHECK for the next step
+    if (up_at >= 0) lock_loss(30);
+  endtask
+
   task lane_counter(int offset, output int value);
     logic [31:0] data;
     read_reg(port_addr(port, offset), data);
@@ -59,6 +95,8 @@ class nsk_top_lane_states extends nsk_top_base;
     int     losts_after;
     int     state;
     longint start;
+    bit     realigned;
+    longint up_at;
     bring_up(ok);
     if (!ok) return;
     bench.expect_commands = 0;
@@ -80,16 +118,29 @@ class nsk_top_lane_states extends nsk_top_base;
     if (!ok) return;
     lock_loss(30);
 
-    // Bad frames during CHECK
+    // One bad frame well into CHECK restarts the count and stays in CHECK
     wait_state(LANE_CHECK_STATE, "after a lock loss in CHECK", ok);
     if (!ok) return;
-    rx_fiber[port].inject(2 * 6);
+    env.wait_cycles(INTO_CHECK);
+    start = core_cycle;
+    rx_fiber[port].inject(2);
+    watch(0, realigned, up_at);
+    void'(check(!realigned, $sformatf("port %0d stayed in CHECK after one bad frame", port)));
+    void'(check(up_at >= start + 2 * SLOW_LOCK - STATUS_SLACK,
+                $sformatf("port %0d UP %0d cycles after one bad frame in CHECK, %0d good frames needed", port,
+                          up_at < 0 ? -1 : up_at - start, SLOW_LOCK)));
+    lock_loss(30);
+
+    // Bad frames during CHECK
+    wait_state(LANE_CHECK_STATE, "after a lock loss in UP", ok);
+    if (!ok) return;
+    bad_run_in_check(6, "six bad frames");
     env.wait_cycles(40);
 
     // A long run of bad frames during CHECK
     wait_state(LANE_CHECK_STATE, "after six bad frames in CHECK", ok);
     if (!ok) return;
-    rx_fiber[port].inject(2 * LONG_BAD_RUN);
+    bad_run_in_check(LONG_BAD_RUN, $sformatf("%0d bad frames", LONG_BAD_RUN));
     env.wait_cycles(2 * 2 * LONG_BAD_RUN + 40);
 
     // Capture reselect during CHECK
