@@ -73,10 +73,12 @@ class nsk_top_lane_states extends nsk_top_base;
   task bad_run_in_check(int frames, string what);
     bit     realigned;
     longint up_at;
+    longint start;
+    start = core_cycle;
     rx_fiber[port].inject(2 * frames);
     watch(1, realigned, up_at);
-    void'(check(realigned, $sformatf("port %0d back to ALIGN after %s in CHECK (LOSS_BAD %0d)", port, what,
-                                     LOSS_BAD)));
+    void'(check(realigned, $sformatf("port %0d back to ALIGN after %s in CHECK (LOSS_BAD %0d), read UP %0d cycles later",
+                                     port, what, LOSS_BAD, up_at < 0 ? -1 : up_at - start)));
 
     // Back to CHECK for the next step
     if (up_at >= 0) lock_loss(30);
