@@ -374,7 +374,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        frames of slack) after the errors were sent. Then bit errors in 6
        and then in 64 frames in a row during ``CHECK``. Any choice of word 0
        meets at least 4 failed frames in such a run, so the lane must be
-       read in ``ALIGN`` or ``PHASE`` before it is read ``UP``. A capture
+       read in ``ALIGN`` or ``PHASE`` before it is read ``UP``. The check
+       after the run of 6 is made only with ``+check_runs=1``
+       (``top_lane_check_runs``), which fails and is listed as a known
+       failure. A capture
        reselect during ``CHECK`` follows. The lane must come back up, and
        ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count. Then 8 bad frames
        while ``UP``, after which the lane must leave ``UP``, lock again and
@@ -403,7 +406,9 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        raised exactly when the model cancels (at 60, 63, 70 and 72 frames),
        and ``PORT_EQ`` must match the model 84 frames after frame A. The
        leads 60, 68, 70 and 76 hold under either reading of the request
-       cycle and any other one-frame offset
+       cycle and any other one-frame offset. The requests 64 and 73 frames
+       ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``),
+       which fails and is listed as a known failure
    * - ``top_fc_rules``
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a
