@@ -109,6 +109,26 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Reason
    * - ``top_sc_uplink_long``
      - The flood limit above.
+   * - ``top_lane_check_runs``
+     - ``top_lane_states`` with ``+check_runs=1``. With ``LOCK_GOOD`` 255
+       and ``LOSS_BAD`` 4, bit errors in 12 words in a row (6 frames) during
+       ``CHECK`` leave the lane in ``CHECK``, and it is read ``UP`` 540
+       cycles later. The test expects ``ALIGN`` from interface Section 5.1,
+       reasoning that every choice of word 0 meets at least 4 failed
+       frames. Whether the design or that reasoning is wrong (a word whose
+       header bits are hit offers no choice and counts neither way) has not
+       been analysed. One bad frame and 64 bad frames give the outcomes the
+       section states.
+   * - ``top_eq_lead_edges``
+     - ``top_eq_corners`` with ``+lead_edges=1``. Requests exactly 64
+       frames ahead, and with a lower fine code exactly k + 33 frames
+       ahead, are cancelled, one frame earlier than interface Section 9.2
+       allows for the frame being assembled, whichever of the execution
+       cycle of the ``EQ_SETTING`` write and the cycle after it is taken as
+       the request. Leads one frame further from the limit behave as
+       specified. The register map does not state when an ``EQ_SETTING``
+       write becomes a request, so either the map or the design must
+       change.
 
 1.3 Proofs
 ----------
@@ -271,17 +291,15 @@ The gaps in the verification are listed below.
    * - Flooding figure
      - The 99th percentile is taken from about 190 samples, and one length
        varies by several frames between seeds.
-   * - Lane outcomes not checked
-     - ``top_lane_states`` drives bad frames during ``CHECK`` (6 and 64 in
-       a row with ``LOSS_BAD`` at 4) to reach its cover bins, but checks
-       neither outcome against the rule of interface Section 5.1.
    * - Reference model rules
-     - The model cancels an update whose frame has passed and every pending
-       update at a reload, but has no rule for a request less than 64
-       frames ahead, so ``top_eq_corners`` uses frames already passed. The
-       testbench endpoint loads its frame count from every time message,
-       not only after a time sync. ``top_fc_rules`` applies the rule itself
-       from the endpoint logs.
+     - The model cancels a request less than 64 or at least 32,768 frames
+       ahead, and one with a lower fine code less than k + 33 frames ahead,
+       taking the execution cycle of the ``EQ_SETTING`` write as the
+       request cycle. It does not model the holding of quiet frames. The
+       testbench endpoint loads its frame count only after a time sync, but
+       ``top_fc_rules`` still works out endpoint time from the message logs
+       with a load at every message. No top-level test requests an update
+       32,768 frames ahead.
    * - Lost lanes in the reference model
      - The top-level bench tells the model that a lane left ``UP`` only in
        ``top_agg_hold``. Elsewhere the model keeps a lost port's last status
