@@ -433,3 +433,118 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
      - Low
      - One upstream frame sent at the move is lost
      - none yet
+
+The review of the status hold in aggregation (``doc/interface.rst`` Section
+8), made on the changed specification before the RTL, gave the findings
+below.
+
+.. list-table:: Review of the status hold
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - A trunk port names one domain per frame in its fill field, so a
+       domain would see that fill one frame in four or eight and a
+       fill-driven throttle would toggle
+     - High
+     - The hub keeps one fill per port and domain, and Section 8 says so.
+       Fills of domains outside the port's mask are cleared
+     - ``cmd_unit`` ``agg_hold`` (rotating trunk)
+   * - H2
+     - A held fill from before a FIFO clear can issue a second clear when
+       the hold-off is shorter than the clear's round trip plus
+       ``LOSS_BAD`` frames
+     - Medium
+     - Stated as a rule on ``DOM_HOLDOFF`` in Section 8. The hub does not
+       check it
+     - none
+   * - H3
+     - A port lost while almost-full drops out and releases its domain
+       during the relock
+     - Medium
+     - Kept on purpose, so that a dead link does not hold its domain
+       throttled until software acts. Section 8 says so
+     - ``top_agg_hold`` (lane loss)
+   * - H4
+     - A status held while a port is fenced or disabled came back stale
+       when the port returned
+     - Medium
+     - Almost-full, error and throttled load from every good frame and are
+       masked only at the reduction. Fills load only within the mask
+     - ``cmd_unit`` ``agg_hold`` (re-enable)
+   * - H5
+     - A hold register placed ahead of the OR would add a cycle to the
+       reaction chain
+     - Low
+     - A frame that passes is used in its own cycle, and the c+1 row of the
+       chain says so
+     - ``top_reaction``, ``top_reaction_large``, ``cmd_unit``
+   * - H6
+     - A return from ``CHECK`` to ``UP`` without a relock did not clear the
+       held status
+     - Low
+     - The hold clears whenever the lane is not ``UP``
+     - ``cmd_unit`` ``agg_hold`` (generic exit). The late-flag exit is not
+       tested
+
+The review of the quiet frames of an update with a lower fine code
+(``doc/interface.rst`` Section 9.2), made on the changed specification
+before the RTL, gave the findings below.
+
+.. list-table:: Review of the quiet-frame rule
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - A forward reload into the drop window of a depth decrease dropped
+       frames assembled before the reload, which were never checked for
+       commands
+     - High
+     - Any reload that changes the count cancels every pending update
+     - ``tx_lane_unit`` ``cancel_on_any_reload``
+   * - Q2
+     - A backward reload after the hold had begun kept the update, so the
+       held bytes waited far beyond the stated quiet frames
+     - High
+     - As Q1
+     - ``tx_lane_unit`` ``cancel_on_any_reload``
+   * - Q3
+     - After a backward reload a pending update could wait without bound
+       and take effect at a frame nobody scheduled
+     - Medium
+     - As Q1
+     - ``tx_lane_unit`` ``cancel_on_any_reload``
+   * - Q4
+     - Bytes released at a replacement could fall in the quiet frames of
+       the replacing update, close to its move
+     - Medium
+     - Held bytes leave from the next frame that the update then pending
+       does not hold
+     - ``tx_lane_unit`` ``quiet_hold_release``
+   * - Q5
+     - A child hub as far end cannot answer within 30 frames
+     - Low
+     - Open, as W1
+     - none
+   * - Q6
+     - A fine-code wrap also changes parity, which the quiet-frame rule
+       ignores
+     - Low
+     - Open, as W9
+     - none
+   * - Q7
+     - The 95-frame timeout margin left out frame A, a time message and an
+       echo sent ahead of the held bytes
+     - Low
+     - The margin is 97 frames plus the frames after A that carry commands
+     - none
