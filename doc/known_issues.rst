@@ -261,18 +261,11 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
-   * - Cover points not hit
-     - 18 of 106 bins are hit by no test in the coverage run and are listed
-       in ``dv/cov_known_unhit.txt`` with the test meant to hit them: the
-       relock causes ``edge_moved`` and ``serdes``, the lane transitions out
-       of ``CHECK`` and ``PHASE`` and from ``UP`` to ``CHECK``, both
-       capture-path switches, an empty free-cell map, and the equalization
-       bins of an applied update or a decrease. ``top_lane_states`` and
-       ``top_lane_drift`` pass without reaching their lane bins. The
-       equalization covergroup counts no applied update at the top level
-       although ``top_eq_update`` applies and checks updates, so its
-       sampling is suspect. Known unhit bins are reported by ``make
-       coverage`` and do not fail it, like the known failing tests.
+   * - Covergroups of many instances
+     - In Verilator 5.052 a covergroup in a module with several instances
+       reads the signals of one fixed instance. The lane and DDMTD
+       collectors therefore pass their values to ``sample()``. The
+       collectors of single units still sample on their clocking event.
    * - Mutant table
      - Rows whose lines are gone left the table: M24 and M28 in the
        rewritten header search and lock, and M31 in the merger's old port

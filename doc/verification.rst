@@ -835,15 +835,16 @@ results are listed below.
      - Result
    * - Lines of ``rtl/`` outside the checkers
      - 90%
-     - 96.7%
+     - 97.6%
    * - Branches of ``rtl/`` outside the checkers
      - 90%
-     - 95.6%
+     - 96.9%
    * - Covergroup bins
      - every bin hit or excluded
-     - 88 of 106 hit, none excluded, 18 known unhit
+     - 106 of 106 hit, none excluded, none known unhit
 
-That run was made before the lane and DDMTD covergroups passed their values
+The run before it gave 96.7% of lines, 95.6% of branches and 88 of 106
+bins, and was made before the lane and DDMTD covergroups passed their values
 to ``sample()``. Its 18 unhit bins were the relock causes ``edge_moved`` and
 ``serdes``, the lane transitions out of ``CHECK`` and ``PHASE`` and from
 ``UP`` to ``CHECK``, both capture-path switches, an empty free-cell map, and
