@@ -72,18 +72,16 @@ the best figure measured and the command that measured it.
        and the port choice of the merger is a tree. The worst path is now a
        receive crossing under its 2.5 ns maximum delay. The small and large
        builds have not been timed after buffering.
-   * - ``make synth`` of the large build
-     - Not completed. A hierarchical run (``SYNTH_HIERARCHICAL=1``) mapped
-       the design in 58 minutes, 955,537 cells (161,801 of them ABC buffers,
-       90,022 flops) and 14.48 mm2 of cell area with macros, then stopped at
-       the flow's netlist check. No slack figure exists
-     - The check reported 2041 bits of the ``cfg.port`` interface signal of
-       ``nsk_regs`` as driven by multiple conflicting drivers in the
-       hierarchical netlist. The flat elaboration check (``make elab``)
-       reports no such driver, so the hierarchical flow's handling of the
-       interface array is the likely cause, not yet confirmed. The flat run
-       of the previous round was still in Yosys optimization after 100
-       minutes.
+   * - Timing of the large build
+     - ``make synth`` completes with the hierarchy kept: 987,307 cells,
+       15.00 mm2 with macros, -10.53 ns worst setup slack at the slow
+       corner and +2.22 ns at the fast corner, before buffering
+     - The run was made on the RTL before the forwarder's area cut and the
+       aggregation hold. The slow-corner figure is taken on unbuffered
+       nets, as the small build's -1.02 ns was. Buffered timing of the
+       large netlist (``syn/time_buffered.sh large``) had not finished when
+       this was written. A flat run is not tried, because it ran past 100
+       minutes in Yosys.
    * - Hub latency over 200 relocks per port, large build
      - 16 cycles on every frame over 8 of 200 relocks (``make
        latency_large``, split run stopped), and over 70 of 200 in an earlier
