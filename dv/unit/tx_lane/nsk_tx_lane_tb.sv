@@ -514,6 +514,14 @@ module nsk_tx_lane_tb #(
     cycles(2 * 70);
   endtask
 
+  // Reload of the count after the given frames, the given frames before A
+  task automatic reload_after(input int frames, input int remaining);
+    cycles(2 * frames);
+    reload_remaining = remaining;
+    while (reload_remaining >= 0) @(negedge clk_core);
+    wait_plan();
+  endtask
+
   task automatic report(input string name, input int errors_before);
     if (errors == errors_before) begin
       passed++;
@@ -819,25 +827,13 @@ module nsk_tx_lane_tb #(
     // a reload onto A
     e0 = errors;
     schedule(300, 5, 1, 60, 1'b0);
-    cycles(2 * 20);
-    reload_remaining = 38;
-    while (reload_remaining >= 0) @(negedge clk_core);
-    wait_plan();
+    reload_after(20, 38);
     schedule(300, 0, 1, 120, 1'b0);
-    cycles(2 * 20);
-    reload_remaining = 5;
-    while (reload_remaining >= 0) @(negedge clk_core);
-    wait_plan();
+    reload_after(20, 5);
     schedule(300, 5, 1, 60, 1'b0);
-    cycles(2 * 280);
-    reload_remaining = 200;
-    while (reload_remaining >= 0) @(negedge clk_core);
-    wait_plan();
+    reload_after(280, 200);
     schedule(300, 4, 1, 20, 1'b0);
-    cycles(2 * 20);
-    reload_remaining = 0;
-    while (reload_remaining >= 0) @(negedge clk_core);
-    wait_plan();
+    reload_after(20, 0);
     if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload");
     if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload");
     report("cancel_on_any_reload", e0);
