@@ -77,11 +77,13 @@ the best figure measured and the command that measured it.
        15.00 mm2 with macros, -10.53 ns worst setup slack at the slow
        corner and +2.22 ns at the fast corner, before buffering
      - The run was made on the RTL before the forwarder's area cut and the
-       aggregation hold. The slow-corner figure is taken on unbuffered
-       nets, as the small build's -1.02 ns was. Buffered timing of the
-       large netlist (``syn/time_buffered.sh large``) had not finished when
-       this was written. A flat run is not tried, because it ran past 100
-       minutes in Yosys.
+       aggregation hold. After gain buffering of that netlist
+       (``syn/time_buffered.sh large``) the worst setup slack is -7.04 ns
+       slow (total -17,405 ns) and +2.23 ns fast. The worst path runs from a
+       domain controller through the command selector of ``nsk_fc_arb``,
+       over the eight domains, into the calibration sequencer, about 19 ns
+       of logic in one cycle. That path needs a register stage in the RTL.
+       A flat run is not tried, because it ran past 100 minutes in Yosys.
    * - Hub latency over 200 relocks per port, large build
      - 16 cycles on every frame over 8 of 200 relocks (``make
        latency_large``, split run stopped), and over 70 of 200 in an earlier

@@ -18,7 +18,9 @@ export VERILOG_TOP_PARAMS      = NUM_PORTS 3 NUM_DOMAINS 4
 # Floorplan
 # =============================================================================
 
-# About 0.86 mm2 of logic, so the core stays near the 0.55 placement density
-# once the macros and their halos are taken out
-export DIE_AREA                = 0 0 1700 1700
-export CORE_AREA               = 20 20 1680 1680
+# About 0.86 mm2 of logic. A run at 1700 x 1700 um and density 0.55 ended
+# global routing with 1030 overflows on Metal2 and Metal3, so the die is
+# larger and the density lower to spread the pin-dense cells.
+export DIE_AREA                = 0 0 2000 2000
+export CORE_AREA               = 20 20 1980 1980
+export PLACE_DENSITY           = 0.40
