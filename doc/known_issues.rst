@@ -53,15 +53,16 @@ the best figure measured and the command that measured it.
        by several test builds, and floorplan alone took 53 minutes. No
        routed, DRC or slack figure exists (``syn/README.rst`` Section 7).
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Global routing finished with congestion: 1030 overflows (800 on
-       Metal2) at 18.6% average use, on the design before the free-cell
-       queue. -7.11 ns worst setup slack after clock tree synthesis
-     - The run was continued from its clock tree result. The overflow lies
-       on Metal2 and Metal3 while Metal4 and Metal5 are almost unused, so it
-       is local, likely at the macro pins. No detailed routing, DRC or
-       sign-off slack figure exists. The reduced build with the free-cell
-       queue (146,876 cells, 72,955 without ABC buffers) has not been laid
-       out.
+     - Two runs, neither routed. The second, at 2000 x 2000 um and density
+       0.40, reached 0.00 ns worst setup slack after clock tree synthesis
+       and ended global routing with 1116 overflows (774 on Metal2) at
+       17.7 % average use
+     - The first run, at 1700 x 1700 um and density 0.55, ended with 1030
+       overflows. Spreading the cells did not help and Metal4 and Metal5
+       stay almost unused, so the cause is local (router layer use or pin
+       access at the macros) and not yet found. No detailed routing, DRC or
+       sign-off slack figure exists. Both runs were on RTL older than the
+       status hold, the update rules and the forwarder cut.
    * - No negative setup or hold slack at the slow and fast corners, after
        layout
      - No figure after layout. Before placement, after gain buffering, the
