@@ -69,9 +69,17 @@ module nsk_ddmtd_chk
       phase_seen <= lane_phase;
     end
 
+    // A reset of one cycle clears the phase at its rising edge and can be
+    // released before the next falling edge, so that edge is not compared
+    logic reset_edge_q;
+
+    always_ff @(posedge clk_core) begin
+      reset_edge_q <= !rst_core_n;
+    end
+
     a_stable_between_updates :
     assert property (
-      @(negedge clk_core) disable iff (!rst_core_n)
+      @(negedge clk_core) disable iff (!rst_core_n || reset_edge_q)
       lane_phase == phase_seen || phase_update[l]
     );
 
