@@ -73,6 +73,12 @@ class nsk_ref_hub;
   int         local_waits;
   int         local_overflows;
 
+  // DOM_WAITS counts commands, so each queue head counts once however many
+  // frames it waits. The frames waited are kept apart for the report.
+  int         dom_waits[MAX_DOMAINS];
+  int         dom_wait_frames[MAX_DOMAINS];
+  bit         head_waited[MAX_DOMAINS];
+
   // Upstream rules, counted for the tests
   int         position2_drops;
   int         up_emptied;
@@ -170,6 +176,9 @@ class nsk_ref_hub;
     for (int d = 0; d < MAX_DOMAINS; d++) begin
       local_queue[d].delete();
       local_loose[d].delete();
+      dom_waits[d]       = 0;
+      dom_wait_frames[d] = 0;
+      head_waited[d]     = 1'b0;
       dom_throttled[d] = 1'b0;
       clear_ready[d]   = 0;
     end
@@ -281,6 +290,7 @@ class nsk_ref_hub;
       if (local_queue[domain][i] == CODE_THROTTLE_OFF) begin
         local_queue[domain].delete(i);
         local_loose[domain].delete(i);
+        if (i == 0) head_waited[domain] = 1'b0;
       end
     end
   endfunction
@@ -296,6 +306,12 @@ class nsk_ref_hub;
   // The port's lane is not UP from cycle c on
   function void lane_down(int port, longint c);
     down_cycle[port].push_back(c);
+  endfunction
+
+  // DOM_WAITS cleared by software
+  function void clear_waits(int domain);
+    dom_waits[domain]       = 0;
+    dom_wait_frames[domain] = 0;
   endfunction
 
   // A port keeps the status of its last good frame while its lane is up, and
@@ -521,9 +537,13 @@ class nsk_ref_hub;
         for (int i = 0; i < 2; i++) if (cmds[i].code == cmd.code) loose[i] |= local_loose[domain][0];
         void'(local_queue[domain].pop_front());
         void'(local_loose[domain].pop_front());
+        head_waited[domain] = 1'b0;
         round_robin = (domain + 1) % num_domains;
       end else begin
         local_waits++;
+        dom_wait_frames[domain]++;
+        if (!head_waited[domain]) dom_waits[domain]++;
+        head_waited[domain] = 1'b1;
       end
     end
 

@@ -19,37 +19,13 @@ class nsk_top_agg_probe extends nsk_tb_listener;
   int     off_port[$];
   longint on_cycle[$];
 
-  // Armed by the test before a burst of bad frames. The first frame seen
-  // on the port after the gap tells the bench and the model that the lane
-  // has left UP.
-  bit                             watch_gap;
-  realtime                        last_r;
-  longint                         down_at;
-  int                             loss_bad;
-  nsk_top_bench                   bench;
+  nsk_top_bench bench;
 
   function new(nsk_top_bench bench_handle, int watched_port, int watched_domain, int upstream_lane);
-    bench     = bench_handle;
-    port      = watched_port;
-    domain    = watched_domain;
-    up_lane   = upstream_lane;
-    watch_gap = 0;
-    down_at   = -1;
-    last_r    = 0.0;
-  endfunction
-
-  virtual function void rx_frame(int lane, logic [79:0] frame, realtime r);
-    if (lane != port) return;
-
-    // The lane leaves UP at the frame end of the LOSS_BAD-th failed frame
-    // after the last good one, and counts nothing from the next cycle on.
-    if (watch_gap && r - last_r > 3.0 * T_CORE) begin
-      bench.lane_state[port] = 1;
-      down_at                = bench.hub.status_cycle[port][$] + 2 * loss_bad + 1;
-      bench.hub.lane_down(port, down_at);
-      watch_gap              = 0;
-    end
-    last_r = r;
+    bench   = bench_handle;
+    port    = watched_port;
+    domain  = watched_domain;
+    up_lane = upstream_lane;
   endfunction
 
   virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
@@ -194,18 +170,19 @@ class nsk_top_agg_hold extends nsk_top_base;
     longint last_down;
     longint first_up;
     bit     saw_check;
+    int     left;
 
     raise_almost_full(raised);
-    probe.loss_bad  = LOSS_BAD;
-    probe.watch_gap = 1;
+    left = bench.lanes_left;
     rx_fiber[port].inject(2 * LOSS_BAD + 1);
 
     // The endpoint stops reporting almost-full long before the relock ends,
     // so the first frames in UP carry none
     env.wait_cycles(300);
     env.endpoints[port].force_almost_full = 8'h00;
-    down = probe.down_at;
-    if (!check(down > 0, $sformatf("gap of failed frames seen on port %0d", port))) return;
+    down = bench.left_up[port];
+    if (!check(bench.lanes_left > left && down > raised,
+               $sformatf("gap of failed frames seen on port %0d", port))) return;
     lane_is_up(up);
     void'(check(!up, $sformatf("port %0d lane out of UP after %0d failed frames", port, LOSS_BAD)));
 
@@ -235,6 +212,7 @@ class nsk_top_agg_hold extends nsk_top_base;
     bring_up(ok);
     if (!ok) return;
     write_reg(LINK_CTRL, {16'h0, 8'(LOSS_BAD), 8'(LOCK_GOOD)});
+    bench.loss_bad = LOSS_BAD;
 
     // A lane that is up, the only member of its domain that reports anything
     port = -1;

@@ -96,6 +96,18 @@ class nsk_top_bench extends nsk_tb_listener;
   int             time_loads[];
   bit             check_upstream;
 
+  // Lanes leaving UP, told to the model. A lock that falls takes the lane
+  // down at once. LOSS_BAD frames in a row missing at the pins take it out
+  // of UP at the frame end of the last one. The lane counts as UP again
+  // only once a test has read it UP.
+  int             loss_bad;
+  longint         last_status[];
+  longint         left_up[];
+  bit             told_down[];
+  bit             was_locked[];
+  int             seen_state[];
+  int             lanes_left;
+
   // Reaction probes, -1 until seen after arming
   longint         armed_at;
   longint         first_almost_full[];
@@ -132,6 +144,17 @@ class nsk_top_bench extends nsk_tb_listener;
     lane_phase_valid    = new[env.num_ports + 1];
     time_eq             = new[env.num_ports];
     time_loads          = new[env.num_ports];
+    last_status         = new[env.num_ports];
+    left_up             = new[env.num_ports];
+    told_down           = new[env.num_ports];
+    was_locked          = new[env.num_ports];
+    seen_state          = new[env.num_ports];
+    foreach (left_up[p]) begin
+      last_status[p] = -1;
+      left_up[p]     = -1;
+    end
+    loss_bad       = 4;
+    lanes_left     = 0;
     running        = 0;
     beside_throttle = 0;
     multi_position  = 0;
@@ -302,8 +325,12 @@ class nsk_top_bench extends nsk_tb_listener;
       if (capture < 0) break;
       seen               = status_pending.pop_front();
 
-      // A lane that is not up takes no frame, as its status register says
-      if (lane_state[seen.lane] != LANE_UP_STATE) continue;
+      // A lane that is not up takes no frame, as its status register says.
+      // Frames captured before the lane left UP still count.
+      if (lane_state[seen.lane] != LANE_UP_STATE && !(left_up[seen.lane] >= 0 && capture < left_up[seen.lane]))
+        continue;
+      last_status[seen.lane] = capture;
+      told_down[seen.lane]   = 0;
       status.crc_ok      = 1;
       status.almost_full = seen.up.almost_full;
       status.error       = seen.up.error;
@@ -317,6 +344,8 @@ class nsk_top_bench extends nsk_tb_listener;
       end
     end
 
+    watch_lanes();
+
     // Selector decisions of the frames whose selector cycle has come. The
     // frame just before a phase move is left out, since whether the hub
     // shortens or drops it is not specified.
@@ -329,6 +358,29 @@ class nsk_top_bench extends nsk_tb_listener;
       select(next_base);
       next_base += 2;
     end
+  endfunction
+
+  // Lanes that left UP since the last cycle
+  function void watch_lanes();
+    for (int p = 0; p < env.num_ports; p++) begin
+      if (was_locked[p] && !serdes[p].locked && !told_down[p]) lane_left(p, core_cycle, 0);
+      was_locked[p] = serdes[p].locked;
+      if (lane_state[p] == LANE_UP_STATE && seen_state[p] != LANE_UP_STATE) last_status[p] = -1;
+      seen_state[p] = lane_state[p];
+      if (lane_state[p] != LANE_UP_STATE || last_status[p] < 0) continue;
+      if (core_cycle >= last_status[p] + 2 * loss_bad + 1) lane_left(p, last_status[p] + 2 * loss_bad + 1, 1);
+    end
+  endfunction
+
+  function void lane_left(int port, longint c, int state);
+    lane_state[port] = state;
+    seen_state[port] = state;
+    left_up[port]    = c;
+    told_down[port]  = 1;
+    lanes_left++;
+    hub.lane_down(port, c);
+    $display("[%0d] bench: port %0d lane out of UP from cycle %0d (%s)", core_cycle, port, c,
+             state == 0 ? "lock low" : "failed frames");
   endfunction
 
   function void select(longint base);
