@@ -110,6 +110,12 @@ of the specification each one comes from.
      - One reply per request, or one per word of a block read, matched by
        upstream tag and generation
      - slow control 2.2
+   * - Lane leaving ``UP``
+     - A port whose lock falls contributes no status from the next cycle.
+       A port with ``LOSS_BAD`` frames in a row missing at its input pins
+       contributes none from the cycle after the frame end of the last one.
+       Its frames are ignored until a test reads the lane ``UP`` again
+     - 3.2, 5.1, 8
 
 2.2 Readings of the Specification
 ---------------------------------
@@ -135,10 +141,15 @@ below. Each reading was sent to the specification owner as a question.
    * - Upstream command emptied by the broadcast filter, and a local
        command of the same code
      - The position is free and the local command takes it as a new
-       command, counted against ``POS_LIMIT``. It could also be read as a
-       merge that takes no position. No test sends this case
+       command, counted against ``POS_LIMIT``, as interface Section 6.2
+       states (``top_fc_gaps``)
    * - Upstream mask that names only domains the build does not have
-     - Used as it is, so the position stays taken. No test sends this case
+     - Used as it is, so the position stays taken (``top_fc_gaps``)
+   * - ``DOM_WAITS``
+     - Counts each local command that found no free position once, however
+       many frames it waited, after the register description ("local
+       commands that waited"). Interface Section 6.2 says only that the
+       wait is counted
 
 3 Correctness Invariants
 ========================
@@ -438,9 +449,49 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        takes the lane out of ``UP``, and the port must drop out of the
        reduction. Upstream bits and commands at the ports are checked
        against the model
+   * - ``top_fc_gaps``
+     - Sections 6.2 and 9.2, registers Section 6
+     - Upstream commands hold positions 0 and 1 for 30 frames while a
+       throttle-off of domain 0 and a FIFO clear of domain 1 come up, then
+       20 frames follow. This is done four times: with masks that name only
+       domains 4 and 5, which the small build lacks, with all-domain FIFO
+       clear and throttle-off in the 20 frames while no domain accepts
+       broadcasts (``POS_LIMIT`` 1, then 3 with a timed command of domain
+       2 falling due in the crowd), and with ``POS_LIMIT`` 3 and the timed
+       command alone. ``DOM_WAITS`` of every domain and ``TQ_LATES`` must
+       equal the model. Then ``EQ_SETTING`` pushes for port 2 executed in
+       the cycle before a selector decision, 32,767 frames ahead (pending),
+       32,768 frames ahead (``EQ_CANCEL``, the first still pending) and 100
+       frames ahead, which replaces the first without a report and is
+       applied at its frame. Small build only
+   * - ``top_time_status``
+     - Section 7, registers Sections 4 and 5
+     - ``TIME_CTRL`` reads its reset value and ``AUTO_SYNC`` is cleared
+       before the first upstream time message. Two messages must leave
+       ``TIME_STATUS`` idle, with no load, no mismatch and no time message at
+       the pins. A ``SYNC`` must read armed, the next message must load the
+       counter and read locked. The parent then moves its count, which must
+       read mismatch, raise ``TIME_MISMATCHES`` with the model and set the
+       ``TIME_MISMATCH`` interrupt and ``irq``. A written one clears both,
+       the next message sets them again, and ``irq`` falls when the
+       interrupt is disabled
+   * - ``top_reset_short``
+     - Section 3.2 of the interface
+     - ``top_reset_first`` with ``rst_helper_n`` and ``rst_core_n`` low for
+       one cycle of their own clock and each lock low for two ``rx_clk``
+       cycles, the fewest the SerDes model gives. A hub read is sent so
+       that its head reaches the upstream input register in the cycle
+       before each reset is asserted. After ``rst_helper_n`` it must be
+       answered with its data. After ``rst_core_n`` it must be ended by the
+       parent's own timer (set to 4000 frames), the transmit words must be
+       zero and ``PREADY`` low in the reset cycle, and an APB write whose
+       setup phase is in the reset cycle and access phase in the first
+       cycle after it must complete. The first read after the parent's next
+       acknowledged credit reset must return its data
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
-``+babbler_sc=1``) and ``top_timed`` also run on the large build, with
+``+babbler_sc=1``), ``top_timed`` and ``top_reset_first`` also run on the
+large build, with
 ``dv/tb/run.sh --large``, under the names ending in ``_large`` in
 ``dv/tests.list``. On the large build ``top_all_full`` puts all 47 ports at
 almost-full in one frame, and ``top_timed`` relocks port 0 while a timed
@@ -466,34 +517,45 @@ in-band access and the first frame after the reset ends.
      - First in-band access
      - First frame
    * - ``rst_core_n``
-     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``
+     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``,
+       ``top_reset_short``
      - ``top_reset`` (read and write), ``top_reset_inband``,
-       ``top_reset_first`` (write, read back)
-     - ``top_reset_first``, ``top_reset_inband``
-     - ``top_reset_first``
+       ``top_reset_first`` (write, read back), ``top_reset_short`` (write
+       with its setup phase in a one-cycle reset)
+     - ``top_reset_first``, ``top_reset_inband``, ``top_reset_short``
+       (caught by the reset)
+     - ``top_reset_first``, ``top_reset_short``
    * - ``rst_helper_n``
      - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
-       ``top_reset_first``
+       ``top_reset_first``, ``top_reset_short``
      - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
-       ``top_reset_first``
-     - ``top_reset_first``, ``top_reset_inband``
-     - ``top_reset``, ``top_reset_first``
+       ``top_reset_first``, ``top_reset_short``
+     - ``top_reset_first``, ``top_reset_inband``, ``top_reset_short``
+       (captured at the release)
+     - ``top_reset``, ``top_reset_first``, ``top_reset_short``
    * - ``up_rx_lock``
-     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``
-     - ``top_reset_inband``, ``top_reset_first``
-     - ``top_reset_first``, ``top_reset_inband`` (after 64 cycles)
-     - ``top_reset``, ``top_reset_first``
+     - ``top_reset``, ``top_reset_inband``, ``top_reset_first``,
+       ``top_reset_short``
+     - ``top_reset_inband``, ``top_reset_first``, ``top_reset_short``
+     - ``top_reset_first``, ``top_reset_inband`` (after 64 cycles),
+       ``top_reset_short``
+     - ``top_reset``, ``top_reset_first``, ``top_reset_short``
    * - ``dn_rx_lock`` (one port)
      - ``top_reset``, ``top_reset_model``, ``top_reset_inband``,
-       ``top_reset_first``
-     - ``top_reset_model``, ``top_reset_inband``, ``top_reset_first``
-     - ``top_reset_first``, ``top_reset_inband``
-     - ``top_reset`` (upstream status), ``top_reset_first`` (transmit)
+       ``top_reset_first``, ``top_reset_short``
+     - ``top_reset_model``, ``top_reset_inband``, ``top_reset_first``,
+       ``top_reset_short``
+     - ``top_reset_first``, ``top_reset_inband``, ``top_reset_short``
+     - ``top_reset`` (upstream status), ``top_reset_first`` (transmit),
+       ``top_reset_short`` (transmit)
 
-Only ``top_reset_inband`` and ``top_reset_first`` run slow control during
-the resets. Time messages are sent in every reset test but are compared
-only in ``top_reset_model``. None of the reset tests runs on the large
-build.
+Only ``top_reset_inband``, ``top_reset_first`` and ``top_reset_short`` run
+slow control during the resets. Time messages are sent in every reset test
+but are compared only in ``top_reset_model``. ``top_reset_first`` also runs
+on the large build (``top_reset_first_large``). The specification gives no
+shortest reset, so ``top_reset_short`` takes one cycle of the reset's own
+clock. A lock low for one ``rx_clk`` cycle needs a change of the SerDes
+model and is not tested.
 
 5 Cover Points
 ==============

@@ -18,14 +18,24 @@ class nsk_top_base extends nsk_tb_test;
 
   // The time message is held back until the model watches the upstream
   // lane, so that the hub and the model load the counter from one message.
-  task bring_up(output bit ok);
-    int waited;
+  // With auto_sync clear, AUTO_SYNC is cleared before the first message and
+  // neither the hub nor the model loads.
+  task bring_up(output bit ok, input bit auto_sync = 1);
+    int          waited;
+    logic [31:0] time_ctrl;
+    bit          read_ok;
     env.parent.time_messages = 0;
     env.parent.tag_frames    = 1;
     env.start();
     env.wait_forwarding(env.all_ports(), 4, 40000, ok);
     if (!check(ok, "forwarding on every port after reset")) return;
     env.parent.tag_frames = 0;
+    if (!auto_sync) begin
+      env.apb.read(TOP_TIME_CTRL, time_ctrl, read_ok);
+      void'(check(read_ok && time_ctrl == 32'h2, $sformatf("TIME_CTRL %08h after reset", time_ctrl)));
+      env.apb.write(TOP_TIME_CTRL, 32'h0, read_ok);
+      void'(check(read_ok, "AUTO_SYNC cleared before the first time message"));
+    end
     env.wait_cycles(64);
 
     // A lane waits for two averaged phases before it is up
@@ -39,11 +49,17 @@ class nsk_top_base extends nsk_tb_test;
     end
     note($sformatf("%s: lane state/path/valid%s", name, bench.lane_summary()));
     void'(check(bench.all_lanes_up(), $sformatf("every lane up after bring-up:%s", bench.lane_summary())));
+    bench.hub.auto_sync = auto_sync;
     bench.start();
     env.wait_cycles(64);
 
     env.parent.frame_count   = (((env.parent.frame_count >> 11) + 1) << 11) - 24;
     env.parent.time_messages = 1;
+    if (!auto_sync) begin
+      env.wait_cycles(64);
+      note($sformatf("%s: model running from cycle %0d without a time load", name, bench.first_base));
+      return;
+    end
     waited = 0;
     while (!bench.hub.count_valid && waited < 2000) begin
       env.wait_cycles(8);

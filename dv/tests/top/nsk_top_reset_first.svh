@@ -20,12 +20,23 @@ class nsk_top_reset_first extends nsk_tb_test;
   int             up_path;
   int             replies_ok;
 
-  function new(nsk_tb_env environment);
-    super.new(environment, "top_reset_first");
+  // Reset lengths. Zero keeps the random lengths of 4 to 40 core cycles for
+  // rst_helper_n, 60 to 300 cycles of low lock and 12 to 30 cycles for
+  // rst_core_n. A short lock is low for the fewest rx_clk cycles the SerDes
+  // model gives (a lock delay of one).
+  int             helper_cycles;
+  int             core_cycles;
+  bit             short_lock;
+
+  function new(nsk_tb_env environment, string test_name = "top_reset_first");
+    super.new(environment, test_name);
     stream_on     = 0;
     stream_paused = 0;
     stream_port   = 0;
     replies_ok    = 0;
+    helper_cycles = 0;
+    core_cycles   = 0;
+    short_lock    = 0;
   endfunction
 
   // ===========================================================================
@@ -150,6 +161,37 @@ class nsk_top_reset_first extends nsk_tb_test;
     while (env.parent.sc_frames.size() > 0) env.wait_cycles(1);
   endtask
 
+  // Sends a hub read and returns once the head's word 1 has reached the
+  // upstream input register, so that the rest of the request is captured
+  // in the next cycles
+  task request_arriving(output int id);
+    tb_logged_t found[$];
+    realtime    sent_time;
+    empty_queue();
+    sent_time = $realtime;
+    id        = request(-1);
+    if (id < 0) return;
+    for (int waited = 0; waited < 400; waited++) begin
+      @(negedge env.bus.clk_core);
+      void'(env.frame_log.rx_after(env.up_lane, sent_time, found));
+      foreach (found[index]) if (int'(dn_decode(found[index].frame).kind) == DN_SC_HEAD) return;
+    end
+    void'(check(0, "request head seen at the upstream input"));
+  endtask
+
+  // Lock low for the fewest rx_clk cycles: the lock request is restored as
+  // soon as the output falls, and the SerDes raises it after one more cycle
+  task short_relock(int lane);
+    serdes[lane].lock_delay_min = 1;
+    serdes[lane].lock_delay_max = 1;
+    serdes[lane].drop_lock();
+    while (serdes[lane].locked) @(negedge env.bus.clk_core);
+    serdes[lane].restore_lock();
+    while (!serdes[lane].locked) @(negedge env.bus.clk_core);
+    serdes[lane].lock_delay_min = 4;
+    serdes[lane].lock_delay_max = 40;
+  endtask
+
   function void check_sent(int id, longint frame, string what);
     if (id < 0) return;
     void'(check(env.parent.requests[id].sent && env.parent.requests[id].sent_frame - frame <= 2,
@@ -258,16 +300,28 @@ class nsk_top_reset_first extends nsk_tb_test;
     env.apb.read(lane_reg(env.up_lane, env.num_ports, PORT_PHASE), phase_before, ok);
     void'(check(ok && phase_before[PHASE_VALID], $sformatf("upstream phase %08h before rst_helper_n", phase_before)));
 
-    @(negedge env.bus.clk_helper);
-    env.bus.rst_helper_n = 1'b0;
-    env.wait_cycles($urandom_range(40, 4));
-    empty_queue();
-    @(negedge env.bus.clk_helper);
-    env.bus.rst_helper_n = 1'b1;
-    release_cycle = core_cycle;
-    release_time  = $realtime;
-    frame         = env.parent.frame_count;
-    hub_id        = request(-1);
+    if (helper_cycles > 0) begin
+      // The hub read is captured around the release
+      frame = env.parent.frame_count;
+      request_arriving(hub_id);
+      @(negedge env.bus.clk_helper);
+      env.bus.rst_helper_n = 1'b0;
+      repeat (helper_cycles) @(negedge env.bus.clk_helper);
+      env.bus.rst_helper_n = 1'b1;
+      release_cycle = core_cycle;
+      release_time  = $realtime;
+    end else begin
+      @(negedge env.bus.clk_helper);
+      env.bus.rst_helper_n = 1'b0;
+      env.wait_cycles($urandom_range(40, 4));
+      empty_queue();
+      @(negedge env.bus.clk_helper);
+      env.bus.rst_helper_n = 1'b1;
+      release_cycle = core_cycle;
+      release_time  = $realtime;
+      frame         = env.parent.frame_count;
+      hub_id        = request(-1);
+    end
     port_id       = request(stream_port);
     stream_paused = 0;
 
@@ -314,11 +368,16 @@ class nsk_top_reset_first extends nsk_tb_test;
     stream_port = (port + 1) % env.num_ports;
     drain("before the lock of a port");
 
-    serdes[port].drop_lock();
-    env.wait_cycles($urandom_range(300, 60));
-    empty_queue();
-    serdes[port].restore_lock();
-    while (!serdes[port].locked) @(negedge env.bus.clk_core);
+    if (short_lock) begin
+      empty_queue();
+      short_relock(port);
+    end else begin
+      serdes[port].drop_lock();
+      env.wait_cycles($urandom_range(300, 60));
+      empty_queue();
+      serdes[port].restore_lock();
+      while (!serdes[port].locked) @(negedge env.bus.clk_core);
+    end
     lock_cycle    = core_cycle;
     lock_time     = $realtime;
     frame         = env.parent.frame_count;
@@ -370,10 +429,14 @@ class nsk_top_reset_first extends nsk_tb_test;
     int          port_id;
     env.forward.enabled = 0;
     drop_cycle = core_cycle;
-    serdes[env.up_lane].drop_lock();
-    env.wait_cycles($urandom_range(100, 20));
-    serdes[env.up_lane].restore_lock();
-    while (!serdes[env.up_lane].locked) @(negedge env.bus.clk_core);
+    if (short_lock) begin
+      short_relock(env.up_lane);
+    end else begin
+      serdes[env.up_lane].drop_lock();
+      env.wait_cycles($urandom_range(100, 20));
+      serdes[env.up_lane].restore_lock();
+      while (!serdes[env.up_lane].locked) @(negedge env.bus.clk_core);
+    end
     lock_time = $realtime;
 
     // Access phase in the first core cycle
@@ -424,20 +487,65 @@ class nsk_top_reset_first extends nsk_tb_test;
     int          waited;
     int          hub_id;
     int          port_id;
+    int          caught_id;
+    int          ready_high;
+    longint      acks;
     env.forward.enabled = 0;
     env.forward.flush();
-    cycles = $urandom_range(30, 12);
+    caught_id = -1;
+    if (core_cycles > 0) begin
+      // The parent's timer must end the read caught by the reset within the test
+      cycles = core_cycles;
+      env.parent.timeout_frames = 4000;
+      request_arriving(caught_id);
+    end else begin
+      cycles = $urandom_range(30, 12);
+    end
+    acks = env.parent.acks;
 
-    @(negedge env.bus.clk_core);
-    env.bus.rst_core_n = 1'b0;
-    env.apb.idle();
-    repeat (cycles) @(negedge env.bus.clk_core);
-    env.bus.rst_core_n = 1'b1;
-    release_cycle      = core_cycle;
-    release_time       = $realtime;
+    if (core_cycles > 0) begin
+      // Setup phase in the reset cycle, so the access phase falls in the
+      // first cycle after the release
+      @(negedge env.bus.clk_core);
+      env.bus.rst_core_n = 1'b0;
+      monitor.nonzero_words = 0;
+      ready_high            = 0;
+      fork
+        env.apb.transfer(1, REG_IRQ_ENABLE, 32'h0000_0005, 4'hF, rdata, slave_error, timed_out, 1);
+        begin
+          // The transmit SerDes takes the word of each reset cycle at the
+          // falling edge, so the check stays on until just after it
+          @(posedge env.bus.clk_core);
+          monitor.zero_check = 1;
+          repeat (cycles) begin
+            @(negedge env.bus.clk_core);
+            #(1.0);
+            if (env.bus.PREADY !== 1'b0) ready_high++;
+          end
+          monitor.zero_check = 0;
+          env.bus.rst_core_n = 1'b1;
+          release_cycle      = core_cycle;
+          release_time       = $realtime;
+        end
+      join
+      void'(check(monitor.nonzero_words == 0,
+                  $sformatf("%0d transmit words not zero during a %0d-cycle rst_core_n", monitor.nonzero_words,
+                            cycles)));
+      void'(check(ready_high == 0, $sformatf("PREADY high in %0d reset cycles", ready_high)));
+    end else begin
+      @(negedge env.bus.clk_core);
+      env.bus.rst_core_n = 1'b0;
+      env.apb.idle();
+      repeat (cycles) @(negedge env.bus.clk_core);
+      env.bus.rst_core_n = 1'b1;
+      release_cycle      = core_cycle;
+      release_time       = $realtime;
 
-    // Access phase in the first core cycle, then the value read back
-    env.apb.transfer(1, REG_IRQ_ENABLE, 32'h0000_0005, 4'hF, rdata, slave_error, timed_out, 1);
+      // Access phase in the first core cycle
+      env.apb.transfer(1, REG_IRQ_ENABLE, 32'h0000_0005, 4'hF, rdata, slave_error, timed_out, 1);
+    end
+
+    // The value written in the first cycle is read back
     void'(check(!slave_error && !timed_out, "IRQ_ENABLE write with its access phase in the first cycle"));
     env.apb.transfer(0, REG_IRQ_ENABLE, '0, 4'h0, rdata, slave_error, timed_out);
     void'(check(!slave_error && !timed_out && rdata == 32'h5,
@@ -459,13 +567,24 @@ class nsk_top_reset_first extends nsk_tb_test;
     env.read_lane(env.up_lane, up_path, state, phase_ps, valid);
     first_forwarded(release_time, last_down, first_up, "rst_core_n");
 
-    // First request once the parent counts credits again
+    // First request once the parent counts credits again. A short reset
+    // may leave the parent's lane up, so its credit reset then follows the
+    // expiry of the read caught by the reset.
     waited = 0;
-    while (!(env.parent.counting && env.parent.aligned) && waited < 40000) begin
+    while (!(env.parent.counting && env.parent.aligned && (core_cycles == 0 || env.parent.acks > acks)) &&
+           waited < 40000) begin
       env.wait_cycles(1);
       waited++;
     end
-    void'(check(env.parent.counting, "parent credit reset acknowledged after rst_core_n"));
+    void'(check(env.parent.counting && (core_cycles == 0 || env.parent.acks > acks),
+                "parent credit reset acknowledged after rst_core_n"));
+    if (caught_id >= 0) begin
+      records[caught_id].checked = 1;
+      for (waited = 0; waited < 20000 && !env.parent.requests[caught_id].done; waited += 10) env.wait_cycles(10);
+      void'(check(env.parent.requests[caught_id].done && env.parent.requests[caught_id].ended_here,
+                  $sformatf("hub read caught by rst_core_n ended by the parent: %s", reply_text(caught_id))));
+      env.parent.timeout_frames = 16000;
+    end
     empty_queue();
     hub_id = request(-1);
     allow_failure(0, core_cycle);
@@ -516,4 +635,20 @@ class nsk_top_reset_first extends nsk_tb_test;
     env.forward.expire(env.all_ports());
     env.forward.report("reset_first");
   endtask
+endclass
+
+// ===========================================================================
+// The same cases with the shortest resets
+// ===========================================================================
+
+// rst_helper_n and rst_core_n are low for one cycle of their clock and each
+// lock for the fewest rx_clk cycles of the SerDes model. A hub read is
+// captured around the release of both resets.
+class nsk_top_reset_short extends nsk_top_reset_first;
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_reset_short");
+    helper_cycles = 1;
+    core_cycles   = 1;
+    short_lock    = 1;
+  endfunction
 endclass

@@ -27,6 +27,8 @@
 `include "nsk_top_reset_first.svh"
 `include "nsk_top_fc_rules.svh"
 `include "nsk_top_agg_hold.svh"
+`include "nsk_top_fc_gaps.svh"
+`include "nsk_top_time_status.svh"
 
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
@@ -126,6 +128,18 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_agg_hold": begin
       nsk_top_agg_hold test = new(env);
+      return test;
+    end
+    "top_fc_gaps": begin
+      nsk_top_fc_gaps test = new(env);
+      return test;
+    end
+    "top_time_status": begin
+      nsk_top_time_status test = new(env);
+      return test;
+    end
+    "top_reset_short": begin
+      nsk_top_reset_short test = new(env);
       return test;
     end
 `ifdef NSK_UPSET_HOOK
