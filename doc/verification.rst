@@ -463,7 +463,9 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        the cycle before a selector decision, 32,767 frames ahead (pending),
        32,768 frames ahead (``EQ_CANCEL``, the first still pending) and 100
        frames ahead, which replaces the first without a report and is
-       applied at its frame. Small build only
+       applied at its frame. Small build only. The test fails, because
+       ``DOM_WAITS`` counts the frames a command waits and the request
+       32,768 frames ahead is not cancelled
    * - ``top_time_status``
      - Section 7, registers Sections 4 and 5
      - ``TIME_CTRL`` reads its reset value and ``AUTO_SYNC`` is cleared
@@ -474,7 +476,8 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        read mismatch, raise ``TIME_MISMATCHES`` with the model and set the
        ``TIME_MISMATCH`` interrupt and ``irq``. A written one clears both,
        the next message sets them again, and ``irq`` falls when the
-       interrupt is disabled
+       interrupt is disabled. The test fails, because the hub loads from
+       the first message with ``AUTO_SYNC`` cleared
    * - ``top_reset_short``
      - Section 3.2 of the interface
      - ``top_reset_first`` with ``rst_helper_n`` and ``rst_core_n`` low for
@@ -487,7 +490,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        zero and ``PREADY`` low in the reset cycle, and an APB write whose
        setup phase is in the reset cycle and access phase in the first
        cycle after it must complete. The first read after the parent's next
-       acknowledged credit reset must return its data
+       acknowledged credit reset must return its data. Every check passes,
+       but the bound assertion ``a_stable_between_updates`` of the DDMTD
+       averager fails on every lane at the one-cycle ``rst_core_n``, so the
+       test fails
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``), ``top_timed`` and ``top_reset_first`` also run on the
