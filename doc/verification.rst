@@ -484,7 +484,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        one cycle of their own clock and each lock low for two ``rx_clk``
        cycles, the fewest the SerDes model gives. A hub read is sent so
        that its head reaches the upstream input register in the cycle
-       before each reset is asserted. After ``rst_helper_n`` it must be
+       before ``rst_helper_n`` or ``rst_core_n`` is asserted. After ``rst_helper_n`` it must be
        answered with its data. After ``rst_core_n`` it must be ended by the
        parent's own timer (set to 4000 frames), the transmit words must be
        zero and ``PREADY`` low in the reset cycle, and an APB write whose
