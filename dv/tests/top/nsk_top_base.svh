@@ -35,6 +35,8 @@ class nsk_top_base extends nsk_tb_test;
       void'(check(read_ok && time_ctrl == 32'h2, $sformatf("TIME_CTRL %08h after reset", time_ctrl)));
       env.apb.write(TOP_TIME_CTRL, 32'h0, read_ok);
       void'(check(read_ok, "AUTO_SYNC cleared before the first time message"));
+      env.apb.read(TOP_TIME_CTRL, time_ctrl, read_ok);
+      void'(check(read_ok && time_ctrl == 32'h0, $sformatf("TIME_CTRL %08h after AUTO_SYNC was cleared", time_ctrl)));
     end
     env.wait_cycles(64);
 
