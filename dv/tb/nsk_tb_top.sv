@@ -60,12 +60,17 @@ module nsk_tb_top;
   // Hub
   // ===========================================================================
 
-  nsk_top #(
+  // A synthesized netlist has no parameters left, so NSK_GATE drops the list
+  nsk_top
+`ifndef NSK_GATE
+  #(
     .NUM_PORTS   (NUM_PORTS),
     .NUM_DOMAINS (NUM_DOMAINS),
     .REPLY_WORDS (REPLY_WORDS),
     .REPLY_WINDOW(REPLY_WINDOW)
-  ) dut (
+  )
+`endif
+  dut (
     .clk_core     (clk_core),
     .rst_core_n   (bus.rst_core_n),
     .clk_helper   (clk_helper),
