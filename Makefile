@@ -72,6 +72,12 @@ pnr:
 pnr_reduced:
 	syn/pnr.sh reduced
 
+# Smoke test on the netlist of syn/synth.sh small
+.PHONY: gate_top
+
+gate_top:
+	syn/gate_top.sh small
+
 coverage:
 	dv/coverage.sh
 
