@@ -55,8 +55,9 @@ done
 
 # Verilator gave a wrong flop output with the UDP models of the PDK, so every
 # cell is rebuilt from its Liberty function and flattened into the netlist.
-# No optimization runs after the flatten, because it would merge the copies
-# of the triplicated registers.
+# Only opt_clean runs after the flatten. It drops the port names of every
+# cell and the unused inverted-output flop of each cell model, and never
+# merges cells, which would merge the copies of the triplicated registers.
 cat > "$work/flatten.ys" <<YOSYS
 read_liberty -ignore_miss_func $liberty
 read_liberty -lib $macro_libs
@@ -65,6 +66,8 @@ hierarchy -check -top nsk_top
 stat
 flatten
 select -assert-none t:sg13g2_*
+opt_clean -purge
+stat
 write_verilog -noattr $work/nsk_top_flat.v
 YOSYS
 
@@ -77,12 +80,20 @@ yosys -q -l "$work/flatten.log" "$work/flatten.ys" > /dev/null 2>&1 || {
 flatten_seconds=$(( $(date +%s) - start ))
 
 # Cell counts of nsk_top from the statistics taken before the flatten
-stat_top=$(sed -n '/^=== nsk_top ===$/,/^===/p' "$work/flatten.log")
+stat_top=$(awk '/^=== / {if (top) exit; top = ($0 == "=== nsk_top ===")} top' "$work/flatten.log")
 cells=$(awk '/ submodules$/ {print $1; exit}' <<< "$stat_top")
 flops=$(awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}' <<< "$stat_top")
 macro_count=$(awk '$2 ~ /^RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$stat_top")
 [ -n "$cells" ] || { echo "gate_top $build: report section missing: cell count of nsk_top"; exit 1; }
 [ "$flops" -gt 0 ] || { echo "gate_top $build: no flop found in nsk_top"; exit 1; }
+
+# Every flop of the netlist must still be there after the clean
+flat_flops=$(awk '/^=== / {top = ($0 == "=== nsk_top ==="); if (top) n = 0}
+  top && $2 ~ /^\$_(DFF|DLATCH|SR)/ {n += $1} END {print n + 0}' "$work/flatten.log")
+if [ "$flat_flops" -ne "$flops" ]; then
+  echo "gate_top $build: $flops flops in the netlist, $flat_flops after the flatten"
+  exit 1
+fi
 
 # =============================================================================
 # Testbench build
