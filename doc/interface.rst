@@ -497,10 +497,10 @@ the registers show follows them.
        measured at the new boundary
    * - ``CHECK``
      - ``LOCK_GOOD`` consecutive frames with a good header and CRC at the
-       chosen word parity. A frame that fails restarts the count and moves
-       the next choice of word 0 to the other word, and ``LOSS_BAD``
-       consecutive failures of chosen frames return the lane to ``ALIGN``.
-       Words in which no word 0 can be chosen count neither way
+       chosen word parity. A frame that fails restarts the count of good
+       frames, and ``LOSS_BAD`` consecutive failures of chosen frames
+       return the lane to ``ALIGN``. A word without the header pattern in
+       bits [39:36] is never chosen as word 0 and counts neither way
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
        bad header or CRC error return the lane to ``ALIGN``. A change of the
@@ -510,11 +510,20 @@ the registers show follows them.
 The core takes as word 0 the word that, paired with the next word, passes
 the CRC check. The header alone cannot decide it, since word 1 can also begin
 with the header pattern (an upstream frame whose almost-full bits [7:4] are
-all ones, for example). A frame that fails the check moves the next choice to
-the other word. Because the header
-position fixes both the word boundary and the phase of the recovered clock
-relative to the serial stream, every relock restores the same recovered-clock
-phase.
+all ones, for example). Because the header position fixes both the word
+boundary and the phase of the recovered clock relative to the serial stream,
+every relock restores the same recovered-clock phase.
+
+In ``CHECK`` the choice of word 0 after a failed frame depends on the word 1
+of that frame. When it shows the header pattern, the other word may be word
+0, so the word 0 of the next frame at the failed parity is passed over once
+and the next choice falls on the other word. When it does not, the next
+choice stays at the same parity and falls on the word 0 of the very next
+frame, so every frame of a run of bad frames is checked. Six frames in a row
+with bit errors, none of them in bits [39:36] of either word, are therefore
+each checked and fail, and with ``LOSS_BAD`` 4 the fourth of them returns the
+lane to ``ALIGN``. A bit error in the header bits of a word 0 takes that frame
+out of the count without ending the run.
 
 5.2 Capture Rule
 ----------------

@@ -241,7 +241,9 @@ module nsk_rx_lock
 
     // The word parity is kept from the probe to LANE_UP. A frame that
     // fails moves the next pick to the other parity, because both words
-    // of a repeated frame can show the header pattern.
+    // of a repeated frame can show the header pattern. In CHECK it moves
+    // only when the failed word 1 shows the pattern, so that a run of bad
+    // frames at the right parity is counted frame by frame.
     if (state_next != state) begin
       lock_next.parity_set  = keep_parity;
       lock_next.avoid_valid = 1'b0;
@@ -272,7 +274,7 @@ module nsk_rx_lock
         lock_next.bad_count  = lock.probing ? '0 : lock.bad_count + 1'b1;
         if (state != LANE_UP) begin
           lock_next.parity_set  = 1'b0;
-          lock_next.avoid_valid = 1'b1;
+          lock_next.avoid_valid = lock.probing || hdr_hit;
           lock_next.avoid_phase = lock.pick_phase;
           lock_next.probe_retry = lock.probing;
         end

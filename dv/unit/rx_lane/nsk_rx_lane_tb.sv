@@ -93,6 +93,7 @@ module nsk_rx_lane_tb #(
   int                      error_permille = 0;
   longint                  force_bad_from = -1;
   int                      force_bad_count = 0;
+  bit                      crc_only = 1'b0;
 
   // Repeated frames whose word 1 also starts with the header pattern
   bit                      repeat_frames = 1'b0;
@@ -114,7 +115,7 @@ module nsk_rx_lane_tb #(
     if ((n >= force_bad_from && n < force_bad_from + force_bad_count) || ($urandom_range(
             0, 999
         ) < error_permille)) begin
-      if ($urandom_range(0, 1) == 0) begin
+      if (!crc_only && $urandom_range(0, 1) == 0) begin
         bad_hdr[n] = 1'b1;
         b[FRAME_W-1-$urandom_range(0, HEADER_W-1)] ^= 1'b1;
       end else begin
@@ -801,6 +802,53 @@ module nsk_rx_lane_tb #(
       exact_rule = 1'b1;
       report("follow_fine_change", e0);
     end
+
+    // Runs of bad frames in CHECK with every header intact: LOSS_BAD - 1
+    // keep the lane in CHECK, LOSS_BAD + 2 return it to ALIGN
+    e0 = errors;
+    begin
+      int runs[2];
+      int wait_cycles;
+      bit realigned;
+      runs              = '{LOSS_BAD - 1, LOSS_BAD + 2};
+      cfg.glb.lock_good = 8'd255;
+      crc_only          = 1'b1;
+      foreach (runs[i]) begin
+        lost_allowed = 1'b1;
+        rx_lock      = 1'b0;
+        core_cycles(8 + $urandom_range(0, 16));
+        lock_offset = $urandom_range(0, FRAME_W - 1);
+        rx_lock     = 1'b1;
+        wait_cycles = 0;
+        while (dut.state != LANE_CHECK && wait_cycles < 20000) begin
+          @(posedge clk_core);
+          wait_cycles++;
+        end
+        if (dut.state != LANE_CHECK) fail("CHECK not reached");
+        core_cycles(2 * 20);
+        force_bad_from  = stream_pos / FRAME_W + 8;
+        force_bad_count = runs[i];
+        realigned       = 1'b0;
+        wait_cycles     = 0;
+        while (!rx.up && wait_cycles < 2 * 1000) begin
+          @(posedge clk_core);
+          wait_cycles++;
+          if (dut.state == LANE_ALIGN) realigned = 1'b1;
+        end
+        if (realigned != (runs[i] >= LOSS_BAD))
+          fail($sformatf("%0d bad frames in CHECK: back to ALIGN %0b", runs[i], realigned));
+        force_bad_count = 0;
+        wait_up(20000, ok);
+        if (!ok) fail($sformatf("no lock after %0d bad frames in CHECK", runs[i]));
+        core_cycles(2 * 10);
+      end
+      crc_only          = 1'b0;
+      cfg.glb.lock_good = 8'(LOCK_GOOD);
+      lost_allowed      = 1'b0;
+      latency_ref       = -1;
+      core_cycles(2 * 10);
+    end
+    report("bad_runs_in_check", e0);
 
     // Core reset in mid-traffic
     e0 = errors;
