@@ -669,6 +669,13 @@ A software equalization update is requested by writing ``EQ_PORT``,
 set. A write of ``EQ_SETTING`` with ``PUSH`` clear stores the settings and
 requests nothing.
 
+A write of ``EQ_SETTING`` with ``PUSH`` set becomes a request in the second
+cycle after its execution cycle, over APB and in-band alike. The lead of
+``EQ_FRAME`` is counted from the frame being assembled in that cycle
+(interface Section 9.2). A write executed in a cycle in which the command
+selector decides frame N therefore counts from frame N + 1, and so does a
+write executed in the cycle before that decision.
+
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
 

@@ -234,13 +234,15 @@ class nsk_ref_hub;
 
   // A later request replaces a pending one. A request out of range, or a
   // lower fine code without room for its quiet frames, is cancelled and
-  // leaves the pending update in place. Without a request cycle the
-  // request is taken as made after the latest decision.
-  function void schedule_eq(int port, longint at_frame, ref_eq_t setting, longint request_cycle = -1);
+  // leaves the pending update in place. The write cycle is the execution
+  // cycle of the EQ_SETTING write, and the lead is counted from the frame
+  // being assembled EQ_REQUEST_DELAY cycles later. Without a write cycle
+  // the request is taken as made after the latest decision.
+  function void schedule_eq(int port, longint at_frame, ref_eq_t setting, longint write_cycle = -1);
     longint lead;
     int     drop;
-    lead = at_frame - (request_cycle < 0 ? assembled_frame(decided_sel.size() > 0 ? decided_sel[$] + 1 : 0)
-                                          : assembled_frame(request_cycle));
+    lead = at_frame - (write_cycle < 0 ? assembled_frame(decided_sel.size() > 0 ? decided_sel[$] + 1 : 0)
+                                        : assembled_frame(write_cycle + longint'(EQ_REQUEST_DELAY)));
     drop = eq[port].depth > setting.depth ? eq[port].depth - setting.depth : 0;
     if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD) ||
         (setting.fine < eq[port].fine && lead < longint'(drop) + longint'(EQ_QUIET) + 1)) begin

@@ -28,6 +28,9 @@ package nsk_ref_pkg;
   localparam int EQ_MAX_LEAD    = 32768;
   localparam int EQ_QUIET       = 32;
 
+  // An EQ_SETTING write becomes a request this many cycles after it executes
+  localparam int EQ_REQUEST_DELAY = 2;
+
   // Command codes
   localparam logic [7:0] CODE_NONE         = 8'h00;
   localparam logic [7:0] CODE_THROTTLE_ON  = 8'h01;

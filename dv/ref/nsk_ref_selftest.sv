@@ -342,29 +342,34 @@ module nsk_ref_selftest;
     expect_value("assembled before the next", hub.assembled_frame(115), 48'h801);
     expect_value("assembled two later", hub.assembled_frame(117), 48'h802);
 
-    // Leads of 63 and 32,768 frames are refused, 64 and 32,767 taken
-    hub.schedule_eq(3, 48'h800 + 63, '{depth: 2, parity: 0, fine: 20}, 113);
+    // Leads of 63 and 32,768 frames are refused, 64 and 32,767 taken. The
+    // writes execute two cycles before the request, at 111 for cycle 113.
+    hub.schedule_eq(3, 48'h800 + 63, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 63 refused", hub.eq_refused, 1);
     expect_value("lead 63 leaves nothing pending", hub.eq_pending[3].valid, 0);
-    hub.schedule_eq(3, 48'h800 + 32768, '{depth: 2, parity: 0, fine: 20}, 113);
+    hub.schedule_eq(3, 48'h800 + 32768, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 32768 refused", hub.eq_refused, 2);
-    hub.schedule_eq(3, 48'h800 + 32767, '{depth: 2, parity: 0, fine: 20}, 113);
+    hub.schedule_eq(3, 48'h800 + 32767, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 32767 taken", hub.eq_pending[3].at_frame, 48'h800 + 32767);
-    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 113);
+    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 64 taken", hub.eq_pending[3].at_frame, 48'h800 + 64);
-    hub.schedule_eq(3, 48'h801 + 63, '{depth: 3, parity: 0, fine: 20}, 114);
+    hub.schedule_eq(3, 48'h801 + 63, '{depth: 3, parity: 0, fine: 20}, 112);
     expect_value("refused request keeps the pending one", hub.eq_pending[3].at_frame, 48'h800 + 64);
     expect_value("lead 63 between decisions refused", hub.eq_refused, 3);
 
     // Lower fine code needs k + 33 frames, k the drop
     hub.force_eq(4, '{depth: 50, parity: 0, fine: 100});
-    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 50}, 113);
+    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 50}, 111);
     expect_value("fine down at k + 32 refused", hub.eq_refused, 4);
-    hub.schedule_eq(4, 48'h800 + 73, '{depth: 10, parity: 0, fine: 50}, 113);
+    hub.schedule_eq(4, 48'h800 + 73, '{depth: 10, parity: 0, fine: 50}, 111);
     expect_value("fine down at k + 33 taken", hub.eq_pending[4].at_frame, 48'h800 + 73);
-    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 100}, 113);
+    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 100}, 111);
     expect_value("same fine code at k + 32 taken", hub.eq_pending[4].at_frame, 48'h800 + 72);
     expect_value("refusals counted as cancels", hub.eq_cancelled, 4);
+
+    // A write executed in the decision cycle counts from the next frame
+    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 113);
+    expect_value("lead 64 from a write at the decision refused", hub.eq_refused, 5);
   endtask
 
   // Time messages expected on free shared slots only

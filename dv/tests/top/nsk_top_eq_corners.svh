@@ -38,10 +38,9 @@ class nsk_top_eq_corners extends nsk_top_base;
     applied(port, bench.hub.count - 20, what);
   endtask
 
-  // Update pushed in a chosen cycle. The write executes in the cycle
-  // before the selector decides, so both readings of the request cycle
-  // (execution or the first cycle after it) give the same frame being
-  // assembled.
+  // Update written in a chosen cycle, one before a decision. The lead is
+  // counted from the frame being assembled two cycles after the write
+  // executes (register map Section 4.3), the frame after the next decision.
   task near_update(int port, int lead, int depth, int parity, int fine, string what);
     logic [31:0] irq_status;
     logic [31:0] unused;
@@ -61,7 +60,7 @@ class nsk_top_eq_corners extends nsk_top_base;
     next_sel = bench.next_base - longint'(nsk_ref_pkg::SEL_TO_WORD0);
     request  = core_cycle + PLAN_CYCLES;
     if ((request + 1 - next_sel) % 2 != 0) request++;
-    assembled = bench.hub.assembled_frame(request);
+    assembled = bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY));
     at_frame  = assembled + longint'(lead);
     write_reg(TOP_EQ_FRAME_LO, at_frame[31:0]);
     write_reg(TOP_EQ_FRAME_HI, {16'h0, at_frame[47:32]});
@@ -76,9 +75,10 @@ class nsk_top_eq_corners extends nsk_top_base;
                 $sformatf("EQ_SETTING for %s executed in cycle %0d, planned %0d", what, env.apb.sample_cycle,
                           request)));
     bench.hub.schedule_eq(port, at_frame, setting, request);
-    void'(check(bench.hub.assembled_frame(request) == assembled,
+    void'(check(bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY)) == assembled,
                 $sformatf("frame being assembled at %s is %0h, planned %0h", what,
-                          bench.hub.assembled_frame(request), assembled)));
+                          bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY)),
+                          assembled)));
 
     // Cancel flag and setting against the model
     wait_frame(at_frame + 20);
@@ -133,8 +133,7 @@ class nsk_top_eq_corners extends nsk_top_base;
     passed_frame(2, 0, 1, 0, "a parity change");
 
     // Increases around the least lead, a frame from it last. The requests
-    // exactly at the least lead run with +lead_edges, because the hub
-    // cancels them and that test is listed as a known failure.
+    // exactly at the least lead run with +lead_edges (top_eq_lead_edges).
     lead_edges = $test$plusargs("lead_edges");
     near_update(NEAR_PORT, 60, 2, 0, 20, "an increase");
     near_update(NEAR_PORT, 68, 2, 0, 20, "an increase");
