@@ -846,9 +846,15 @@ A later request replaces the pending update of its port, and the replaced
 update is not reported. A request that is cancelled leaves the pending update
 in place. A reload of the frame counter that changes the count cancels the
 pending update of every port and reports it, because the frames counted
-before A would no longer be the frames assembled before A. A reload while an
-increase inserts its fill frames loses the frames that the fill frames
-replaced.
+before A would no longer be the frames assembled before A. The time unit
+raises a reload event for every load from a time message whose value is not
+the count that would have followed, whatever the difference, and the event
+reaches each transmit lane with the slot of the first frame of the new count.
+The lanes cancel on that event alone, so a reload by a multiple of 65,536
+frames cancels as well, and an upset of a lane's own frame count does not
+cancel. A reload that gives the count that would have followed cancels
+nothing. A reload while an increase inserts its fill frames loses the frames
+that the fill frames replaced.
 
 An update whose fine code is lower than the one in force moves the port's
 upstream arrival earlier (Section 5.4) and can lose the upstream frame sent

@@ -93,6 +93,7 @@ module nsk_top
     assign lane_time[lane].lane_phase  = ftime.lane_phase[lane];
     assign lane_time[lane].sel         = ftime.sel;
     assign lane_time[lane].frame_count = ftime.frame_count;
+    assign lane_time[lane].reload      = ftime.reload;
     assign lane_time[lane].msg_valid   = ftime.msg_valid;
     assign lane_time[lane].msg         = ftime.msg;
     assign lane_time[lane].timed_valid = ftime.timed_valid;

@@ -14,6 +14,7 @@ module nsk_time_chk
     input logic        [    NUM_LANES-1:0] lane_phase,
     input logic                            sel,
     input logic                            load,
+    input logic                            reload,
     input logic        [FRAME_COUNT_W-1:0] load_count,
     input logic        [FRAME_COUNT_W-1:0] frame_count,
     input logic                            timed_valid,
@@ -55,6 +56,20 @@ module nsk_time_chk
   assert property (!sel |=> frame_count == $past(frame_count));
   a_count_load :
   assert property (sel && load |=> frame_count == $past(load_count));
+
+  // Reload event with the slot of the first frame of a changed count
+  logic jump_seen;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      jump_seen <= 1'b0;
+    end else if (sel) begin
+      jump_seen <= load && (load_count != frame_count + 1'b1);
+    end
+  end
+
+  a_reload_after_jump :
+  assert property (reload == $past(sel && jump_seen));
   a_state_known :
   assert property (!$isunknown(state));
 
@@ -81,6 +96,7 @@ bind nsk_time nsk_time_chk #(
     .lane_phase (ftime.lane_phase[NUM_LANES-1:0]),
     .sel        (sel),
     .load       (load),
+    .reload     (ftime.reload),
     .load_count (msg_count),
     .frame_count(count_q),
     .timed_valid(ftime.timed_valid),

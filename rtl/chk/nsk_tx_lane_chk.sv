@@ -12,6 +12,7 @@ module nsk_tx_lane_chk
   input logic                    load0,
   input logic [    HEADER_W-1:0] tx_header,
   input logic                    sel,
+  input logic                    reload,
   input logic                    pend,
   input logic                    pend_dec,
   input logic [  EQ_DEPTH_W-1:0] pend_drop,
@@ -75,7 +76,7 @@ module nsk_tx_lane_chk
   logic [      HELD_W-1:0] held;
   logic [      HELD_W-1:0] quiet_frames;
   logic [LANE_COUNT_W-1:0] last_count;
-  logic                    reload;
+  logic                    count_moved;
 
   // Selector frames held since the update was taken
   always_ff @(posedge clk_core) begin
@@ -96,14 +97,21 @@ module nsk_tx_lane_chk
     end
   end
 
-  assign reload = assemble && slot_valid && (slot_count != last_count + 1'b1);
+  assign count_moved = assemble && slot_valid && (slot_count != last_count + 1'b1);
 
   a_quiet_frames_held :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     assemble && take_switch && fine_down |-> held >= quiet_frames);
 
+  a_reload_on_slot :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) reload |-> assemble);
+
   a_reload_cancels :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) reload && pend |=> eq_cancel);
+
+  // A slot count that does not follow on comes with the reload event
+  a_count_moved_reload :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) count_moved && pend |-> reload);
 
   // Frames are held only for a decrease or a lower fine code, and the hold
   // ends with the update, cancelled or replaced
@@ -125,6 +133,7 @@ bind nsk_tx_lane nsk_tx_lane_chk u_chk (
   .load0      (load0),
   .tx_header  (tx_word[WORD_W-1-:HEADER_W]),
   .sel        (ftime.sel),
+  .reload     (ftime.reload),
   .pend       (pend),
   .pend_dec   (pend_dec),
   .pend_drop  (pend_drop),

@@ -19,6 +19,10 @@ interface nsk_time_if #(
   logic                       sel;
   logic [FRAME_COUNT_W-1:0]   frame_count;
 
+  // Reload that changed the count, high with the slot of the first frame of
+  // the new count (the cycle after that frame's sel cycle)
+  logic                       reload;
+
   // Time message due in the frame at the selector stage
   logic                       msg_valid;
   logic [DN_PAYLOAD_W-1:0]    msg;
@@ -30,19 +34,19 @@ interface nsk_time_if #(
   logic                       timed_late;     // from the arbiter, with timed_taken
 
   modport time_src (
-    output phase, lane_phase, sel, frame_count, msg_valid, msg,
+    output phase, lane_phase, sel, frame_count, reload, msg_valid, msg,
     output timed_valid, timed_cmd,
     input  timed_taken, timed_late
   );
 
   modport arb (
-    input  phase, lane_phase, sel, frame_count, msg_valid, msg,
+    input  phase, lane_phase, sel, frame_count, reload, msg_valid, msg,
     input  timed_valid, timed_cmd,
     output timed_taken, timed_late
   );
 
   modport user (
-    input  phase, lane_phase, sel, frame_count, msg_valid, msg,
+    input  phase, lane_phase, sel, frame_count, reload, msg_valid, msg,
     input  timed_valid, timed_cmd, timed_taken, timed_late
   );
 

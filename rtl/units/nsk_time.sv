@@ -218,6 +218,20 @@ module nsk_time
 
   assign count_jump = load && !msg_match;
 
+  // Reload event, raised with the slot of the first frame of the new count
+  logic reload_due_q;
+  logic reload_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      reload_due_q <= 1'b0;
+      reload_q     <= 1'b0;
+    end else begin
+      if (sel) reload_due_q <= count_jump;
+      reload_q <= sel && reload_due_q;
+    end
+  end
+
   // ===========================================================================
   // Timed-command queue
   // ===========================================================================
@@ -262,6 +276,7 @@ module nsk_time
   assign ftime.phase        = phase_q;
   assign ftime.sel          = sel;
   assign ftime.frame_count  = count_q;
+  assign ftime.reload       = reload_q;
   assign ftime.msg_valid    = loaded_q && (count_q[TIME_MSG_LSB-1:0] == '0);
   assign ftime.msg          = count_q[FRAME_COUNT_W-1:TIME_MSG_LSB];
 

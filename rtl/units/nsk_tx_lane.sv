@@ -180,8 +180,10 @@ module nsk_tx_lane
                      (rel >= REL_W'(sched_depth)) && (rel < REL_W'(pend_depth));
 
   // Any reload that changes the count cancels, as the frames counted before
-  // A are then no longer the frames assembled before it
-  assign jump = tx.valid && (tx.frame_count != asm_count + 1'b1);
+  // A are then no longer the frames assembled before it. The time unit's
+  // event is used, because a 16-bit compare misses a reload by 65,536
+  // frames and an upset of asm_count would pass for one.
+  assign jump = ftime.reload;
   assign past_switch = !rel_near || rel[REL_W-1] || (rel > REL_W'(pend_depth));
   assign past_frame = !rel_full[LANE_COUNT_W-1] && (rel_full != '0);
   assign cancel_jump = pend && (jump || (pend_seen ? past_switch : past_frame));

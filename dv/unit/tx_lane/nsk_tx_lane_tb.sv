@@ -129,6 +129,7 @@ module nsk_tx_lane_tb #(
   int     inject_parity_frames = 0;
   longint last_slot_frame = -1;
   int     reload_remaining = -1;
+  longint reload_step = 0;
   int     window_frames_seen = 0;
 
   // ===========================================================================
@@ -248,6 +249,7 @@ module nsk_tx_lane_tb #(
     ftime.phase       = 1'b0;
     ftime.sel         = 1'b0;
     ftime.frame_count = '0;
+    ftime.reload      = 1'b0;
     ftime.msg_valid   = 1'b0;
     ftime.msg         = '0;
     ftime.timed_valid = 1'b0;
@@ -385,11 +387,16 @@ module nsk_tx_lane_tb #(
   task automatic drive_inputs(input int c);
     longint f;
     slot_t  s;
+    bit     reload_now;
 
     // A reload lands in a selector cycle, reload_remaining frames before A
     if (c[0] && reload_remaining >= 0) begin
       count_base += plan_frame - longint'(reload_remaining) - frame_of_cycle(c);
       reload_remaining = -1;
+    end
+    if (c[0] && reload_step != 0) begin
+      count_base += reload_step;
+      reload_step = 0;
     end
 
     // Frame time: phase 0 on even cycles, selector in odd cycles
@@ -412,8 +419,14 @@ module nsk_tx_lane_tb #(
       push_now = 1'b0;
     end
 
-    tx.valid = 1'b0;
+    // The time unit's reload event comes with the slot of the first frame
+    // of the new count, whether that slot is used or not
+    tx.valid     = 1'b0;
+    ftime.reload = 1'b0;
     if (!c[0] && rst_core_n) begin
+      reload_now      = last_slot_frame >= 0 && f != last_slot_frame + 1;
+      last_slot_frame = f;
+      ftime.reload    = reload_now;
       s = random_slot(f);
       if (expect_jump_cancel && f > plan_frame) begin
         expect_cancel_cycle = c + 1;
@@ -437,12 +450,11 @@ module nsk_tx_lane_tb #(
         s.up_shared = '0;
       end
       // A reload that changes the count cancels the pending update
-      if (s.valid && last_slot_frame >= 0 && f != last_slot_frame + 1 && plan_on && plan_applies) begin
+      if (reload_now && plan_on && plan_applies) begin
         expect_cancel_cycle = c + 1;
         plan_applies        = 1'b0;
         plan_cancel_frame   = f;
       end
-      last_slot_frame = s.valid ? f : last_slot_frame + 1;
 
       tx.valid       = s.valid;
       tx.frame_count = s.count[LANE_COUNT_W-1:0];
@@ -520,6 +532,12 @@ module nsk_tx_lane_tb #(
     reload_remaining = remaining;
     while (reload_remaining >= 0) @(negedge clk_core);
     wait_plan();
+  endtask
+
+  // Reload of the count by a whole step, in the next selector cycle
+  task automatic reload_by(input longint step);
+    reload_step = step;
+    while (reload_step != 0) @(negedge clk_core);
   endtask
 
   task automatic report(input string name, input int errors_before);
@@ -837,6 +855,29 @@ module nsk_tx_lane_tb #(
     if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload");
     if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload");
     report("cancel_on_any_reload", e0);
+
+    // Reloads by 65,536 frames either way leave the low 16 bits of the
+    // count in step and must cancel all the same
+    e0 = errors;
+    begin
+      int cancels_before;
+      cancels_before = cancels_seen;
+      schedule(300, 6, 1, 70, 1'b0);
+      cycles(2 * 20);
+      reload_by(65536);
+      wait_plan();
+      schedule(300, 6, 1, 70, 1'b0);
+      cycles(2 * 20);
+      reload_by(-65536);
+      cycles(2 * 340);
+      plan_on           = 1'b0;
+      plan_cancel_frame = -1;
+      if (cancels_seen - cancels_before != 2)
+        fail($sformatf("%0d cancels for two reloads by 65,536 frames", cancels_seen - cancels_before));
+      if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload by 65,536 frames");
+      if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload by 65,536 frames");
+    end
+    report("cancel_on_reload_65536", e0);
 
     // Held frames go on when the replacing update holds them too, and end
     // at once when it does not or when the update is cancelled
