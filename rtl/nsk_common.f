@@ -52,6 +52,8 @@ rtl/units/nsk_regs_count.sv
 rtl/units/nsk_regs_upset.sv
 rtl/units/nsk_regs_port.sv
 rtl/units/nsk_regs_dom.sv
+rtl/units/nsk_regs_glb_pkg.sv
+rtl/units/nsk_regs_glb_settings.sv
 rtl/units/nsk_regs_glb.sv
 rtl/units/nsk_regs.sv
 rtl/nsk_top.sv

@@ -4,6 +4,7 @@
 
 module nsk_regs_glb
   import nsk_pkg::*;
+  import nsk_regs_glb_pkg::*;
 #(
     parameter int          NUM_PORTS        = nsk_pkg::LARGE_NUM_PORTS,
     parameter int          NUM_DOMAINS      = nsk_pkg::LARGE_NUM_DOMAINS,
@@ -47,66 +48,11 @@ module nsk_regs_glb
 );
 
   // ===========================================================================
-  // Register indices
-  // ===========================================================================
-
-  localparam logic [5:0] R_ID = 6'd0;
-  localparam logic [5:0] R_BUILD = 6'd1;
-  localparam logic [5:0] R_IRQ_STATUS = 6'd2;
-  localparam logic [5:0] R_IRQ_ENABLE = 6'd3;
-  localparam logic [5:0] R_LINK_CTRL = 6'd4;
-  localparam logic [5:0] R_FC_CTRL = 6'd5;
-  localparam logic [5:0] R_FENCE_THRESH = 6'd6;
-  localparam logic [5:0] R_VOTE_REPAIRS = 6'd7;
-  localparam logic [5:0] R_TIME_CTRL = 6'd8;
-  localparam logic [5:0] R_TIME_STATUS = 6'd9;
-  localparam logic [5:0] R_TIME_COUNT_LO = 6'd10;
-  localparam logic [5:0] R_TIME_COUNT_HI = 6'd11;
-  localparam logic [5:0] R_TIME_MISMATCHES = 6'd12;
-  localparam logic [5:0] R_UPSET_STATUS = 6'd13;
-  localparam logic [5:0] R_VOTE_FATALS = 6'd14;
-  localparam logic [5:0] R_TQ_FIRE_LO = 6'd16;
-  localparam logic [5:0] R_TQ_FIRE_HI = 6'd17;
-  localparam logic [5:0] R_TQ_CMD = 6'd18;
-  localparam logic [5:0] R_TQ_STATUS = 6'd19;
-  localparam logic [5:0] R_TQ_REJECTS = 6'd20;
-  localparam logic [5:0] R_TQ_LATES = 6'd21;
-  localparam logic [5:0] R_TQ_FIRED = 6'd22;
-  localparam logic [5:0] R_DDMTD_OFFSET = 6'd24;
-  localparam logic [5:0] R_CAL_CTRL = 6'd25;
-  localparam logic [5:0] R_CAL_STATUS = 6'd26;
-  localparam logic [5:0] R_CAL_TARGET = 6'd27;
-  localparam logic [5:0] R_CAL_PORTS_LO = 6'd28;
-  localparam logic [5:0] R_CAL_PORTS_HI = 6'd29;
-  localparam logic [5:0] R_EQ_PORT = 6'd32;
-  localparam logic [5:0] R_EQ_FRAME_LO = 6'd33;
-  localparam logic [5:0] R_EQ_FRAME_HI = 6'd34;
-  localparam logic [5:0] R_EQ_SETTING = 6'd35;
-  localparam logic [5:0] R_REPLY_PACE = 6'd36;
-  localparam logic [5:0] R_POOL_CELLS = 6'd37;
-  localparam logic [5:0] R_SC_TIMEOUT = 6'd38;
-  localparam logic [5:0] R_SC_STATUS = 6'd39;
-  localparam logic [5:0] R_SC_TIMEOUTS = 6'd40;
-  localparam logic [5:0] R_SC_LINK_DOWNS = 6'd41;
-  localparam logic [5:0] R_SC_REJECTS = 6'd42;
-  localparam logic [5:0] R_SC_STALE = 6'd43;
-  localparam logic [5:0] R_UP_CMD_DROPS = 6'd44;
-
-  // ===========================================================================
-  // Constants and reset values
+  // Constants
   // ===========================================================================
 
   localparam logic [31:0] ID_VALUE = 32'h4E53_4B01;
-  localparam int NUM_IRQ = 15;
   localparam int COUNT_W = 16;
-  localparam logic [7:0] LOCK_GOOD_RESET = 8'd8;
-  localparam logic [7:0] LOSS_BAD_RESET = 8'd4;
-  localparam logic [1:0] POS_LIMIT_RESET = 2'd1;
-  localparam logic [15:0] FENCE_RESET = 16'd0;
-  localparam logic [RTT_W-1:0] CAL_TARGET_RESET = RTT_W'(16384);
-  localparam logic [19:0] SC_TIMEOUT_RESET = 20'd8000;
-  localparam logic [5:0] REPLY_PACE_RESET = 6'd2;
-  localparam logic [63:0] PORTS_VALID = 64'((65'd1 << NUM_PORTS) - 1);
 
   logic wr;
   logic rd;
@@ -127,268 +73,56 @@ module nsk_regs_glb
   // Voted settings
   // ===========================================================================
 
-  localparam int V_IRQ_ENABLE = 0;
-  localparam int V_LINK = 1;
-  localparam int V_POS_LIMIT = 2;
-  localparam int V_FENCE_THRESH = 3;
-  localparam int V_TIME_CTRL = 4;
-  localparam int V_TQ_FIRE = 5;
-  localparam int V_TQ_CMD = 6;
-  localparam int V_DDMTD_OFFSET = 7;
-  localparam int V_CAL_TARGET = 8;
-  localparam int V_CAL_PORTS = 9;
-  localparam int V_EQ_PORT = 10;
-  localparam int V_EQ_FRAME = 11;
-  localparam int V_EQ_SETTING = 12;
-  localparam int V_REPLY_PACE = 13;
-  localparam int V_POOL_CELLS = 14;
-  localparam int V_SC_TIMEOUT = 15;
-  localparam int NUM_VOTED = 16;
-
-  localparam int EQ_SETTING_W = FINE_W + 1 + EQ_DEPTH_W;
-
-  logic [    NUM_VOTED-1:0] voted_mismatch;
-  logic [    NUM_VOTED-1:0] voted_fatal;
-
+  logic                     glb_upset;
+  logic                     glb_upset_fatal;
   logic [      NUM_IRQ-1:0] irq_enable;
   logic [             15:0] link_q;
   logic [              1:0] pos_limit_q;
   logic [             15:0] fence_thresh_q;
   logic [              1:0] time_ctrl_q;
   logic [FRAME_COUNT_W-1:0] tq_fire_q;
-  logic [FRAME_COUNT_W-1:0] tq_fire_d;
   cmd_t                     tq_cmd_q;
   logic [      PHASE_W-1:0] ddmtd_offset_q;
   logic [        RTT_W-1:0] cal_target_q;
   logic [             63:0] cal_ports_q;
-  logic [    NUM_PORTS-1:0] cal_ports_d;
   logic [   PORT_IDX_W-1:0] eq_port_q;
   logic [FRAME_COUNT_W-1:0] eq_frame_q;
-  logic [FRAME_COUNT_W-1:0] eq_frame_d;
   logic [ EQ_SETTING_W-1:0] eq_setting_q;
   logic [              5:0] reply_pace_q;
   logic [             11:0] pool_cells_q;
   logic [             19:0] sc_timeout_q;
   logic [             31:0] eq_setting_word;
 
-  assign tq_fire_d = (index == R_TQ_FIRE_HI) ? {wr_value[15:0], tq_fire_q[31:0]}
-                                             : {tq_fire_q[47:32], wr_value};
-  assign eq_frame_d = (index == R_EQ_FRAME_HI) ? {wr_value[15:0], eq_frame_q[31:0]}
-                                               : {eq_frame_q[47:32], wr_value};
-  assign cal_ports_d = NUM_PORTS'((index == R_CAL_PORTS_HI) ? {wr_value, cal_ports_q[31:0]}
-                                                          : {cal_ports_q[63:32], wr_value});
-
-  nsk_tmr_reg #(
-      .WIDTH      (NUM_IRQ),
-      .RESET_VALUE('0)
-  ) u_irq_enable (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_IRQ_ENABLE),
-      .d            (wr_value[NUM_IRQ-1:0]),
-      .q            (irq_enable),
-      .mismatch     (voted_mismatch[V_IRQ_ENABLE]),
-      .uncorrectable(voted_fatal[V_IRQ_ENABLE])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (16),
-      .RESET_VALUE({LOSS_BAD_RESET, LOCK_GOOD_RESET})
-  ) u_link (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_LINK_CTRL),
-      .d            (wr_value[15:0]),
-      .q            (link_q),
-      .mismatch     (voted_mismatch[V_LINK]),
-      .uncorrectable(voted_fatal[V_LINK])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (2),
-      .RESET_VALUE(POS_LIMIT_RESET)
-  ) u_pos_limit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_FC_CTRL),
-      .d            (wr_value[1:0]),
-      .q            (pos_limit_q),
-      .mismatch     (voted_mismatch[V_POS_LIMIT]),
-      .uncorrectable(voted_fatal[V_POS_LIMIT])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (16),
-      .RESET_VALUE(FENCE_RESET)
-  ) u_fence_thresh (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_FENCE_THRESH),
-      .d            (wr_value[15:0]),
-      .q            (fence_thresh_q),
-      .mismatch     (voted_mismatch[V_FENCE_THRESH]),
-      .uncorrectable(voted_fatal[V_FENCE_THRESH])
-  );
-
-  // Auto-resync in bit 1, auto-sync in bit 0
-  nsk_tmr_reg #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b01)
-  ) u_time_ctrl (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_TIME_CTRL),
-      .d            (wr_value[2:1]),
-      .q            (time_ctrl_q),
-      .mismatch     (voted_mismatch[V_TIME_CTRL]),
-      .uncorrectable(voted_fatal[V_TIME_CTRL])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (FRAME_COUNT_W),
-      .RESET_VALUE('0)
-  ) u_tq_fire (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && (index == R_TQ_FIRE_LO || index == R_TQ_FIRE_HI)),
-      .d            (tq_fire_d),
-      .q            (tq_fire_q),
-      .mismatch     (voted_mismatch[V_TQ_FIRE]),
-      .uncorrectable(voted_fatal[V_TQ_FIRE])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (CMD_W),
-      .RESET_VALUE('0)
-  ) u_tq_cmd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_TQ_CMD),
-      .d            (wr_value[CMD_W-1:0]),
-      .q            (tq_cmd_q),
-      .mismatch     (voted_mismatch[V_TQ_CMD]),
-      .uncorrectable(voted_fatal[V_TQ_CMD])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (PHASE_W),
-      .RESET_VALUE('0)
-  ) u_ddmtd_offset (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_DDMTD_OFFSET),
-      .d            (wr_value[PHASE_W-1:0]),
-      .q            (ddmtd_offset_q),
-      .mismatch     (voted_mismatch[V_DDMTD_OFFSET]),
-      .uncorrectable(voted_fatal[V_DDMTD_OFFSET])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (RTT_W),
-      .RESET_VALUE(CAL_TARGET_RESET)
-  ) u_cal_target (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_CAL_TARGET),
-      .d            (wr_value[RTT_W-1:0]),
-      .q            (cal_target_q),
-      .mismatch     (voted_mismatch[V_CAL_TARGET]),
-      .uncorrectable(voted_fatal[V_CAL_TARGET])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (NUM_PORTS),
-      .RESET_VALUE(PORTS_VALID[NUM_PORTS-1:0])
-  ) u_cal_ports (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && (index == R_CAL_PORTS_LO || index == R_CAL_PORTS_HI)),
-      .d            (cal_ports_d),
-      .q            (cal_ports_q[NUM_PORTS-1:0]),
-      .mismatch     (voted_mismatch[V_CAL_PORTS]),
-      .uncorrectable(voted_fatal[V_CAL_PORTS])
+  nsk_regs_glb_settings #(
+      .NUM_PORTS       (NUM_PORTS),
+      .RESET_POOL_CELLS(RESET_POOL_CELLS)
+  ) u_settings (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr          (wr),
+      .index       (index),
+      .wr_value    (wr_value),
+      .irq_enable  (irq_enable),
+      .link        (link_q),
+      .pos_limit   (pos_limit_q),
+      .fence_thresh(fence_thresh_q),
+      .time_ctrl   (time_ctrl_q),
+      .tq_fire     (tq_fire_q),
+      .tq_cmd      (tq_cmd_q),
+      .ddmtd_offset(ddmtd_offset_q),
+      .cal_target  (cal_target_q),
+      .cal_ports   (cal_ports_q[NUM_PORTS-1:0]),
+      .eq_port     (eq_port_q),
+      .eq_frame    (eq_frame_q),
+      .eq_setting  (eq_setting_q),
+      .reply_pace  (reply_pace_q),
+      .pool_cells  (pool_cells_q),
+      .sc_timeout  (sc_timeout_q),
+      .upset       (glb_upset),
+      .upset_fatal (glb_upset_fatal)
   );
 
   assign cal_ports_q[63:NUM_PORTS] = '0;
-
-  nsk_tmr_reg #(
-      .WIDTH      (PORT_IDX_W),
-      .RESET_VALUE('0)
-  ) u_eq_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_EQ_PORT),
-      .d            (wr_value[PORT_IDX_W-1:0]),
-      .q            (eq_port_q),
-      .mismatch     (voted_mismatch[V_EQ_PORT]),
-      .uncorrectable(voted_fatal[V_EQ_PORT])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (FRAME_COUNT_W),
-      .RESET_VALUE('0)
-  ) u_eq_frame (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && (index == R_EQ_FRAME_LO || index == R_EQ_FRAME_HI)),
-      .d            (eq_frame_d),
-      .q            (eq_frame_q),
-      .mismatch     (voted_mismatch[V_EQ_FRAME]),
-      .uncorrectable(voted_fatal[V_EQ_FRAME])
-  );
-
-  // Fine code, parity and depth, packed without the gaps of the register
-  nsk_tmr_reg #(
-      .WIDTH      (EQ_SETTING_W),
-      .RESET_VALUE('0)
-  ) u_eq_setting (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_EQ_SETTING),
-      .d            ({wr_value[23:16], wr_value[8], wr_value[5:0]}),
-      .q            (eq_setting_q),
-      .mismatch     (voted_mismatch[V_EQ_SETTING]),
-      .uncorrectable(voted_fatal[V_EQ_SETTING])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (6),
-      .RESET_VALUE(REPLY_PACE_RESET)
-  ) u_reply_pace (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_REPLY_PACE),
-      .d            (wr_value[5:0]),
-      .q            (reply_pace_q),
-      .mismatch     (voted_mismatch[V_REPLY_PACE]),
-      .uncorrectable(voted_fatal[V_REPLY_PACE])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (12),
-      .RESET_VALUE(RESET_POOL_CELLS)
-  ) u_pool_cells (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_POOL_CELLS),
-      .d            (wr_value[11:0]),
-      .q            (pool_cells_q),
-      .mismatch     (voted_mismatch[V_POOL_CELLS]),
-      .uncorrectable(voted_fatal[V_POOL_CELLS])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (20),
-      .RESET_VALUE(SC_TIMEOUT_RESET)
-  ) u_sc_timeout (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_SC_TIMEOUT),
-      .d            (wr_value[19:0]),
-      .q            (sc_timeout_q),
-      .mismatch     (voted_mismatch[V_SC_TIMEOUT]),
-      .uncorrectable(voted_fatal[V_SC_TIMEOUT])
-  );
 
   assign eq_setting_word = {
     8'd0, eq_setting_q[14:7], 7'd0, eq_setting_q[6], 2'd0, eq_setting_q[5:0]
@@ -449,8 +183,8 @@ module nsk_regs_glb
   nsk_regs_upset u_upset (
       .clk             (clk),
       .rst_n           (rst_n),
-      .glb_upset       (|(voted_mismatch & ~voted_fatal)),
-      .glb_upset_fatal (|voted_fatal),
+      .glb_upset       (glb_upset),
+      .glb_upset_fatal (glb_upset_fatal),
       .dom_upset       (dom_upset),
       .dom_upset_fatal (dom_upset_fatal),
       .port_upset      (port_upset),

@@ -1231,7 +1231,7 @@ module nsk_regs_tb;
     begin_test("tmr_double_upsets");
     clear_upsets();
     thresh_index = voted_index($sformatf("g_dom[%0d].u_dom.u_thresh", NUM_DOMAINS - 1));
-    fence_index  = voted_index("u_glb.u_fence_thresh");
+    fence_index  = voted_index("u_glb.u_settings.u_fence_thresh");
     steer_index  = voted_index("g_lane[0].u_port.g_down.u_steer");
     if (thresh_index < 0 || fence_index < 0 || steer_index < 0) error("register not found");
 

@@ -22,6 +22,8 @@ sources=(
   rtl/units/nsk_regs_upset.sv
   rtl/units/nsk_regs_port.sv
   rtl/units/nsk_regs_dom.sv
+  rtl/units/nsk_regs_glb_pkg.sv
+  rtl/units/nsk_regs_glb_settings.sv
   rtl/units/nsk_regs_glb.sv
   rtl/units/nsk_regs.sv
   rtl/chk/nsk_upset_pkg.sv
