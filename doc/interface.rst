@@ -625,8 +625,9 @@ the table below replace the corresponding rules of Sections 5.1 and 5.2.
        change, because an average whose samples span the move lies between
        the old and the new phase
 
-``LOSS_BAD`` must be 2 or more for a lane to follow a move, since the frame
-that straddles the move fails. The realigned frame has no start-of-frame
+The frame that straddles the move fails, so a lane follows a move only with
+``LOSS_BAD`` of 2 or more, and the register stores no smaller value
+(``doc/registers.rst``). The realigned frame has no start-of-frame
 pulse in the core. Slow control sees the reply frames before and after the
 move as consecutive frame ends, so a reply head and its body stay paired
 across a word captured twice.

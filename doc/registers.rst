@@ -494,7 +494,10 @@ are not repeated here.
      - [15:8]
      - ``LOSS_BAD``
      - 4
-     - Consecutive bad frames for a lane to lose lock
+     - Consecutive bad frames for a lane to lose lock, 2 to 255. A write
+       of 0 or 1 stores 2, because the frame that straddles a fine-code
+       move fails and must not take a following lane out of ``UP``
+       (interface Section 5.4)
    * - ``FC_CTRL``
      - [1:0]
      - ``POS_LIMIT``

@@ -105,6 +105,7 @@ PORT = [
 
 ENUMS = [
     ("NSK_ID_VALUE_RESET", 0x4E534B01, "ID register contents"),
+    ("NSK_LINK_CTRL_LOSS_BAD_MIN", 2, "Least LINK_CTRL.LOSS_BAD, a smaller write stores it"),
     ("NSK_LANE_STATE_DOWN", 0, "PORT_STATUS.LANE_STATE values"),
     ("NSK_LANE_STATE_ALIGN", 1, None),
     ("NSK_LANE_STATE_PHASE", 2, None),

@@ -431,6 +431,9 @@
 /* ID register contents */
 #define NSK_ID_VALUE_RESET                           0x4E534B01u
 
+/* Least LINK_CTRL.LOSS_BAD, a smaller write stores it */
+#define NSK_LINK_CTRL_LOSS_BAD_MIN                   2u
+
 /* PORT_STATUS.LANE_STATE values */
 #define NSK_LANE_STATE_DOWN                          0u
 #define NSK_LANE_STATE_ALIGN                         1u

@@ -46,6 +46,7 @@ module nsk_regs_glb_settings
 
   localparam logic [7:0] LOCK_GOOD_RESET = 8'd8;
   localparam logic [7:0] LOSS_BAD_RESET = 8'd4;
+  localparam logic [7:0] LOSS_BAD_MIN = 8'd2;
   localparam logic [1:0] POS_LIMIT_RESET = 2'd1;
   localparam logic [15:0] FENCE_RESET = 16'd0;
   localparam logic [RTT_W-1:0] CAL_TARGET_RESET = RTT_W'(16384);
@@ -78,10 +79,15 @@ module nsk_regs_glb_settings
   logic [    NUM_VOTED-1:0] voted_mismatch;
   logic [    NUM_VOTED-1:0] voted_fatal;
 
+  logic [             15:0] link_d;
   logic [FRAME_COUNT_W-1:0] tq_fire_d;
   logic [             63:0] cal_ports_q;
   logic [    NUM_PORTS-1:0] cal_ports_d;
   logic [FRAME_COUNT_W-1:0] eq_frame_d;
+
+  // LOSS_BAD below 2 is stored as 2, because the frame that straddles a
+  // fine-code move fails and must not take the lane down
+  assign link_d = {(wr_value[15:8] < LOSS_BAD_MIN) ? LOSS_BAD_MIN : wr_value[15:8], wr_value[7:0]};
 
   assign tq_fire_d = (index == R_TQ_FIRE_HI) ? {wr_value[15:0], tq_fire[31:0]}
                                              : {tq_fire[47:32], wr_value};
@@ -110,7 +116,7 @@ module nsk_regs_glb_settings
       .clk          (clk),
       .rst_n        (rst_n),
       .load         (wr && index == R_LINK_CTRL),
-      .d            (wr_value[15:0]),
+      .d            (link_d),
       .q            (link),
       .mismatch     (voted_mismatch[V_LINK]),
       .uncorrectable(voted_fatal[V_LINK])

@@ -306,6 +306,9 @@ module nsk_regs_tb;
     end else begin
       exp_val[addr] = (exp_val[addr] & ~m) | (data & m);
     end
+
+    // LOSS_BAD below 2 is stored as 2
+    if (addr == A_LINK_CTRL && exp_val[addr][15:8] < 8'd2) exp_val[addr][15:8] = 8'd2;
   endfunction
 
   // One event on a counter, in bits [15:0] or [31:16] for domain replies
@@ -765,6 +768,33 @@ module nsk_regs_tb;
       end
     end
     check_all("after byte writes");
+    end_test();
+  endtask
+
+  // LOSS_BAD of 0 and 1 reads and acts as 2, over APB and in-band, and a
+  // write of LOCK_GOOD alone keeps the stored LOSS_BAD
+  task automatic test_loss_bad_floor();
+    logic [31:0] rdata;
+    bit          err;
+    int          latency;
+    begin_test("loss_bad_floor");
+    for (int value = 0; value < 4; value++) begin
+      apb_write(A_LINK_CTRL, {16'h0, 8'(value), 8'h2A});
+      apb_check(A_LINK_CTRL, $sformatf("after LOSS_BAD %0d", value));
+      if (cfg.glb.loss_bad !== ((value < 2) ? 8'd2 : 8'(value)))
+        error($sformatf("loss_bad %0d after a write of %0d", cfg.glb.loss_bad, value));
+      if (cfg.glb.lock_good !== 8'h2A) error("lock_good changed with LOSS_BAD");
+    end
+    ib(1'b1, A_LINK_CTRL, 32'h0000_0133, rdata, err, latency);
+    model_write(A_LINK_CTRL, 32'h0000_0133, 4'hF);
+    apb_check(A_LINK_CTRL, "after an in-band LOSS_BAD of 1");
+    if (cfg.glb.loss_bad !== 8'd2) error("in-band LOSS_BAD of 1 not stored as 2");
+    apb_write(A_LINK_CTRL, 32'h0000_0508);
+    apb_write(A_LINK_CTRL, 32'h0000_0009, 4'h1);
+    apb_check(A_LINK_CTRL, "after a LOCK_GOOD byte write");
+    if (cfg.glb.loss_bad !== 8'd5) error("byte write of LOCK_GOOD moved LOSS_BAD");
+    apb_write(A_LINK_CTRL, 32'h0000_0408);
+    check_all("after the LOSS_BAD floor");
     end_test();
   endtask
 
@@ -1554,6 +1584,7 @@ module nsk_regs_tb;
     test_reset_cfg();
     test_unmapped();
     test_write_read();
+    test_loss_bad_floor();
     test_cfg_outputs();
     test_pulses();
     test_inband();
