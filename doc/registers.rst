@@ -682,6 +682,13 @@ write executed in the cycle before that decision.
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
 
+``TIME_STATUS.STATE`` reads 1 from a write of ``SYNC``, in any state, until
+the time message that loads the counter, and 2 from then on. Without
+``AUTO_RESYNC`` a mismatching message sets it to 3, and it stays 3 until a
+message matches the count, which returns it to 2. With ``AUTO_RESYNC`` a
+mismatch reloads the counter, is counted in ``TIME_MISMATCHES`` and raises
+its interrupt, and the state reads 2.
+
 5 Interrupts
 ============
 
