@@ -683,7 +683,10 @@ A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
 
 ``TIME_STATUS.STATE`` reads 1 from a write of ``SYNC``, in any state, until
-the time message that loads the counter, and 2 from then on. Without
+the time message that loads the counter, and 2 from then on. Without a
+``SYNC`` it reads 0 until a message arrives while ``AUTO_SYNC`` is set, which
+loads the counter, so clearing ``AUTO_SYNC`` before the first message leaves
+the counter unloaded and no time message is sent. Without
 ``AUTO_RESYNC`` a mismatching message sets it to 3, and it stays 3 until a
 message matches the count, which returns it to 2. With ``AUTO_RESYNC`` a
 mismatch reloads the counter, is counted in ``TIME_MISMATCHES`` and raises

@@ -134,8 +134,13 @@ module nsk_time
     mismatch = 1'b0;
 
     case (state_q)
+      // Auto-sync loads only from a message seen while it is set, so a
+      // clear before the first message leaves the counter unloaded
       TIME_IDLE: begin
-        if (cfg.glb.time_auto_sync) state_d = TIME_ARMED;
+        if (msg_due && cfg.glb.time_auto_sync) begin
+          load    = 1'b1;
+          state_d = TIME_LOCKED;
+        end
       end
 
       TIME_ARMED: begin
