@@ -494,7 +494,10 @@ are not repeated here.
      - [15:8]
      - ``LOSS_BAD``
      - 4
-     - Consecutive bad frames for a lane to lose lock
+     - Consecutive bad frames for a lane to lose lock, 2 to 255. A write
+       of 0 or 1 stores 2, because the frame that straddles a fine-code
+       move fails and must not take a following lane out of ``UP``
+       (interface Section 5.4)
    * - ``FC_CTRL``
      - [1:0]
      - ``POS_LIMIT``
@@ -669,8 +672,25 @@ A software equalization update is requested by writing ``EQ_PORT``,
 set. A write of ``EQ_SETTING`` with ``PUSH`` clear stores the settings and
 requests nothing.
 
+A write of ``EQ_SETTING`` with ``PUSH`` set becomes a request in the second
+cycle after its execution cycle, over APB and in-band alike. The lead of
+``EQ_FRAME`` is counted from the frame being assembled in that cycle
+(interface Section 9.2). A write executed in a cycle in which the command
+selector decides frame N therefore counts from frame N + 1, and so does a
+write executed in the cycle before that decision.
+
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
+
+``TIME_STATUS.STATE`` reads 1 from a write of ``SYNC``, in any state, until
+the time message that loads the counter, and 2 from then on. Without a
+``SYNC`` it reads 0 until a message arrives while ``AUTO_SYNC`` is set, which
+loads the counter, so clearing ``AUTO_SYNC`` before the first message leaves
+the counter unloaded and no time message is sent. Without
+``AUTO_RESYNC`` a mismatching message sets it to 3, and it stays 3 until a
+message matches the count, which returns it to 2. With ``AUTO_RESYNC`` a
+mismatch reloads the counter, is counted in ``TIME_MISMATCHES`` and raises
+its interrupt, and the state reads 2.
 
 5 Interrupts
 ============

@@ -134,8 +134,13 @@ module nsk_time
     mismatch = 1'b0;
 
     case (state_q)
+      // Auto-sync loads only from a message seen while it is set, so a
+      // clear before the first message leaves the counter unloaded
       TIME_IDLE: begin
-        if (cfg.glb.time_auto_sync) state_d = TIME_ARMED;
+        if (msg_due && cfg.glb.time_auto_sync) begin
+          load    = 1'b1;
+          state_d = TIME_LOCKED;
+        end
       end
 
       TIME_ARMED: begin
@@ -218,6 +223,20 @@ module nsk_time
 
   assign count_jump = load && !msg_match;
 
+  // Reload event, raised with the slot of the first frame of the new count
+  logic reload_due_q;
+  logic reload_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      reload_due_q <= 1'b0;
+      reload_q     <= 1'b0;
+    end else begin
+      if (sel) reload_due_q <= count_jump;
+      reload_q <= sel && reload_due_q;
+    end
+  end
+
   // ===========================================================================
   // Timed-command queue
   // ===========================================================================
@@ -262,6 +281,7 @@ module nsk_time
   assign ftime.phase        = phase_q;
   assign ftime.sel          = sel;
   assign ftime.frame_count  = count_q;
+  assign ftime.reload       = reload_q;
   assign ftime.msg_valid    = loaded_q && (count_q[TIME_MSG_LSB-1:0] == '0);
   assign ftime.msg          = count_q[FRAME_COUNT_W-1:TIME_MSG_LSB];
 
