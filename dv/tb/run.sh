@@ -79,10 +79,19 @@ if [ -x "$binary" ]; then
 fi
 
 # The generated model is split into small files and functions, so that its
-# C++ compiles in parallel. Unsplit, two files of it took over 20 minutes each.
+# C++ compiles in parallel. Verilator concatenates the pieces again into one
+# file per build job, which on two cores left two files of 35 MB or more, so
+# the number of files is fixed here instead.
+#
+# The large build compiles its fast path at -O1 rather than -Os. That halves
+# its C++ time, which is far longer than its runs.
+opt_flags=""
+[ "$size" = large ] && opt_flags="-MAKEFLAGS OPT_FAST=-O1"
+
 if [ $stale -eq 1 ]; then
   echo "run.sh: building the $size testbench in $build"
-  if ! verilator --binary --timing --assert -j 0 --output-split 3000 --output-split-cfuncs 300 -Wno-fatal -Wno-lint -Wno-style $cov_flags \
+  if ! verilator --binary --timing --assert -j 0 --output-split 3000 --output-split-cfuncs 300 --output-groups 16 $opt_flags \
+      -Wno-fatal -Wno-lint -Wno-style $cov_flags \
       --x-initial unique --x-assign unique --timescale 1ps/1fs \
       -Mdir "$build" -o Vnsk_tb_top --top-module nsk_tb_top +incdir+dv/tb -y rtl/units -y rtl/lib \
       -f "rtl/nsk_$size.f" $checkers $extra \

@@ -21,6 +21,7 @@ sources=(
 )
 
 if ! verilator --binary --timing --assert --timescale 1ps/1fs -Wno-fatal -j 0 -Mdir "$out" \
+     --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
      --top-module nsk_ddmtd_tb "${sources[@]}" >"$out/build.log" 2>&1; then
   cat "$out/build.log"
   echo "ddmtd: 0 passed, 1 failed"

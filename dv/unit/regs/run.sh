@@ -41,6 +41,7 @@ for build in large small; do
   [ "$build" = small ] && defines=(+define+NSK_SMALL_BUILD)
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-MULTIDRIVEN -j 0 -Mdir "$dir" \
+      --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
       --top-module nsk_regs_tb "${defines[@]}" "${sources[@]}" >"$dir/build.log" 2>&1; then
     cat "$dir/build.log"
     echo "FAIL $build build"

@@ -31,7 +31,7 @@ variants=${RX_LANE_VARIANTS:-0 1}
 for uplink in $variants; do
   dir=$out/uplink$uplink
   mkdir -p "$dir"
-  ( verilator --binary --timing --assert -Wno-fatal -j 4 --output-split 3000 --output-split-cfuncs 300 --x-assign unique --x-initial unique \
+  ( verilator --binary --timing --assert -Wno-fatal -j 4 --output-split 3000 --output-split-cfuncs 300 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique \
       -Mdir "$dir" --top-module nsk_rx_lane_tb -GUPLINK=$uplink -GSEED=$((7 + uplink)) \
       "${sources[@]}" >"$dir/build.log" 2>&1 && echo ok >"$dir/build.ok" ) &
 done

@@ -76,6 +76,7 @@ for build in small large; do
   mkdir -p "$dir"
   # Random initial state: nothing may rely on initial values
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 -Mdir "$dir" \
+       --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
        --x-assign unique --x-initial unique \
        "${defines[@]}" +incdir+dv/unit/sc --top-module nsk_sc_tb -o sim "${sources[@]}" \
        > "$dir/build.log" 2>&1; then
