@@ -90,7 +90,16 @@ export KILL_PATTERN BUILD_PATTERN CRASH_PATTERN
 export -f run_one
 export ROOT=$root BUILD=$build
 
-results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+# Waived rows survive, so their tests run to the end. They start first to
+# keep them out of the tail of the run.
+waived_ids=$(grep -v '^\s*#' "$waivers" 2>/dev/null | cut -f1 | tr '\n' ' ')
+ordered_rows() {
+  tail -n +2 "$table" | awk -F'\t' -v ids="$waived_ids" '
+    BEGIN { count = split(ids, list, " "); for (i = 1; i <= count; i++) waived[list[i]] = 1 }
+    { print ($1 in waived ? 0 : 1) "\t" NR "\t" $0 }' | sort -t $'\t' -k1,1n -k2,2n | cut -f3-
+}
+
+results=$(ordered_rows | while IFS=$'\t' read -r id unit kind file line old new test; do
   selected "$unit" "$id" || continue
   printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$test"
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' | sort)
