@@ -150,7 +150,7 @@ class nsk_tb_endpoint;
     mode             = EP_NORMAL;
     domain           = port % num_domains;
     dmask            = 8'(1 << domain);
-    tx_phase         = real'($urandom_range(255, 0)) * T_STEP;
+    new_tx_phase();
     echo_frames      = 8;
     reply_delay      = 4;
     aligned          = 0;
@@ -196,6 +196,11 @@ class nsk_tb_endpoint;
     replies_started  = 0;
     ignore_requests  = 0;
     requests_ignored = 0;
+  endfunction
+
+  // Random transmit phase, a multiple of T/256
+  function void new_tx_phase();
+    tx_phase = real'($urandom_range(255, 0)) * T_STEP;
   endfunction
 
   // Register contents before any write

@@ -8,6 +8,14 @@ class nsk_test_latency extends nsk_tb_test;
   bit new_phase;
   int ports_left;
 
+  // Capture paths seen and their switches
+  int up_path;
+  int down_path[];
+  int up_switches;
+  int down_switches;
+  int new_up_phases;
+  int new_tx_phases;
+
   function new(nsk_tb_env env);
     super.new(env, "top_latency");
   endfunction
@@ -21,10 +29,45 @@ class nsk_test_latency extends nsk_tb_test;
     env.read_lane(env.up_lane, path, state, phase_ps, valid);
     void'(check(state == LANE_UP_STATE, $sformatf("upstream lane state %0d", state)));
     void'(check(valid, "upstream averaged phase valid"));
+    if (up_path != PATH_RULE && path != up_path) up_switches++;
+    up_path = path;
     env.forward.capture_path = path;
     env.check_phase(env.up_lane, phase_ps);
+    check_margin(env.up_lane, path, phase_ps);
     note($sformatf("upstream lane: %s path, averaged phase %0.0f ps",
                    path == PATH_FALL ? "falling-edge" : "direct", phase_ps));
+  endtask
+
+  // The selected path keeps at least T/8 of margin, less two DDMTD counts
+  // for the error of the averaged phase
+  function void check_margin(int lane, int path, real phase_ps);
+    real margin;
+    if (path == PATH_FALL) margin = phase_ps < T_CORE / 2.0 ? T_CORE / 2.0 - phase_ps : phase_ps - T_CORE / 2.0;
+    else margin = phase_ps < T_CORE / 2.0 ? phase_ps : T_CORE - phase_ps;
+    void'(check(margin >= T_CORE / 8.0 - 2.0 * T_CORE / 239.0,
+                $sformatf("lane %0d %s path margin %0.0f ps at phase %0.0f ps", lane,
+                          path == PATH_FALL ? "falling-edge" : "direct", margin, phase_ps)));
+  endfunction
+
+  // Every downstream lane back UP, at the phase seen at the pins
+  task check_downstream();
+    longint last_down;
+    longint first_up;
+    bit     saw_check;
+    int     path;
+    int     state;
+    real    phase_ps;
+    bit     valid;
+    for (int p = 0; p < env.num_ports; p++) begin
+      env.poll_until_up(p, 40000, last_down, first_up, saw_check);
+      if (!check(first_up >= 0, $sformatf("port %0d lane up after its relock", p))) continue;
+      env.read_lane(p, path, state, phase_ps, valid);
+      void'(check(valid, $sformatf("port %0d averaged phase valid", p)));
+      env.check_phase(p, phase_ps);
+      check_margin(p, path, phase_ps);
+      if (down_path[p] != PATH_RULE && path != down_path[p]) down_switches++;
+      down_path[p] = path;
+    end
   endtask
 
   task measure();
@@ -33,9 +76,21 @@ class nsk_test_latency extends nsk_tb_test;
     env.forward.expire(env.all_ports());
   endtask
 
+  // With new_phase the endpoint restarts its transmitter at a new phase.
+  // The phase is changed one cycle after the lock drops, so that no word at
+  // the new phase reaches a deserializer still in lock.
   task relock_port(int port);
+    int down_cycles;
     env.wait_cycles($urandom_range(2 * frames, 1));
-    env.relock(port, $urandom_range(40, 2));
+    down_cycles = $urandom_range(40, 2);
+    serdes[port].drop_lock();
+    env.wait_cycles(1);
+    if (new_phase) begin
+      env.endpoints[port].new_tx_phase();
+      new_tx_phases++;
+    end
+    env.wait_cycles(down_cycles - 1);
+    serdes[port].restore_lock();
     ports_left--;
   endtask
 
@@ -57,17 +112,24 @@ class nsk_test_latency extends nsk_tb_test;
     frames    = plusarg_int("frames", 40);
     new_phase = plusarg_int("new_phase", 0) != 0;
     env.parent.tag_frames = 1;
+    up_path   = PATH_RULE;
+    down_path = new[env.num_ports];
+    foreach (down_path[p]) down_path[p] = PATH_RULE;
     env.start();
 
     env.wait_forwarding(env.all_ports(), 4, 40000, ok);
     if (!check(ok, "forwarding on every port after reset")) return;
     read_path();
     measure();
+    check_downstream();
 
     for (int index = 0; index < relocks; index++) begin
       relock_downstream();
       env.forward.enabled = 0;
-      if (new_phase) env.parent.set_phase(real'($urandom_range(12499, 0)));
+      if (new_phase) begin
+        env.parent.set_phase(real'($urandom_range(12499, 0)));
+        new_up_phases++;
+      end
       env.relock(env.up_lane, $urandom_range(40, 2));
       env.wait_forwarding(env.all_ports(), 4, 40000, ok);
       if (!check(ok, $sformatf("forwarding after upstream relock %0d", index + 1))) break;
@@ -80,11 +142,14 @@ class nsk_test_latency extends nsk_tb_test;
       while (ports_left > 0) env.wait_cycles(8);
       env.wait_cycles(64);
       env.forward.expire(env.all_ports());
+      check_downstream();
     end
 
     env.forward.report("latency");
     note($sformatf("latency: %0d upstream relocks, %0d relocks per downstream port",
                    serdes[env.up_lane].relocks - 1, serdes[0].relocks - 1));
+    note($sformatf("relock phases: %0d new upstream, %0d new downstream, path switches %0d upstream, %0d downstream",
+                   new_up_phases, new_tx_phases, up_switches, down_switches));
     for (int p = 0; p < env.num_ports; p++) begin
       void'(check(env.forward.latency_count[p] > 0, $sformatf("port %0d latency measured", p)));
     end
