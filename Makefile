@@ -55,13 +55,14 @@ model:
 cal_spread:
 	dv/tb/run.sh top_cal_spread 1 | grep -E '^(cal_spread_ps|top_cal_spread:)'
 
+# Every relock at a new random phase of the far end
 latency:
-	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000
+	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000 +new_phase=1
 
 # Eight runs of 25 relocks on seeds 1 to 8, two at a time, which add up to
 # 200 upstream relocks and 200 relocks of every downstream port
 latency_large:
-	dv/tests/top/latency_runs.sh --large 8 25 2
+	dv/tests/top/latency_runs.sh --large 8 25 2 +new_phase=1
 
 synth:
 	syn/synth.sh large
