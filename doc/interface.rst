@@ -776,7 +776,10 @@ endpoint, the endpoint's reaction and back) plus ``LOSS_BAD`` frames, because
 a port can hold a fill from before the clear for ``LOSS_BAD`` - 1 frames.
 
 The two reaction figures are measured from the core cycle c in which the last
-word of the endpoint's frame is captured. The chain is as follows.
+word of the endpoint's frame is captured. The chain is given in the table
+below. The selector decides once per frame, in the cycle before the slot
+register loads. When the cycle that ends at c+3 is not that cycle, the local
+steps from c+3 on take place one cycle later.
 
 .. list-table:: Reaction chain
    :header-rows: 1
@@ -789,21 +792,22 @@ word of the endpoint's frame is captured. The chain is as follows.
        of every other port, and the hold of the port loads at the same edge
    * - c+2
      - Upstream: word 0 of the frame carrying the almost-full bit has left
-       (at c+1 or c+2). Local: domain controller and selector
+       (at c+1 or c+2). Local: domain controller
    * - c+3
-     - Per-port slot register
+     - Selector decision register
    * - c+4
-     - Payload register (equalization buffer bypassed at depth zero). The
-       port's fill level reaches the domain controller, so a fill-driven
-       command is one frame later than an almost-full-driven one
-   * - c+5 or c+6
+     - Per-port slot register
+   * - c+5
+     - Payload register (equalization buffer bypassed at depth zero)
+   * - c+6 or c+7
      - Whitening, CRC and output register: word 0 of the throttle command
-       leaves, one cycle later when the selector decision falls on the other
-       frame phase
+       leaves
 
-So almost-full reaches the upstream port within one frame and throttle
-reaches every enabled port of the domain within four frames (c+8), plus each
-port's equalization delay.
+The port's fill level reaches the domain controller at c+4, so a fill-driven
+command is one frame later than an almost-full-driven one. So almost-full
+reaches the upstream port within one frame and throttle reaches every enabled
+port of the domain within four frames (c+8), plus each port's equalization
+delay.
 
 9 Equalization and Calibration
 ==============================

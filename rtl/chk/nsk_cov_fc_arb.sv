@@ -10,6 +10,7 @@ module nsk_cov_fc_arb
     input logic                     clk_core,
     input logic                     rst_core_n,
     input logic                     sel,
+    input logic                     decide,
     input cmd_t                     up_cmd      [NUM_POSITIONS],
     input cmd_t                     pos_cmd     [NUM_POSITIONS],
     input logic   [NUM_DOMAINS-1:0] head_grant,
@@ -62,12 +63,15 @@ module nsk_cov_fc_arb
   // Decision summary
   // ===========================================================================
 
-  cmd_kind_e                     kind         [NUM_POSITIONS];
-  cmd_source_e                   source       [NUM_POSITIONS];
+  cmd_kind_e                     kind           [NUM_POSITIONS];
+  cmd_source_e                   source         [NUM_POSITIONS];
   logic        [NUM_DOMAINS-1:0] merged;
   logic                          merged_up;
   logic                          merged_hub;
   logic        [            1:0] throttle_src;
+  logic                          merged_up_q;
+  logic                          merged_hub_q;
+  logic        [            1:0] throttle_src_q;
 
   always_comb begin
     for (int k = 0; k < NUM_POSITIONS; k++) begin
@@ -93,6 +97,19 @@ module nsk_cov_fc_arb
       throttle_on != '0,
       up_cmd[POS_THROTTLE].code == CODE_THROTTLE_ON && up_cmd[POS_THROTTLE].mask != '0
     };
+  end
+
+  // Local merges are decided the cycle before the sel cycle that samples them
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      merged_up_q    <= 1'b0;
+      merged_hub_q   <= 1'b0;
+      throttle_src_q <= '0;
+    end else if (decide) begin
+      merged_up_q    <= merged_up;
+      merged_hub_q   <= merged_hub;
+      throttle_src_q <= throttle_src;
+    end
   end
 
   // ===========================================================================
@@ -137,14 +154,14 @@ module nsk_cov_fc_arb
   // ===========================================================================
 
   covergroup cg_fc_arb_merge @(posedge clk_core iff (rst_core_n && sel));
-    cp_local_into_upstream: coverpoint merged_up {bins hit = {1'b1};}
-    cp_local_into_local: coverpoint merged_hub {bins hit = {1'b1};}
+    cp_local_into_upstream: coverpoint merged_up_q {bins hit = {1'b1};}
+    cp_local_into_local: coverpoint merged_hub_q {bins hit = {1'b1};}
     cp_timed: coverpoint {
       timed_merged, timed_placed
     } {
       bins placed = {2'b01}; bins merged = {2'b10};
     }
-    cp_throttle: coverpoint throttle_src {
+    cp_throttle: coverpoint throttle_src_q {
       bins upstream = {2'b01}; bins local_on = {2'b10}; bins both = {2'b11};
     }
   endgroup
@@ -160,12 +177,13 @@ bind nsk_fc_arb nsk_cov_fc_arb #(
     .clk_core    (clk_core),
     .rst_core_n  (rst_core_n),
     .sel         (sel),
+    .decide      (decide),
     .up_cmd      (up_cmd),
     .pos_cmd     (pos_cmd),
     .head_grant  (head_grant),
     .grant_first (grant_first),
     .head_code   (domcmd.head_code),
     .throttle_on (domcmd.throttle_on),
-    .timed_merged(u_select.cand_merged[NUM_DOMAINS]),
-    .timed_placed(u_select.cand_placed[NUM_DOMAINS])
+    .timed_merged(timed_merged),
+    .timed_placed(timed_placed)
 );

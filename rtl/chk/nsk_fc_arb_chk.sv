@@ -11,6 +11,7 @@ module nsk_fc_arb_chk
     input logic                         clk_core,
     input logic                         rst_core_n,
     input logic                         sel,
+    input logic                         decide,
     input logic                         up_eof,
     input logic                         phase_move,
     input cmd_t                         up_in      [NUM_POSITIONS],
@@ -37,8 +38,12 @@ module nsk_fc_arb_chk
 
   a_slot_after_sel :
   assert property (slot_valid == $past(sel));
+  a_decide_before_sel :
+  assert property (decide |=> sel);
+  a_sel_after_decide :
+  assert property (sel && $past(rst_core_n) |-> $past(decide));
   a_head_taken :
-  assert property (head_taken != '0 |-> sel && (head_taken & ~head_valid) == '0);
+  assert property (head_taken != '0 |-> decide && (head_taken & ~head_valid) == '0);
   a_timed_taken :
   assert property (timed_taken |-> sel && timed_valid);
 
@@ -78,18 +83,27 @@ module nsk_fc_arb_chk
   // Per-port slots
   // ===========================================================================
 
+  dmask_t throttle_decided;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) throttle_decided <= '0;
+    else if (decide) throttle_decided <= throttle_on;
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     dmask_t pos1_mask;
     cmd_t   pos2;
     dmask_t dmask_prev;
+    dmask_t throttle_here;
     dmask_t throttle_prev;
 
     assign pos1_mask = slot_shared[p].payload[CMDS_POS1_MSB-CODE_W-:MAX_DOMAINS];
     assign pos2 = slot_shared[p].payload[CMDS_POS2_MSB-:CMD_W];
+    assign throttle_here = throttle_decided & dmask[p];
 
     always_ff @(posedge clk_core) begin
       dmask_prev    <= dmask[p];
-      throttle_prev <= throttle_on & dmask[p];
+      throttle_prev <= throttle_here;
     end
 
     // Nothing crosses into another domain
@@ -104,10 +118,12 @@ module nsk_fc_arb_chk
     assert property (slot_valid && slot_shared[p].kind == DN_KIND_CMDS
                                   |-> pos2.code inside {CODE_NONE, CODE_THROTTLE_ON});
 
-    // Reaction chain, selector part: local throttle on at the sel cycle is in
-    // the slot register of every member port at the next edge
+    // Reaction chain, selector part: local throttle on in the decision cycle
+    // is in the slot register of every member port at the edge after the
+    // following sel cycle. The mask is written out here, because Verilator
+    // 5.052 sampled throttle_here of another port in this antecedent.
     a_throttle_slot :
-    assert property (sel && (throttle_on & dmask[p]) != '0
+    assert property (sel && (throttle_decided & dmask[p]) != '0
                                       |=> slot_shared[p].kind == DN_KIND_CMDS
                                        && pos2.code == CODE_THROTTLE_ON
                                        && (throttle_prev & ~pos2.mask) == '0);
@@ -122,6 +138,7 @@ bind nsk_fc_arb nsk_fc_arb_chk #(
     .clk_core   (clk_core),
     .rst_core_n (rst_core_n),
     .sel        (sel),
+    .decide     (decide),
     .up_eof     (up_rx.eof),
     .phase_move (up_rx.up && up_rx.sof && ftime.phase),
     .up_in      (up_in),

@@ -8,13 +8,14 @@ interface nsk_domcmd_if #(
   import nsk_pkg::*;
 
   // Head of each domain's local queue, or the controller's command when the
-  // queue is empty. Taken in a sel cycle of nsk_time_if.
+  // queue is empty. Taken in the decision cycle, the cycle before a sel cycle
+  // of nsk_time_if.
   logic [NUM_DOMAINS-1:0] head_valid;
   code_t                  head_code [NUM_DOMAINS];
   logic [NUM_DOMAINS-1:0] head_taken;
 
   // Throttle on, outside the queues and the position limit. The selector
-  // merges this mask into the reserved position of the next frame.
+  // merges the mask seen in the decision cycle into the reserved position.
   dmask_t                 throttle_on;
   logic                   throttle_on_taken;
 

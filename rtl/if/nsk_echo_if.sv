@@ -7,7 +7,8 @@ interface nsk_echo_if #(
 ) ();
   import nsk_pkg::*;
 
-  // Request held until taken, taken in a sel cycle of nsk_time_if
+  // Request held until taken. A request goes into the frame of a sel cycle of
+  // nsk_time_if, and req_taken pulses in the cycle after it.
   logic                     req_valid;
   logic [PORT_IDX_W-1:0]    req_port;
   logic [ECHO_ID_W-1:0]     req_id;

@@ -22,6 +22,7 @@ module nsk_fc_arb
 
   // Sel edges between the upstream eof register and the selector stage
   localparam int PAD_FRAMES = 5;
+  localparam int HUB_POSITIONS = 2;
 
   logic sel;
 
@@ -96,15 +97,38 @@ module nsk_fc_arb
   end
 
   // ===========================================================================
+  // Decision cycle
+  // ===========================================================================
+
+  // The selector decides in the cycle before each sel cycle. An upstream word
+  // 0 seen in a sel cycle makes nsk_time hold phase 0 for one extra cycle, so
+  // that hold is tracked here with the same rule.
+  logic hold_q;
+  logic decide;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= up_rx.up && up_rx.sof && ftime.phase;
+    end
+  end
+
+  assign decide = rst_core_n && !ftime.phase && !hold_q;
+
+  // ===========================================================================
   // Hub-wide command selector
   // ===========================================================================
 
-  cmd_t pos_cmd[NUM_POSITIONS];
-  logic [NUM_DOMAINS-1:0] head_grant;
-  logic timed_grant;
-  logic [NUM_DOMAINS-1:0] grant_first;
+  cmd_t                           select_cmd   [NUM_POSITIONS];
+  logic [        NUM_DOMAINS-1:0] head_grant;
+  logic [        NUM_DOMAINS-1:0] grant_first;
   logic [$clog2(NUM_DOMAINS)-1:0] rr_ptr_q;
   logic [$clog2(NUM_DOMAINS)-1:0] rr_next;
+  // The timed command joins in the sel cycle, after the decision register
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           select_timed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nsk_arb_select #(
       .NUM_DOMAINS(NUM_DOMAINS)
@@ -115,32 +139,93 @@ module nsk_fc_arb
       .head_valid (domcmd.head_valid),
       .head_code  (domcmd.head_code),
       .throttle_on(domcmd.throttle_on),
-      .timed_valid(ftime.timed_valid),
-      .timed_cmd  (ftime.timed_cmd),
-      .pos_cmd    (pos_cmd),
+      .timed_valid(1'b0),
+      .timed_cmd  ('0),
+      .pos_cmd    (select_cmd),
       .head_grant (head_grant),
       .grant_first(grant_first),
-      .timed_grant(timed_grant),
+      .timed_grant(select_timed),
       .rr_next    (rr_next)
   );
 
-  logic timed_waited_q;
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      rr_ptr_q <= '0;
+    end else if (decide && grant_first != '0) begin
+      rr_ptr_q <= rr_next;
+    end
+  end
+
+  assign domcmd.head_taken        = decide ? head_grant : '0;
+  assign domcmd.head_wait         = decide ? (domcmd.head_valid & ~head_grant) : '0;
+  assign domcmd.throttle_on_taken = decide;
+
+  // ===========================================================================
+  // Decision register
+  // ===========================================================================
+
+  cmd_t decision_q[NUM_POSITIONS];
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      rr_ptr_q       <= '0;
+      for (int k = 0; k < NUM_POSITIONS; k++) decision_q[k] <= '0;
+    end else if (decide) begin
+      for (int k = 0; k < NUM_POSITIONS; k++) decision_q[k] <= select_cmd[k];
+    end
+  end
+
+  // ===========================================================================
+  // Timed command
+  // ===========================================================================
+
+  // The timed command comes last in the order of the selector, so joining
+  // it here gives the same positions as one decision over all candidates.
+  // The time queue hands over its head only in a sel cycle.
+  cmd_t pos_cmd[NUM_POSITIONS];
+  logic timed_merged;
+  logic timed_placed;
+  logic timed_grant;
+  logic timed_waited_q;
+
+  always_comb begin
+    logic [1:0] used;
+
+    used = '0;
+    for (int k = 0; k < HUB_POSITIONS; k++) begin
+      if (up_cmd[k].mask == '0 && decision_q[k].mask != '0) used = used + 1'b1;
+    end
+    for (int k = 0; k < NUM_POSITIONS; k++) pos_cmd[k] = decision_q[k];
+    timed_merged = 1'b0;
+    timed_placed = 1'b0;
+
+    if (ftime.timed_valid && ftime.timed_cmd.code != CODE_NONE) begin
+      for (int k = 0; k < HUB_POSITIONS; k++) begin
+        if (!timed_merged && pos_cmd[k].mask != '0 && pos_cmd[k].code == ftime.timed_cmd.code) begin
+          pos_cmd[k].mask = pos_cmd[k].mask | ftime.timed_cmd.mask;
+          timed_merged    = 1'b1;
+        end
+      end
+      for (int k = 0; k < HUB_POSITIONS; k++) begin
+        if (!timed_merged && !timed_placed && used < cfg.glb.pos_limit && pos_cmd[k].mask == '0) begin
+          pos_cmd[k]   = ftime.timed_cmd;
+          timed_placed = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign timed_grant = timed_merged || timed_placed;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
       timed_waited_q <= 1'b0;
     end else if (sel) begin
-      if (grant_first != '0) rr_ptr_q <= rr_next;
       timed_waited_q <= ftime.timed_valid && !timed_grant;
     end
   end
 
-  assign domcmd.head_taken        = sel ? head_grant : '0;
-  assign domcmd.head_wait         = sel ? (domcmd.head_valid & ~head_grant) : '0;
-  assign domcmd.throttle_on_taken = sel;
-  assign ftime.timed_taken        = sel && timed_grant;
-  assign ftime.timed_late         = sel && timed_grant && timed_waited_q;
+  assign ftime.timed_taken = sel && timed_grant;
+  assign ftime.timed_late  = sel && timed_grant && timed_waited_q;
 
   // ===========================================================================
   // Per-port slices
@@ -190,17 +275,30 @@ module nsk_fc_arb
     end
   end
 
-  assign echo.req_taken = sel && (echo_here != '0);
+  // The echo handshake is registered to keep the per-port slices out of the
+  // calibration sequencer. The request stays valid for that one cycle, which
+  // is never a sel cycle.
+  logic echo_taken_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      echo_taken_q <= 1'b0;
+    end else begin
+      echo_taken_q <= sel && (echo_here != '0);
+    end
+  end
+
+  assign echo.req_taken = echo_taken_q;
   assign scdn.taken     = sel ? sc_here : '0;
 
   // ===========================================================================
   // Slot register
   // ===========================================================================
 
-  logic                           slot_valid_q;
-  logic       [ LANE_COUNT_W-1:0] slot_count_q;
-  cmd_t                           slot_fc_q    [NUM_PORTS];
-  dn_shared_t                     slot_shared_q[NUM_PORTS];
+  logic                          slot_valid_q;
+  logic       [LANE_COUNT_W-1:0] slot_count_q;
+  cmd_t                          slot_fc_q    [NUM_PORTS];
+  dn_shared_t                    slot_shared_q[NUM_PORTS];
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin

@@ -250,8 +250,8 @@ task automatic t_reserved_throttle();
   tick(20);
   @(negedge clk_core iff ftime.sel);
   s = cyc + 10;
-  af_once(0, 0, next_eof(0, s - 3));
-  af_once(2, 2, next_eof(2, s - 1));
+  af_once(0, 0, next_eof(0, s - 5));
+  af_once(2, 2, next_eof(2, s - 3));
   while (cyc < s) @(negedge clk_core);
   cfg.dom[1].clear_level = 8'd100;
   waits = n_wait;
@@ -486,8 +486,9 @@ task automatic t_reaction();
         fail($sformatf("port %0d: almost-full not upstream at c+2", p));
       end
 
-      // Throttle on in the first slot register at or after c+3
-      k = slot_log.exists(c + 3) ? c + 3 : c + 4;
+      // Throttle on in the first slot register at or after c+4, behind the
+      // decision register
+      k = slot_log.exists(c + 4) ? c + 4 : c + 5;
       expect_cmd(k, mk(CODE_THROTTLE_ON, dmask_t'(1) << d), $sformatf("port %0d reaction", p));
       if (k + 2 - c > worst) worst = k + 2 - c;
       tick(30);
