@@ -25,65 +25,139 @@ module nsk_arb_select
 
   localparam int HUB_POSITIONS = 2;
   localparam int NUM_CANDS = NUM_DOMAINS + 1;
+  localparam int TIMED = NUM_DOMAINS;
+
+  // The candidates are the domain heads in round-robin order from rr_ptr,
+  // then the timed command. Each merges into a position holding its code,
+  // or else takes the first free position while the hub stays within its
+  // limit. The decision is computed in parallel below: the first candidate
+  // left after the upstream merges takes the first free position, every
+  // candidate of its code joins it, and the first candidate of another code
+  // takes the second.
 
   // ===========================================================================
-  // Candidates in priority order
+  // Candidates
   // ===========================================================================
 
-  // Candidate j < NUM_DOMAINS is domain rr_ptr + j, the last is the timed command
   logic [NUM_CANDS-1:0] cand_valid;
-  cmd_t                 cand_cmd   [  NUM_CANDS];
-  int                   cand_dom   [NUM_DOMAINS];
+  cmd_t                 cand_cmd   [NUM_CANDS];
+  logic [NUM_CANDS-1:0] ahead      [NUM_CANDS];
+  logic [NUM_CANDS-1:0] same_code  [NUM_CANDS];
 
   always_comb begin
-    for (int j = 0; j < NUM_DOMAINS; j++) begin
-      cand_dom[j] = int'(rr_ptr) + j;
-      if (cand_dom[j] >= NUM_DOMAINS) cand_dom[j] = cand_dom[j] - NUM_DOMAINS;
-      cand_valid[j]    = head_valid[cand_dom[j]] && (head_code[cand_dom[j]] != CODE_NONE);
-      cand_cmd[j].code = head_code[cand_dom[j]];
-      cand_cmd[j].mask = dmask_t'(1) << cand_dom[j];
+    logic [NUM_DOMAINS-1:0] from_ptr;
+
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      from_ptr[d]      = d >= int'(rr_ptr);
+      cand_valid[d]    = head_valid[d] && (head_code[d] != CODE_NONE);
+      cand_cmd[d].code = head_code[d];
+      cand_cmd[d].mask = dmask_t'(1) << d;
     end
-    cand_valid[NUM_DOMAINS] = timed_valid && (timed_cmd.code != CODE_NONE);
-    cand_cmd[NUM_DOMAINS]   = timed_cmd;
+    cand_valid[TIMED] = timed_valid && (timed_cmd.code != CODE_NONE);
+    cand_cmd[TIMED]   = timed_cmd;
+
+    // ahead[j][i]: candidate i comes before candidate j
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      for (int i = 0; i < NUM_CANDS; i++) begin
+        if (i == j) begin
+          ahead[j][i] = 1'b0;
+        end else if (j == TIMED) begin
+          ahead[j][i] = 1'b1;
+        end else if (i == TIMED) begin
+          ahead[j][i] = 1'b0;
+        end else if (i < j) begin
+          ahead[j][i] = from_ptr[i] || !from_ptr[j];
+        end else begin
+          ahead[j][i] = from_ptr[i] && !from_ptr[j];
+        end
+        same_code[j][i] = cand_cmd[i].code == cand_cmd[j].code;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Merges into upstream commands
+  // ===========================================================================
+
+  logic [HUB_POSITIONS-1:0] up_taken;
+  logic [    NUM_CANDS-1:0] join_up   [HUB_POSITIONS];
+  logic [    NUM_CANDS-1:0] left_over;
+
+  always_comb begin
+    for (int k = 0; k < HUB_POSITIONS; k++) up_taken[k] = up_cmd[k].mask != '0;
+
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      join_up[0][j] = cand_valid[j] && up_taken[0] && up_cmd[0].code == cand_cmd[j].code;
+      join_up[1][j] = cand_valid[j] && up_taken[1] && up_cmd[1].code == cand_cmd[j].code
+                   && !join_up[0][j];
+      left_over[j] = cand_valid[j] && !join_up[0][j] && !join_up[1][j];
+    end
+  end
+
+  // ===========================================================================
+  // First and second new command
+  // ===========================================================================
+
+  logic [NUM_CANDS-1:0] first;
+  logic [NUM_CANDS-1:0] group_first;
+  logic [NUM_CANDS-1:0] left_second;
+  logic [NUM_CANDS-1:0] second;
+  logic [NUM_CANDS-1:0] group_second;
+  logic                 allow_first;
+  logic                 allow_second;
+
+  always_comb begin
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      first[j] = left_over[j] && (left_over & ahead[j]) == '0;
+    end
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      group_first[j] = left_over[j] && (first & same_code[j]) != '0;
+      left_second[j] = left_over[j] && !group_first[j];
+    end
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      second[j] = left_second[j] && (left_second & ahead[j]) == '0;
+    end
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      group_second[j] = left_second[j] && (second & same_code[j]) != '0;
+    end
+
+    allow_first  = pos_limit >= 2'd1 && up_taken != '1;
+    allow_second = pos_limit >= 2'd2 && up_taken == '0;
   end
 
   // ===========================================================================
   // Positions 0 and 1
   // ===========================================================================
 
-  // Each candidate merges into a position holding its code, or else takes
-  // the first free position while the hub stays within its limit.
+  cmd_t                 new_cmd     [HUB_POSITIONS];
   cmd_t                 pos         [HUB_POSITIONS];
   logic [NUM_CANDS-1:0] cand_merged;
   logic [NUM_CANDS-1:0] cand_placed;
 
   always_comb begin
-    logic [1:0] used;
+    for (int k = 0; k < HUB_POSITIONS; k++) new_cmd[k] = '0;
+    for (int j = 0; j < NUM_CANDS; j++) begin
+      if (first[j]) new_cmd[0].code = cand_cmd[j].code;
+      if (group_first[j]) new_cmd[0].mask = new_cmd[0].mask | cand_cmd[j].mask;
+      if (second[j]) new_cmd[1].code = cand_cmd[j].code;
+      if (group_second[j]) new_cmd[1].mask = new_cmd[1].mask | cand_cmd[j].mask;
+    end
+    if (!allow_first) new_cmd[0] = '0;
+    if (!allow_second) new_cmd[1] = '0;
 
     for (int k = 0; k < HUB_POSITIONS; k++) begin
-      pos[k] = (up_cmd[k].mask != '0) ? up_cmd[k] : '0;
-    end
-    used        = '0;
-    cand_merged = '0;
-    cand_placed = '0;
-
-    for (int j = 0; j < NUM_CANDS; j++) begin
-      if (cand_valid[j]) begin
-        for (int k = 0; k < HUB_POSITIONS; k++) begin
-          if (!cand_merged[j] && pos[k].mask != '0 && pos[k].code == cand_cmd[j].code) begin
-            pos[k].mask    = pos[k].mask | cand_cmd[j].mask;
-            cand_merged[j] = 1'b1;
-          end
-        end
-        for (int k = 0; k < HUB_POSITIONS; k++) begin
-          if (!cand_merged[j] && !cand_placed[j] && used < pos_limit && pos[k].mask == '0) begin
-            pos[k]         = cand_cmd[j];
-            used           = used + 1'b1;
-            cand_placed[j] = 1'b1;
-          end
-        end
+      pos[k] = up_taken[k] ? up_cmd[k] : '0;
+      for (int j = 0; j < NUM_CANDS; j++) begin
+        if (join_up[k][j]) pos[k].mask = pos[k].mask | cand_cmd[j].mask;
       end
     end
+    if (!up_taken[0]) pos[0] = new_cmd[0];
+    if (!up_taken[1]) pos[1] = up_taken[0] ? new_cmd[0] : new_cmd[1];
+
+    cand_placed = ({NUM_CANDS{allow_first}} & first) | ({NUM_CANDS{allow_second}} & second);
+    cand_merged = join_up[0] | join_up[1]
+                | ({NUM_CANDS{allow_first}} & group_first & ~first)
+                | ({NUM_CANDS{allow_second}} & group_second & ~second);
   end
 
   // ===========================================================================
@@ -91,15 +165,18 @@ module nsk_arb_select
   // ===========================================================================
 
   always_comb begin
-    head_grant  = '0;
-    grant_first = '0;
-    rr_next     = rr_ptr;
-    for (int j = 0; j < NUM_DOMAINS; j++) begin
-      head_grant[cand_dom[j]]  = cand_merged[j] || cand_placed[j];
-      grant_first[cand_dom[j]] = cand_placed[j];
-      if (cand_placed[j]) rr_next = PTR_W'(cand_dom[j] + 1);
+    head_grant = cand_merged[NUM_DOMAINS-1:0] | cand_placed[NUM_DOMAINS-1:0];
+    grant_first = cand_placed[NUM_DOMAINS-1:0];
+    timed_grant = cand_merged[TIMED] || cand_placed[TIMED];
+
+    // The pointer moves past the later placed domain
+    rr_next = rr_ptr;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (allow_first && first[d] && !(allow_second && second[NUM_DOMAINS-1:0] != '0)) begin
+        rr_next = PTR_W'(d + 1);
+      end
+      if (allow_second && second[d]) rr_next = PTR_W'(d + 1);
     end
-    timed_grant = cand_merged[NUM_DOMAINS] || cand_placed[NUM_DOMAINS];
   end
 
   // ===========================================================================
