@@ -374,13 +374,17 @@ class nsk_ref_hub;
     return flags[7:0];
   endfunction
 
-  // Controller decisions taken in selector cycle s
+  // Controller decisions taken in selector cycle s. Throttle is seen by the
+  // decision register one cycle before s, a FIFO clear is issued in the sel
+  // cycle of the frame before.
   function void run_controller(longint s);
     logic [15:0] flags;
     int          fill;
+    int          clear_fill;
     flags = reduce_flags(s - longint'(STATUS_TO_SEL));
     for (int d = 0; d < num_domains; d++) begin
-      fill = max_fill(d, s - longint'(STATUS_TO_SEL));
+      fill       = max_fill(d, s - longint'(STATUS_TO_SEL));
+      clear_fill = max_fill(d, s - longint'(CLEAR_TO_SEL));
       if (!dom_throttled[d] && (flags[8+d] || fill >= throttle_threshold[d])) begin
         dom_throttled[d] = 1'b1;
         throttle_on(d, !flags[8+d]);
@@ -388,7 +392,7 @@ class nsk_ref_hub;
         dom_throttled[d] = 1'b0;
         local_command(d, CODE_THROTTLE_OFF, 1'b1);
       end
-      if (fill >= clear_threshold[d] && seq >= clear_ready[d]) begin
+      if (clear_fill >= clear_threshold[d] && seq >= clear_ready[d]) begin
         local_command(d, CODE_FIFO_CLEAR, 1'b1);
         clear_ready[d] = seq + 1 + longint'(clear_holdoff[d]);
       end
