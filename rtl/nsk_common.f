@@ -31,6 +31,9 @@ rtl/units/nsk_tx_lane.sv
 rtl/units/nsk_ddmtd_det.sv
 rtl/units/nsk_ddmtd_avg.sv
 rtl/units/nsk_ddmtd.sv
+rtl/units/nsk_cal_pkg.sv
+rtl/units/nsk_cal_echo.sv
+rtl/units/nsk_cal_settings.sv
 rtl/units/nsk_cal.sv
 rtl/units/nsk_time_queue.sv
 rtl/units/nsk_time.sv

@@ -6,6 +6,7 @@
 /* verilator lint_off UNUSEDPARAM */
 module nsk_cal
   import nsk_pkg::*;
+  import nsk_cal_pkg::*;
 #(
   parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
   parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
@@ -23,74 +24,16 @@ module nsk_cal
 );
   /* verilator lint_on UNUSEDPARAM */
 
-  // ===========================================================================
-  // Constants
-  // ===========================================================================
-
-  // verilog_format: off
-  localparam int STEP_LOG2      = 4;
-  localparam int STEPS          = 1 << STEP_LOG2;
-  localparam int FRAC_W         = 4;
-  localparam int ACC_W          = RTT_W + STEP_LOG2 + FRAC_W + 2;
-  localparam int CYCLE_W        = 16;
-  localparam int TIMER_W        = 16;
-  localparam int DELAY_W        = EQ_DEPTH_W + 1 + FINE_W;
-  localparam int FINE_TOP       = FINE_STEPS - STEPS;
-  // Room for the largest drop with its quiet frames, and 8 frames of margin
-  localparam int DROP_LEAD      = EQ_FRAMES - 1 + EQ_QUIET_FRAMES + 1;
-  localparam int LEAD_FRAMES    = (DROP_LEAD > EQ_LEAD_FRAMES ? DROP_LEAD : EQ_LEAD_FRAMES) + 8;
-  localparam int SETTLE_UPDATES = 3;
-  localparam int PORT_W         = $clog2(NUM_PORTS);
-  localparam int PHASE_FX_W     = SUBCYCLE_W + 1 + FRAC_W;
-
-  localparam logic [TIMER_W-1:0] ECHO_TIMEOUT   = 16'd4096;
-  localparam logic [TIMER_W-1:0] APPLY_TIMEOUT  = 16'd2048;
-  localparam logic [TIMER_W-1:0] SETTLE_TIMEOUT = 16'd65535;
-  // verilog_format: on
-
-  // Phase (T/239 counts, PHASE_FRAC_W fraction bits) to T/256 units with
-  // FRAC_W fraction bits: multiply by round(2^24 / 239), then shift by 20
-  // verilog_format: off
-  localparam int                 SCALE_SHIFT = PHASE_SUB_SHIFT - FRAC_W;
-  localparam logic [16:0]        SCALE       = PHASE_SUB_MULT;
-  localparam int                 PRODUCT_W   = PHASE_W + 17;
-  localparam longint             ROUND_HALF  = 1 << (SCALE_SHIFT - 1);
-  localparam int                 LATE_FX     = FINE_STEPS << FRAC_W;
-  // verilog_format: on
-
-  typedef enum logic [3:0] {
-    CAL_IDLE        = 4'd0,
-    CAL_PUSH        = 4'd1,
-    CAL_APPLY       = 4'd2,
-    CAL_SETTLE      = 4'd3,
-    CAL_REQUEST     = 4'd4,
-    CAL_LAUNCH      = 4'd5,
-    CAL_REPLY       = 4'd6,
-    CAL_CONVERT     = 4'd7,
-    CAL_ACCUM       = 4'd8,
-    CAL_FINISH_CALC = 4'd9,
-    CAL_FINISH_PUSH = 4'd10,
-    CAL_FINAL_APPLY = 4'd11,
-    CAL_DONE        = 4'd12
-  } cal_state_e;
+  localparam int PORT_W = $clog2(NUM_PORTS);
 
   // ===========================================================================
-  // Cycle counter and step timer
+  // Step timer
   // ===========================================================================
 
   cal_state_e               state;
-  logic       [CYCLE_W-1:0] cycle;
   logic       [TIMER_W-1:0] timer;
   logic       [TIMER_W-1:0] timer_next;
   logic                     state_change;
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      cycle <= '0;
-    end else begin
-      cycle <= cycle + CYCLE_W'(1);
-    end
-  end
 
   always_comb begin
     timer_next = timer;
@@ -109,7 +52,6 @@ module nsk_cal
   logic        [NUM_PORTS-1:0] wait_done;
   logic        [          1:0] settle_count[NUM_PORTS];
   logic        [   FINE_W-1:0] base_fine   [NUM_PORTS];
-  logic signed [    ACC_W-1:0] accum       [NUM_PORTS];
   logic        [NUM_PORTS-1:0] fail;
   logic        [NUM_PORTS-1:0] settled;
 
@@ -124,114 +66,51 @@ module nsk_cal
   end
 
   // ===========================================================================
-  // Selected port views
+  // Echo timing and settings
   // ===========================================================================
 
-  logic                        reply_hit;
-  logic     [ ECHO_TURN_W-1:0] reply_turn;
-  logic     [             8:0] reply_offset;
-  logic     [     CYCLE_W-1:0] reply_cycle;
-  logic     [     PHASE_W-1:0] port_phase;
-  up_kind_e                    port_kind;
-  logic     [UP_PAYLOAD_W-1:0] port_payload;
-  logic     [   ECHO_ID_W-1:0] port_id;
-  logic                        port_good;
-  logic                        port_reply;
-
-  assign port_kind    = dn_rx.frame[port].kind;
-  assign port_payload = dn_rx.frame[port].payload;
-  assign port_id      = port_payload[UP_PAYLOAD_W-1-:ECHO_ID_W];
-  assign port_good    = dn_rx.eof[port] && dn_rx.crc_ok[port];
-  assign port_reply   = port_kind == UP_KIND_ECHO_REPLY && port_id == echo.req_id;
-
-  // The frame fields are combinational from the lane in its eof cycle, so
-  // they are registered before any use
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      reply_hit    <= 1'b0;
-      reply_turn   <= '0;
-      reply_offset <= '0;
-      reply_cycle  <= '0;
-      port_phase   <= '0;
-    end else begin
-      reply_hit    <= port_good && port_reply;
-      reply_turn   <= port_payload[ECHO_TURN_W-1:0];
-      reply_offset <= dn_rx.cap_offset[port][8:0];
-      reply_cycle  <= cycle;
-      port_phase   <= phase.phase[port];
-    end
-  end
-
-  // ===========================================================================
-  // Round trip of one echo
-  // ===========================================================================
-
-  logic        [    CYCLE_W-1:0] launch_cycle;
-  logic        [     FINE_W-1:0] launch_fine;
-  logic        [    CYCLE_W-1:0] capture_cycle;
-  logic        [    CYCLE_W-1:0] gap;
-  logic        [ECHO_TURN_W-1:0] far_turn;
-  logic        [            8:0] hub_offset;
-  // Low product bits are the rounding remainder of the constant multiply
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  PRODUCT_W-1:0] product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ PHASE_FX_W-1:0] phase_fx;
-  logic        [            8:0] phase_whole;
-  logic                          late;
-  logic signed [      ACC_W-1:0] hub_fx;
-  logic signed [      ACC_W-1:0] coarse;
-  logic signed [      ACC_W-1:0] round_trip;
-
-  // Taken modulo the counter width before it is widened
-  assign gap = capture_cycle - launch_cycle;
-
-  // The lane's whole-step offset tells a late capture by 256 extra steps. It
-  // is compared with the fine phase instead of read from bit 8, so a phase
-  // just either side of the 0/239 wrap gives the same capture time.
-  always_comb begin
-    product     = PRODUCT_W'(port_phase) * PRODUCT_W'(SCALE) + PRODUCT_W'(ROUND_HALF);
-    coarse      = $signed(ACC_W'(gap) << FINE_W) - $signed(ACC_W'(launch_fine));
-    coarse      = coarse - $signed(ACC_W'(far_turn));
-    phase_whole = phase_fx[FRAC_W+:9];
-    late        = hub_offset - phase_whole + 9'd128 >= 9'd256;
-    hub_fx      = $signed(ACC_W'(phase_fx)) + (late ? $signed(ACC_W'(LATE_FX)) : '0);
-    round_trip  = (coarse <<< FRAC_W) - hub_fx;
-  end
-
-  // ===========================================================================
-  // Settings from the averaged round trip
-  // ===========================================================================
-
-  logic signed [  ACC_W-1:0] mean_fx;
-  logic signed [  ACC_W-1:0] oneway_fx;
-  logic signed [  ACC_W-1:0] delay_fx;
-  logic signed [  ACC_W-1:0] delay_round;
-  logic signed [  ACC_W-1:0] rtt_round;
-  logic signed [  ACC_W-1:0] oneway_round;
-  logic signed [  ACC_W-1:0] half_lsb;
+  logic                      reply_hit;
+  logic signed [  ACC_W-1:0] round_trip;
   logic        [DELAY_W-1:0] delay;
   logic                      delay_ok;
+  logic        [  RTT_W-1:0] rtt         [NUM_PORTS];
+  logic        [  RTT_W-1:0] oneway      [NUM_PORTS];
+  logic                      echo_lost;
+  logic                      echo_bad;
 
-  assign half_lsb = ACC_W'(1) <<< (FRAC_W - 1);
+  nsk_cal_echo #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_echo (
+    .clk_core      (clk_core),
+    .rst_core_n    (rst_core_n),
+    .phase         (phase),
+    .dn_rx         (dn_rx),
+    .state         (state),
+    .port          (port),
+    .req_id        (echo.req_id),
+    .launch        (echo.launch),
+    .launch_fine_in(echo.launch_fine),
+    .reply_hit     (reply_hit),
+    .round_trip    (round_trip)
+  );
 
-  function automatic logic [RTT_W-1:0] clamp_rtt(input logic signed [ACC_W-1:0] value);
-    if (value < 0) begin
-      return '0;
-    end else if (value >= $signed(ACC_W'(1) <<< RTT_W)) begin
-      return '1;
-    end
-    return value[RTT_W-1:0];
-  endfunction
-
-  always_comb begin
-    mean_fx      = accum[port] >>> STEP_LOG2;
-    oneway_fx    = (mean_fx + $signed(ACC_W'(cfg.port[port].asym))) >>> 1;
-    delay_fx     = ($signed(ACC_W'(cfg.glb.cal_target)) <<< FRAC_W) - oneway_fx;
-    delay_round  = (delay_fx + half_lsb) >>> FRAC_W;
-    rtt_round    = (mean_fx + half_lsb) >>> FRAC_W;
-    oneway_round = (oneway_fx + half_lsb) >>> FRAC_W;
-  end
+  nsk_cal_settings #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_settings (
+    .clk_core     (clk_core),
+    .rst_core_n   (rst_core_n),
+    .cfg          (cfg),
+    .state        (state),
+    .port         (port),
+    .port_selected(selected[port]),
+    .echo_lost    (echo_lost),
+    .echo_bad     (echo_bad),
+    .round_trip   (round_trip),
+    .delay        (delay),
+    .delay_ok     (delay_ok),
+    .rtt          (rtt),
+    .oneway       (oneway)
+  );
 
   // ===========================================================================
   // Sequencer
@@ -435,19 +314,13 @@ module nsk_cal
   );
 
   // ===========================================================================
-  // Echo request and measurement registers
+  // Echo request
   // ===========================================================================
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       echo.req_valid <= 1'b0;
       echo.req_id    <= '0;
-      launch_cycle   <= '0;
-      launch_fine    <= '0;
-      capture_cycle  <= '0;
-      far_turn       <= '0;
-      hub_offset     <= '0;
-      phase_fx       <= '0;
     end else begin
       if (state == CAL_REQUEST && state_next == CAL_REQUEST && selected[port]) begin
         echo.req_valid <= 1'b1;
@@ -456,19 +329,6 @@ module nsk_cal
       end
       if (state == CAL_ACCUM) begin
         echo.req_id <= echo.req_id + ECHO_ID_W'(1);
-      end
-      if (state == CAL_LAUNCH && echo.launch[port]) begin
-        launch_cycle <= cycle;
-        launch_fine  <= echo.launch_fine[port];
-      end
-      // Word 0 was captured in the sof cycle, one before the eof cycle seen
-      if (state == CAL_REPLY && reply_hit) begin
-        capture_cycle <= reply_cycle - CYCLE_W'(1);
-        far_turn      <= reply_turn;
-        hub_offset    <= reply_offset;
-      end
-      if (state == CAL_CONVERT) begin
-        phase_fx <= product[SCALE_SHIFT+:PHASE_FX_W];
       end
     end
   end
@@ -483,8 +343,6 @@ module nsk_cal
 
   logic                 echo_timeout;
   logic                 echo_timeout_next;
-  logic                 echo_lost;
-  logic                 echo_bad;
   logic [NUM_PORTS-1:0] selected_next;
   logic [NUM_PORTS-1:0] wait_done_next;
   logic [NUM_PORTS-1:0] fail_next;
@@ -597,14 +455,13 @@ module nsk_cal
   assign upset       = sequencer_mismatch || |flag_mismatch;
   assign upset_fatal = sequencer_fatal || |flag_fatal;
 
-  // Measurements and pulses
+  // Failures, step bases and settle counts
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       fail <= '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         settle_count[p] <= '0;
         base_fine[p]    <= '0;
-        accum[p]        <= '0;
       end
     end else begin
       fail <= fail_next;
@@ -613,7 +470,6 @@ module nsk_cal
       // stay below 256
       if (state == CAL_IDLE && cfg.cal_start) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
-          accum[p] <= '0;
           if (eq.applied_fine[p] > FINE_W'(FINE_TOP)) begin
             base_fine[p] <= FINE_W'(FINE_TOP);
           end else begin
@@ -629,10 +485,6 @@ module nsk_cal
           settle_count[p] <= settle_count[p] + 2'(1);
         end
       end
-
-      if (state == CAL_ACCUM && !echo_lost && !echo_bad) begin
-        accum[port] <= accum[port] + round_trip;
-      end
     end
   end
 
@@ -640,22 +492,9 @@ module nsk_cal
   // Results
   // ===========================================================================
 
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      delay    <= '0;
-      delay_ok <= 1'b0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        stat.cal_rtt[p]    <= '0;
-        stat.cal_oneway[p] <= '0;
-      end
-    end else begin
-      if (state == CAL_FINISH_CALC && selected[port]) begin
-        delay                 <= delay_round[DELAY_W-1:0];
-        delay_ok              <= delay_round >= 0 && delay_round < $signed(ACC_W'(1 << DELAY_W));
-        stat.cal_rtt[port]    <= clamp_rtt(rtt_round);
-        stat.cal_oneway[port] <= clamp_rtt(oneway_round);
-      end
-    end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_result
+    assign stat.cal_rtt[p]    = rtt[p];
+    assign stat.cal_oneway[p] = oneway[p];
   end
 
   assign stat.cal_error = fail;

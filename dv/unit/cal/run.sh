@@ -23,6 +23,9 @@ sources=(
   rtl/units/nsk_ddmtd_det.sv
   rtl/units/nsk_ddmtd_avg.sv
   rtl/units/nsk_ddmtd.sv
+  rtl/units/nsk_cal_pkg.sv
+  rtl/units/nsk_cal_echo.sv
+  rtl/units/nsk_cal_settings.sv
   rtl/units/nsk_cal.sv
   rtl/chk/nsk_ddmtd_chk.sv
   rtl/chk/nsk_cal_chk.sv
