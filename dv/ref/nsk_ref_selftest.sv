@@ -409,12 +409,14 @@ module nsk_ref_selftest;
     cmds = idle_frame(204);
     expect_value("no throttle at sel c+0", cmds[2].code, 0);
     cmds = idle_frame(206);
-    expect_value("throttle at c+5", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
+    expect_value("no throttle at c+5", cmds[2].code, 0);
     cmds = idle_frame(208);
-    expect_value("once", cmds[2].code, 0);
+    expect_value("throttle at c+7", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
     cmds = idle_frame(210);
-    expect_value("still on", cmds[0].code, 0);
+    expect_value("once", cmds[2].code, 0);
     cmds = idle_frame(212);
+    expect_value("still on", cmds[0].code, 0);
+    cmds = idle_frame(214);
     expect_value("throttle-off", cmds[0], c(CODE_THROTTLE_OFF, 8'h02));
   endtask
 
@@ -465,8 +467,10 @@ module nsk_ref_selftest;
     expect_value("held over a failed frame", hub.upstream_almost_full(204), 8'h02);
     expect_value("held over a lost frame", hub.upstream_almost_full(206), 8'h02);
     cmds = idle_frame(206);
-    expect_value("throttle at c+5", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
-    for (longint base = 208; base <= 216; base += 2) begin
+    expect_value("no throttle at c+5", cmds[2].code, 0);
+    cmds = idle_frame(208);
+    expect_value("throttle at c+7", cmds[2], c(CODE_THROTTLE_ON, 8'h02));
+    for (longint base = 210; base <= 216; base += 2) begin
       cmds = idle_frame(base);
       expect_value($sformatf("no throttle-off at %0d", base), cmds[0].code, 0);
     end
