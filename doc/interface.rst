@@ -223,6 +223,12 @@ logic behind it is in reset.
        sending frames with its own contents on the same frame phase. The
        release of lock is a relock (Section 5.3).
 
+``rst_core_n`` and ``rst_helper_n`` are synchronous to their own clocks. A
+reset takes effect when it is low at one rising edge, so one cycle is the
+shortest reset. A lock input is asserted asynchronously into the lane's
+receive domain, so any low time, however short, resets that domain and is a
+relock.
+
 An APB transfer whose setup phase or access phase is in the first cycle
 after ``rst_core_n`` is released completes normally (``doc/registers.rst``,
 Section 2.1). A lane that relocks passes on the first frame that follows its

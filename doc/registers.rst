@@ -792,7 +792,8 @@ offset.
      - ``DOM_WAITS``
      - WC
      - 0x00000000
-     - Local commands that waited for a free position
+     - Local commands that found no free position in a frame, each counted
+       once however many frames it waits
    * - 0x14
      - ``DOM_CLEARS``
      - WC

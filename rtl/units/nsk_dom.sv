@@ -117,6 +117,7 @@ module nsk_dom
   logic [NUM_DOMAINS-1:0] throttle_on;
   logic [NUM_DOMAINS-1:0] clear;
   logic [NUM_DOMAINS-1:0] qfull;
+  logic [NUM_DOMAINS-1:0] wait_first;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
     nsk_dom_ctrl u_ctrl (
@@ -132,12 +133,14 @@ module nsk_dom
         .max_fill      (agg.max_fill[d]),
         .throttle_taken(domcmd.throttle_on_taken),
         .head_taken    (domcmd.head_taken[d]),
+        .head_wait     (domcmd.head_wait[d]),
         .throttling    (throttling[d]),
         .throttle_on   (throttle_on[d]),
         .head_valid    (domcmd.head_valid[d]),
         .head_code     (domcmd.head_code[d]),
         .clear         (clear[d]),
-        .qfull         (qfull[d])
+        .qfull         (qfull[d]),
+        .wait_first    (wait_first[d])
     );
   end
 
@@ -155,7 +158,7 @@ module nsk_dom
       wait_q           <= '0;
       autofence_rise_q <= '0;
     end else begin
-      wait_q           <= domcmd.head_wait;
+      wait_q           <= wait_first;
       autofence_rise_q <= autofence_rise;
     end
   end

@@ -19,12 +19,14 @@ module nsk_dom_ctrl
     input  logic  [ 7:0] max_fill,
     input  logic         throttle_taken,
     input  logic         head_taken,
+    input  logic         head_wait,
     output logic         throttling,
     output logic         throttle_on,
     output logic         head_valid,
     output code_t        head_code,
     output logic         clear,
-    output logic         qfull
+    output logic         qfull,
+    output logic         wait_first
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
@@ -123,6 +125,25 @@ module nsk_dom_ctrl
       count_q <= count_q + CNT_W'(push && !full) - CNT_W'(pop);
     end
   end
+
+  // ===========================================================================
+  // Wait count
+  // ===========================================================================
+
+  // A head that waits counts once, in its first frame without a position
+  logic head_waited_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      head_waited_q <= 1'b0;
+    end else if (pop) begin
+      head_waited_q <= 1'b0;
+    end else if (head_wait) begin
+      head_waited_q <= 1'b1;
+    end
+  end
+
+  assign wait_first = head_wait && !head_waited_q;
 
   // ===========================================================================
   // Outputs
