@@ -106,9 +106,8 @@ class nsk_top_fc_gaps extends nsk_top_base;
   // Update requests near the far limit
   // ===========================================================================
 
-  // The EQ_SETTING write executes in the cycle before a selector decision,
-  // so the frame being assembled is the same under either reading of the
-  // request cycle
+  // The lead counts from the frame being assembled when the write becomes a
+  // request, EQ_REQUEST_DELAY cycles after its execution cycle
   task lead_request(int lead, int depth, string what, output bit cancel_irq, output bit pending);
     logic [31:0] irq_status;
     logic [31:0] port_status;
@@ -126,7 +125,7 @@ class nsk_top_fc_gaps extends nsk_top_base;
     next_sel = bench.next_base - longint'(nsk_ref_pkg::SEL_TO_WORD0);
     request  = core_cycle + PLAN_CYCLES;
     if ((request + 1 - next_sel) % 2 != 0) request++;
-    assembled = bench.hub.assembled_frame(request);
+    assembled = bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY));
     at_frame  = assembled + longint'(lead);
     write_reg(TOP_EQ_FRAME_LO, at_frame[31:0]);
     write_reg(TOP_EQ_FRAME_HI, {16'h0, at_frame[47:32]});
@@ -138,9 +137,9 @@ class nsk_top_fc_gaps extends nsk_top_base;
                 $sformatf("%s: EQ_SETTING executed in cycle %0d, planned %0d", what, env.apb.sample_cycle,
                           request)));
     bench.hub.schedule_eq(UPDATE_PORT, at_frame, setting, request);
-    void'(check(bench.hub.assembled_frame(request) == assembled,
-                $sformatf("%s: frame being assembled %0h, planned %0h", what, bench.hub.assembled_frame(request),
-                          assembled)));
+    void'(check(bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY)) == assembled,
+                $sformatf("%s: frame being assembled %0h, planned %0h", what,
+                          bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY)), assembled)));
 
     env.wait_cycles(40);
     read_irq(irq_status);
