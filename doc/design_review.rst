@@ -548,3 +548,66 @@ before the RTL, gave the findings below.
      - Low
      - The margin is 97 frames plus the frames after A that carry commands
      - none
+
+The review of the planned reply window of 32, the fine-code steps and the
+selector's decision register, made on the changed plan before any of its
+RTL, gave the findings below. The decision register is built. The reply
+window and the steps are not built yet, so their tests do not exist, and
+``doc/known_issues.rst`` lists the targets they serve as missed.
+
+.. list-table:: Review of the reply window, steps and decision register
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RW-1
+     - A 6-bit credit count leaves a 35-bit downstream payload, so a time
+       message of count bits [47:11] no longer fits and none could be sent
+     - High
+     - The request head and bodies are repacked, and the time message
+       carries count bits [47:13] in frames whose bits [12:0] are zero, or
+       another split that the specification states. Not built
+     - Time lock and endpoint time tests on the new format (not yet
+       written)
+   * - RW-2
+     - A reply with a 4-bit status needs 47 bits where 46 are available
+     - Medium
+     - The status is 3 bits, so a reply is 46 bits and takes two bits from
+       the spare upstream kind codes. Built for the 3-bit status, not yet
+       for the 5-bit sequence number
+     - Every status and sequence value in a reply against the reference
+       model (not yet written for the new format)
+   * - RW-3
+     - A lost reply head, or a relock seen by one end only, leaks credits
+       until the port has none
+     - High
+     - A sequence gap returns the credits of the lost replies, and a credit
+       reset after either end relocks resynchronizes the counts, kept with
+       the wider counts
+     - ``top_sc_lost_burst``, ``top_sc_lost_large`` for the present
+       counts. Bursts on the uplink and one-sided relocks under load with
+       the wider counts are not yet written
+   * - RW-4
+     - Sixteen link tags per port and a 16-entry pool shared first come
+       first served let a flood take every tag and entry, so another
+       domain's request waits about a whole loop before it reaches the reply
+       path, and weighted shares follow tag grants
+     - High
+     - A reserved share of pool entries and link tags per domain, as for
+       reply cells. Not built
+     - A flood test without a cap on the flooding domain's outstanding
+       requests, and a fairness test with unequal weights (not yet written)
+   * - RW-5
+     - A fine-code move of up to 255 codes in one step moves the serial
+       stream by several unit intervals, so the far end's CDR slips bits and
+       relocks and a child hub's board PLL is pulled
+     - High
+     - Steps below half a unit interval, spaced for CDR and board-PLL
+       settling, and a SerDes model that slips bits on a larger jump. Not
+       built
+     - Calibration and equalization-change tests with the slipping CDR
+       model (not yet written)

@@ -773,7 +773,7 @@ reasons of Section 5.1. A failed frame that takes the lane out of ``UP`` is
 still held in the cycle of its frame end, and the port contributes nothing
 from the next cycle on. Back in ``UP``, whether after a relock or after
 ``CHECK``, the port contributes nothing until its first frame passed to the
-core. With ``LOSS_BAD`` of 1 no failed frame is held.
+core.
 
 Note that a port which reports almost-full and then loses its lane drops out
 of the reduction, so its domain can be released by throttle-off while the

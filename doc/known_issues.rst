@@ -85,17 +85,30 @@ the best figure measured and the command that measured it.
        over the eight domains, into the calibration sequencer, about 19 ns
        of logic in one cycle. That path needs a register stage in the RTL.
        A flat run is not tried, because it ran past 100 minutes in Yosys.
+   * - Hub latency over 200 relocks per port at random recovered phases
+     - 16 cycles on every frame of every port over the first 8 relocks of
+       seed 1 (``top_latency_phase``), with 22 content checks failed. The
+       200-relock run of ``make latency`` had reached 115 relocks with the
+       same failure when it was last read
+     - An upstream relock that moves the capture one word earlier raises
+       ``PHASE_MOVED``, and the hub's frame counter then disagrees with the
+       parent's. ``TIME_MISMATCHES`` counts every later upstream time
+       message, and the frame built from each upstream time message carries
+       no time message on any port. A move one word later keeps the count.
+       Interface Section 5.3 has every downstream frame carry the count of
+       the upstream frame it was built from, while Section 7 reloads the
+       counter only by a sync or ``AUTO_RESYNC``, which is off by default.
+       The rule must be settled in the specification and the design.
    * - Hub latency over 200 relocks per port, large build
      - 16 cycles on every frame over 8 of 200 relocks (``make
-       latency_large``, split run stopped), and over 70 of 200 in an earlier
-       single run
-     - ``make latency_large`` now runs eight seeds of 25 relocks, two at a
-       time, and passes only on exactly 200 relocks per port with latency 16
-       throughout. On a loaded machine the large testbench took about 100
+       latency_large``, split run stopped, without new phases), and over 70
+       of 200 in an earlier single run
+     - ``make latency_large`` runs eight seeds of 25 relocks, two at a
+       time, passes ``+new_phase=1`` and passes only on exactly 200 relocks
+       per port with latency 16 throughout. It has not been run with new
+       phases. On a loaded machine the large testbench took about 100
        minutes to build and each relock about 3 minutes, so a full run takes
-       about 5 hours. The runs do not pass ``+new_phase=1``, so the
-       recovered phase varies through the bit offset, the parent phase and
-       the fiber lengths of each seed only.
+       about 5 hours.
 
 1.2 Failing Tests
 -----------------
@@ -110,26 +123,11 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Reason
    * - ``top_sc_uplink_long``
      - The flood limit above.
-   * - ``top_lane_check_runs``
-     - ``top_lane_states`` with ``+check_runs=1``. With ``LOCK_GOOD`` 255
-       and ``LOSS_BAD`` 4, bit errors in 12 words in a row (6 frames) during
-       ``CHECK`` leave the lane in ``CHECK``, and it is read ``UP`` 540
-       cycles later. The test expects ``ALIGN`` from interface Section 5.1,
-       reasoning that every choice of word 0 meets at least 4 failed
-       frames. Whether the design or that reasoning is wrong (a word whose
-       header bits are hit offers no choice and counts neither way) has not
-       been analysed. One bad frame and 64 bad frames give the outcomes the
-       section states.
-   * - ``top_eq_lead_edges``
-     - ``top_eq_corners`` with ``+lead_edges=1``. Requests exactly 64
-       frames ahead, and with a lower fine code exactly k + 33 frames
-       ahead, are cancelled, one frame earlier than interface Section 9.2
-       allows for the frame being assembled, whichever of the execution
-       cycle of the ``EQ_SETTING`` write and the cycle after it is taken as
-       the request. Leads one frame further from the limit behave as
-       specified. The register map does not state when an ``EQ_SETTING``
-       write becomes a request, so either the map or the design must
-       change.
+   * - ``top_latency_phase``
+     - ``top_latency`` with eight relocks at random phases. From the first
+       upstream relock that moves the capture one word earlier, time
+       messages leave outside the frame built from the upstream time
+       message (Section 1.1).
 
 1.3 Proofs
 ----------
@@ -207,13 +205,11 @@ The limitations below are known in the design as it stands.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration
-       fails the ports whose update was pending. The transmit lane compares
-       16 bits of the count, so a reload by a multiple of 65,536 frames is
-       not seen and the update lands at its scheduled distance. A request
-       made between the reload at the selector and the next slot is
-       cancelled as well. A reload while an increase inserts its fill frames
-       loses the frames those fill frames replaced. An upset of the lane's
-       unvoted assembly count looks like a reload and cancels the pending
+       fails the ports whose update was pending. A request made between the
+       reload at the selector and the next slot is cancelled as well. A
+       reload while an increase inserts its fill frames loses the frames
+       those fill frames replaced. The time unit's reload event is held in
+       two unvoted registers, so an upset of either cancels every pending
        update, which is reported. ``EQ_CANCEL`` does not tell a refused
        request from a cancelled pending update.
    * - Status of a lost port
@@ -222,10 +218,14 @@ The limitations below are known in the design as it stands.
        domain can be released by throttle-off while the lane relocks
        (interface Section 8). ``DOM_HOLDOFF`` must exceed the clear round
        trip plus ``LOSS_BAD`` frames, which the hub does not check, and a
-       shorter hold-off can give a second FIFO clear on a held fill. The
-       register map allows ``LOSS_BAD`` of 0 and 1, with which no failed
-       frame is held and no fine-code move is followed. No register shows
-       that a port contributes held status.
+       shorter hold-off can give a second FIFO clear on a held fill. No
+       register shows that a port contributes held status.
+   * - Uplink credits after a short core reset
+     - A ``rst_core_n`` too short for the parent's receive lane to leave
+       ``UP`` clears the hub's sent count and sequence number while the
+       parent keeps its own, and the hub starts no credit reset. Only the
+       parent's timeout of the requests the reset lost brings the two ends
+       together again (``top_reset_short``).
    * - Reply ahead of its request
      - A reply that frees a request's pool entry before the last frame of
        the request has been sent leaves the serializer sending the request
@@ -276,8 +276,11 @@ The gaps in the verification are listed below.
    * - Gate-level test
      - The synthesized small netlist leaves reset with every control output
        known and passes a directed register and frame check in Icarus
-       (``syn/gate_sim.sh``), but no test of ``dv/tests`` has run on a
-       netlist.
+       (``syn/gate_sim.sh``). ``make gate_top`` builds ``top_smoke`` on the
+       netlist in Verilator with Liberty cell models, without the bound
+       checkers, coverage collectors and upset hook, but its C++ compile has
+       not yet finished on the shared machine, so no top-level test has
+       passed on a netlist.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
@@ -288,34 +291,30 @@ The gaps in the verification are listed below.
    * - Reference model rules
      - The model cancels a request less than 64 or at least 32,768 frames
        ahead, and one with a lower fine code less than k + 33 frames ahead,
-       taking the execution cycle of the ``EQ_SETTING`` write as the
-       request cycle. It does not model the holding of quiet frames. The
-       testbench endpoint loads its frame count only after a time sync, but
-       ``top_fc_rules`` still works out endpoint time from the message logs
-       with a load at every message. No top-level test requests an update
-       32,768 frames ahead.
+       counting from the frame being assembled two cycles after the
+       execution cycle of the ``EQ_SETTING`` write. It does not model the
+       holding of quiet frames. The testbench endpoint loads its frame count
+       only after a time sync, but ``top_fc_rules`` still works out endpoint
+       time from the message logs with a load at every message.
    * - Lost lanes in the reference model
-     - The top-level bench tells the model that a lane left ``UP`` only in
-       ``top_agg_hold``. Elsewhere the model keeps a lost port's last status
-       until its next frame, which is harmless while such ports report no
-       status. The new aggregation assertions mirror the design's structure
-       and do not compute the expected value on their own.
-   * - Fast-control rules not tested
-     - No test sends an upstream mask that names only domains the build
-       lacks, or a local command whose code equals that of an upstream
-       command emptied by the broadcast filter (interface Section 6.2).
-       ``AUTO_SYNC`` cleared from reset, ``TIME_STATUS``, the mismatch
-       interrupt, ``DOM_WAITS`` and ``POS_LIMIT`` 3 are not checked by
-       ``top_fc_rules``.
+     - The bench tells the model when a port's lock falls and when
+       ``LOSS_BAD`` frames in a row are missing at its pins. A return to
+       ``CHECK`` on a change of the late flag cannot be seen at the pins,
+       and a port counts as ``UP`` again only once a test reads it.
+       ``top_r1`` does not read its ports again after they relock.
    * - Covergroup binding
      - The quota and timed-merge bins read internal signals of the
        forwarder and the selector.
    * - Resets
-     - ``top_reset_first`` checks an APB access, in-band reads and the first
-       frame after each reset alone. At ``rst_core_n`` it accepts the loss of
-       every background request sent before its first focused read, resets
-       shorter than 12 cycles are not tested, and no reset test runs on the
-       large build.
+     - ``top_reset_short`` runs one-cycle ``rst_core_n`` and
+       ``rst_helper_n`` and two-cycle lock drops. A lock low for one cycle
+       is not tested, because the SerDes model cannot give one. At
+       ``rst_core_n`` ``top_reset_first`` accepts the loss of every
+       background request sent before its first focused read.
+   * - Bad runs in ``CHECK``
+     - ``top_lane_check_runs`` flips random bits, so on a seed whose flips
+       hit the header bits of three or more of the six word 0s the lane
+       stays in ``CHECK`` as specified and the check fails. Seed 1 is used.
    * - Slow control on the large build
      - ``top_sc`` (2557 checks) and ``top_fair`` with ``+flood=1`` pass on
        the large build but took 349 s and 957 s on a loaded machine, so they

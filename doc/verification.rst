@@ -746,10 +746,11 @@ listed below.
      - ``top_fair +flood=1``
 
 The hub latency over 200 upstream relocks and 200 relocks of every
-downstream port, each at a random bit offset and so at a random recovered
-phase, is measured by ``make latency`` on the small build and by
+downstream port, each at a random bit offset and, with ``+new_phase=1``,
+which both targets pass, at a new random launch phase of the far end, is
+measured by ``make latency`` on the small build and by
 ``make latency_large`` on the large build. ``make latency`` runs
-``top_latency`` with ``+relocks=200`` on seed 1. ``make latency_large``
+``top_latency`` with ``+relocks=200 +new_phase=1`` on seed 1. ``make latency_large``
 runs ``dv/tests/top/latency_runs.sh``, which starts ``top_latency`` with
 ``+relocks=25`` on seeds 1 to 8, two at a time, and passes only if every run
 passes, the relocks add up to 200 upstream and 200 on every downstream port,
@@ -782,7 +783,7 @@ stood while this plan was written. The results are listed below.
      -
    * - ``top_reaction``, and with ``+odd=1``
      - pass
-     - ``reaction_upstream`` 1 to 2, ``reaction_ports`` 5 to 6
+     - ``reaction_upstream`` 1 to 2, ``reaction_ports`` 6 to 7
    * - ``top_r1``
      - pass
      - three phase moves, ``hub_latency`` 16 in every sample
@@ -813,7 +814,8 @@ stood while this plan was written. The results are listed below.
    * - ``top_reaction_large``
      - pass
      - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 5 to
-       6 over 277 samples
+       6 over 277 samples, measured before the selector's decision
+       register, which adds one cycle (6 to 7 on the small build)
    * - ``top_timed_large``
      - pass
      - 2667 checks, port 0 relocked while a command for domain 0 was

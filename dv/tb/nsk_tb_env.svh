@@ -141,7 +141,8 @@ class nsk_tb_env;
   // ===========================================================================
 
   // Drops a lane's lock for a number of cycles. The SerDes model relocks at
-  // a random bit offset, so the recovered clock comes back at a random phase.
+  // a random bit offset. Realignment restores the recovered phase, so a new
+  // phase needs a new launch phase of the far end.
   task relock(int lane, int down_cycles);
     serdes[lane].drop_lock();
     wait_cycles(down_cycles);

@@ -14,8 +14,9 @@ interface nsk_time_if #(
   // One copy of phase per transmit lane, always equal to phase
   logic [NUM_LANES-1:0]       lane_phase;
 
-  // Selector stage: sel is high once per frame, in the cycle the command
-  // selector registers its decision for the frame numbered frame_count
+  // Selector stage: sel is high once per frame, in the cycle the slot
+  // contents of the frame numbered frame_count are registered. The command
+  // selector decides in the cycle before it.
   logic                       sel;
   logic [FRAME_COUNT_W-1:0]   frame_count;
 
