@@ -813,9 +813,8 @@ stood while this plan was written. The results are listed below.
      - 47 ports at almost-full in one frame, three times, 1137 checks
    * - ``top_reaction_large``
      - pass
-     - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 5 to
-       6 over 277 samples, measured before the selector's decision
-       register, which adds one cycle (6 to 7 on the small build)
+     - ``reaction_upstream`` 1 to 2 over 47 ports, ``reaction_ports`` 6 to
+       7 over 277 samples
    * - ``top_timed_large``
      - pass
      - 2667 checks, port 0 relocked while a command for domain 0 was
