@@ -141,7 +141,12 @@ The state of the required proofs is given below.
    * - Property
      - State
    * - Arbiter bounded wait, 4 domains
-     - Proved by k-induction (``make formal``)
+     - Proved by k-induction (``make formal``) on ``nsk_arb_select`` with a
+       free timed candidate. In the product the selector decides a cycle
+       ahead of the frame with its timed input tied off, and the timed
+       command joins the registered decision in ``nsk_fc_arb`` by a second
+       copy of the merge and position rule, which the proof does not cover.
+       The two copies should become one
    * - Alignment invariant to bitslip
      - Proved for the last downstream lane of a 4-port configuration and
        for the uplink instance, at every bit offset and phase
