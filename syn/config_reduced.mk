@@ -18,9 +18,9 @@ export VERILOG_TOP_PARAMS      = NUM_PORTS 3 NUM_DOMAINS 4
 # Floorplan
 # =============================================================================
 
-# About 0.86 mm2 of logic. A run at 1700 x 1700 um and density 0.55 ended
-# global routing with 1030 overflows on Metal2 and Metal3, so the die is
-# larger and the density lower to spread the pin-dense cells.
+# About 0.86 mm2 of logic. The die and density were raised from 1700 x 1700 um
+# and 0.55 against routing overflow that turned out to sit over stacked macros,
+# and are kept so that later runs compare with the earlier ones.
 export DIE_AREA                = 0 0 2000 2000
 export CORE_AREA               = 20 20 1980 1980
 export PLACE_DENSITY           = 0.40

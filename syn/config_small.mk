@@ -52,6 +52,7 @@ export ADDITIONAL_FAST_LIBS    = $(foreach m,$(NSK_MACROS),$(NSK_SRAM)/lib/$(m)_
 export DIE_AREA                = 0 0 2400 2400
 export CORE_AREA               = 20 20 2380 2380
 export MACRO_PLACE_HALO        = 20 20
+export MACRO_PLACEMENT_TCL     = $(NSK_ROOT)/syn/macro_place.tcl
 export PDN_TCL                 = $(NSK_ROOT)/syn/pdn.tcl
 export PLACE_DENSITY           = 0.55
 

@@ -58,6 +58,16 @@ fi
 # Routing
 # =============================================================================
 
+# Global routing prints one congestion table per run, and the last one stands
+grt_log=$logs/5_1_grt.log
+overflow=$(awk '/^Total +[0-9]+ +[0-9]+/ {n = $NF} END {print n}' "$grt_log" 2>/dev/null)
+if [ -n "$overflow" ]; then
+  figure "global routing overflow" "$overflow"
+  [ "$overflow" = 0 ] || fail "global routing overflow"
+else
+  missing "global routing overflow" "$grt_log"
+fi
+
 # The router runs again after antenna repair, and its last count stands
 route_json=$logs/5_2_route.json
 drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$route_json" 2>/dev/null | grep -o '[0-9]*$' | tail -1)

@@ -1,0 +1,119 @@
+# =============================================================================
+# macro_place.tcl : SRAM macros in rows, pins toward the core
+# =============================================================================
+
+# Every signal pin of the SRAM macros is on Metal2 along one long edge, and the
+# macro blocks Metal1 to Metal4. Stacked macros with a pin edge facing the next
+# macro leave every pin in a narrow channel whose wires can only leave sideways,
+# so macros are placed in rows along the bottom and top of the core with the
+# pin edge toward the standard cells, and the rest in rows across the middle.
+
+# The flow sources this file in the scope of its own macro placement script,
+# so the work is done in procedures to leave its variables untouched.
+
+# Down to the grid, or up with a non-zero round
+proc nsk_snap {value origin step {round 0}} {
+  return [expr {$origin + (($value - $origin + $round) / $step) * $step}]
+}
+
+proc nsk_place_macros {} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set core [$block getCoreArea]
+  set site [[lindex [$block getRows] 0] getSite]
+  set site_width [$site getWidth]
+  set row_height [$site getHeight]
+  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+  set halo_x [expr {round($halo_x * $dbu)}]
+  set halo_y [expr {round($halo_y * $dbu)}]
+
+  set left [expr {[$core xMin] + $halo_x}]
+  set right [expr {[$core xMax] - $halo_x}]
+  set bottom [expr {[$core yMin] + $halo_y}]
+  set top [expr {[$core yMax] - $halo_y}]
+
+  # Widest first, then by name (lsort is stable), so that a build always gets
+  # the same rows
+  set macros {}
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      lappend macros [list [[$inst getMaster] getWidth] [$inst getName] $inst]
+    }
+  }
+  set macros [lsort -index 1 $macros]
+  set macros [lsort -integer -decreasing -index 0 $macros]
+
+  # Rows by first fit, with the halos of neighbouring macros side by side
+  set rows {}
+  foreach entry $macros {
+    lassign $entry width name inst
+    if {$width > $right - $left} {
+      error "macro_place: $name is wider than the core"
+    }
+    set placed 0
+    for {set index 0} {$index < [llength $rows]} {incr index} {
+      set row [lindex $rows $index]
+      set used [expr {[dict get $row used] + 2 * $halo_x + $width}]
+      if {$used <= $right - $left} {
+        dict set row used $used
+        dict lappend row insts $inst
+        lset rows $index $row
+        set placed 1
+        break
+      }
+    }
+    if {!$placed} {
+      lappend rows [dict create used $width insts [list $inst]]
+    }
+  }
+
+  # Placement
+  # Row 0 sits on the bottom of the core and is mirrored so that its pins face
+  # up. Row 1 sits on the top, and further rows are spread between the two.
+  set count [llength $rows]
+  for {set index 0} {$index < $count} {incr index} {
+    set row [lindex $rows $index]
+    set insts [dict get $row insts]
+    set height 0
+    foreach inst $insts {
+      set height [expr {max($height, [[$inst getMaster] getHeight])}]
+    }
+
+    if {$index == 0} {
+      set y [nsk_snap $bottom [$core yMin] $row_height [expr {$row_height - 1}]]
+      set orient MX
+    } elseif {$index == 1} {
+      set y [expr {$top - $height}]
+      set orient R0
+    } else {
+      set span [expr {$top - $bottom - 2 * $height}]
+      set y [expr {$bottom + $height + ($index - 1) * $span / ($count - 1) - $height / 2}]
+      set orient R0
+    }
+    set y [nsk_snap $y [$core yMin] $row_height]
+
+    # One macro is centred, more are spread from edge to edge of the row
+    set widths 0
+    foreach inst $insts {
+      incr widths [[$inst getMaster] getWidth]
+    }
+    set number [llength $insts]
+    if {$number == 1} {
+      set x [expr {($left + $right - $widths) / 2}]
+      set gap 0
+    } else {
+      set x $left
+      set gap [expr {($right - $left - $widths) / ($number - 1)}]
+    }
+
+    foreach inst $insts {
+      set location [list [expr {[nsk_snap $x [$core xMin] $site_width] / double($dbu)}] \
+        [expr {$y / double($dbu)}]]
+      place_macro -macro_name [$inst getName] -location $location -orientation $orient
+      puts "macro_place: [$inst getName] $orient at $location"
+      set x [expr {$x + [[$inst getMaster] getWidth] + $gap}]
+    }
+  }
+}
+
+nsk_place_macros
