@@ -57,12 +57,15 @@ the best figure measured and the command that measured it.
        0.40, reached 0.00 ns worst setup slack after clock tree synthesis
        and ended global routing with 1116 overflows (774 on Metal2) at
        17.7 % average use
-     - The first run, at 1700 x 1700 um and density 0.55, ended with 1030
-       overflows. Spreading the cells did not help and Metal4 and Metal5
-       stay almost unused, so the cause is local (router layer use or pin
-       access at the macros) and not yet found. No detailed routing, DRC or
-       sign-off slack figure exists. Both runs were on RTL older than the
-       status hold, the update rules and the forwarder cut.
+     - The overflow sat over and beside the stack of three transmit-buffer
+       macros that the flow's macro placer put in one column, each with its
+       Metal2 pin edge facing the back of the next macro across a 40 um
+       channel (``syn/README.rst`` Section 7.6.1). Macros are now placed in
+       rows with every pin edge toward the core (``syn/macro_place.tcl``),
+       and global routing from the same placement then ends with no
+       overflow. A full run with this placement had not reached detailed
+       routing when this was written, so no DRC or sign-off slack figure
+       exists yet.
    * - No negative setup or hold slack at the slow and fast corners, after
        layout
      - No figure after layout. Before placement, after gain buffering, the
