@@ -1531,24 +1531,26 @@ and its CPU time (user and system over every child process) to
    * - Stage
      - Command
      - Notes
-   * - ``lint``
-     - ``make lint``
-     - Both builds, Verilator and slang
    * - ``test``
      - ``make test``
-     - Every line of ``dv/tests.list``, one job per core
+     - Every line of ``dv/tests.list``, one job per core, in the order of
+       the list (testbench builds and the longest runs first)
+   * - ``lint``
+     - ``make lint``
+     - Both builds, Verilator and slang, beside ``test``
    * - ``elab``
      - ``make elab``
-     - Both builds
-   * - ``coverage``
-     - ``make coverage``
-     - Takes the runs of the test stage from the run store
+     - Both builds, beside ``test`` after ``lint``
    * - ``formal``
      - ``make formal``
-     - Runs beside ``lint``, ``test``, ``elab`` and ``coverage``
+     - Beside ``test`` after ``elab``
    * - ``mutants``
      - ``dv/mutants/run_mutants.sh ci``
-     - One mutant per core
+     - One mutant per core, from the end of ``test``, waived rows first
+   * - ``coverage``
+     - ``make coverage``
+     - Beside ``mutants``, takes the runs of the test stage from the run
+       store
 
 Three measures keep the run short. With ``NSK_TB_SHARED_COVERAGE=1`` every
 small-build run of ``dv/tb/run.sh`` uses the coverage model in
@@ -1570,7 +1572,24 @@ that needs it.
 12.2 Time on Two Cores
 ----------------------
 
-A run of ``.ci/run`` with the large-build tests, pinned to two cores
+The testbench builds split their C++ into 16 groups whatever the core count
+(``--output-groups 16``), because the default of one group per job joined
+the split files into two files of about 38 MB on two cores. The fast path of
+the large testbench and the unit benches compile at ``-O1``. The large build
+then took 670 to 710 s of CPU instead of about 1,620 s.
+
+A run of ``.ci/run`` with these settings, on a fresh clone with an empty
+HOME, pinned to two cores (``taskset -c 4,5``) of a machine whose other six
+cores were loaded by other builds, passed every stage in 4104 s (68 min
+24 s) and 7,857 s of CPU. The test stage took 3127 s (5,667 s of CPU) with
+lint (82 s), elaboration (110 s) and the proofs (730 s) beside it, then the
+mutants 976 s (1,762 s of CPU) with coverage beside them. The run was made
+before the tests ``top_fc_gaps``, ``top_time_status``, ``top_reset_short``,
+``top_reset_first_large`` and ``top_latency_phase`` were added. The aim of
+60 minutes on two cores is not met, and the run was not measured on eight
+cores.
+
+An earlier run of ``.ci/run`` with the large-build tests, pinned to two cores
 (``taskset -c 0,1``) while every other process of the machine was kept on
 the other six, took 4007 s (66 min 47 s) and 7,301 s of CPU, with a peak
 resident size of 2.2 GB. Its stages took the wall times below. The test
