@@ -88,6 +88,14 @@ the best figure measured and the command that measured it.
        over the eight domains, into the calibration sequencer, about 19 ns
        of logic in one cycle. That path needs a register stage in the RTL.
        A flat run is not tried, because it ran past 100 minutes in Yosys.
+   * - Continuous integration within half an hour (60 minutes on two
+       cores)
+     - 68 min 24 s on two cores of a loaded machine, before the five tests
+       added last (``taskset -c 4,5 .ci/run``). Not measured on eight cores
+     - The test stage alone takes 52 minutes on two cores. The five
+       top-level calibration tests (about 930 s of CPU) and the large-build
+       runs (about 1,300 s) are the largest parts, and shorter cases of the
+       same checks have not been written.
    * - Hub latency over 200 relocks per port at random recovered phases
      - 16 cycles on every frame of every port over the first 8 relocks of
        seed 1 (``top_latency_phase``), with 22 content checks failed. The
