@@ -53,19 +53,23 @@ the best figure measured and the command that measured it.
        by several test builds, and floorplan alone took 53 minutes. No
        routed, DRC or slack figure exists (``syn/README.rst`` Section 7).
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Two runs, neither routed. The second, at 2000 x 2000 um and density
-       0.40, reached 0.00 ns worst setup slack after clock tree synthesis
-       and ended global routing with 1116 overflows (774 on Metal2) at
-       17.7 % average use
-     - The overflow sat over and beside the stack of three transmit-buffer
-       macros that the flow's macro placer put in one column, each with its
-       Metal2 pin edge facing the back of the next macro across a 40 um
-       channel (``syn/README.rst`` Section 7.6.1). Macros are now placed in
-       rows with every pin edge toward the core (``syn/macro_place.tcl``),
-       and global routing from the same placement then ends with no
-       overflow. A full run with this placement had not reached detailed
-       routing when this was written, so no DRC or sign-off slack figure
-       exists yet.
+     - Three runs, none routed. The third, with the macros in rows, ended
+       the setup repair of clock tree synthesis at -1.10 ns worst slack
+       (-815 ns total, 1,871 endpoints, worst at
+       ``u_sc_merge.u_acct.pool_total[8]``) and was in hold repair when it
+       was stopped
+     - The overflow of the first two runs sat over a column of three
+       transmit-buffer macros that the flow's macro placer had stacked with
+       their Metal2 pin edges facing the next macro across a 40 um channel
+       (``syn/README.rst`` Section 7.6.1). ``syn/macro_place.tcl`` now
+       places the macros in rows with every pin edge toward the cells, and
+       global routing then ends with no overflow (0 at 19.4 % use, against
+       2,288 with the flow's placer, both on diagnosis settings). The worst
+       path after clock tree synthesis runs about 60 cells from a
+       receive-lane lock register to the merger's pool total, and the reset
+       input reaches many synchronous resets through about 21 buffers once
+       the reset exception is removed. Neither has been fixed. No detailed
+       routing, DRC or sign-off slack figure exists.
    * - No negative setup or hold slack at the slow and fast corners, after
        layout
      - No figure after layout. Before placement, after gain buffering, the
