@@ -387,8 +387,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        meets at least 4 failed frames in such a run, so the lane must be
        read in ``ALIGN`` or ``PHASE`` before it is read ``UP``. The check
        after the run of 6 is made only with ``+check_runs=1``
-       (``top_lane_check_runs``), which fails and is listed as a known
-       failure. A capture
+       (``top_lane_check_runs``). A capture
        reselect during ``CHECK`` follows. The lane must come back up, and
        ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count. Then 8 bad frames
        while ``UP``, after which the lane must leave ``UP``, lock again and
@@ -418,8 +417,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        and ``PORT_EQ`` must match the model 84 frames after frame A. The
        leads 60, 68, 70 and 76 hold under either reading of the request
        cycle and any other one-frame offset. The requests 64 and 73 frames
-       ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``),
-       which fails and is listed as a known failure
+       ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``)
    * - ``top_fc_rules``
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a
@@ -459,13 +457,12 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        broadcasts (``POS_LIMIT`` 1, then 3 with a timed command of domain
        2 falling due in the crowd), and with ``POS_LIMIT`` 3 and the timed
        command alone. ``DOM_WAITS`` of every domain and ``TQ_LATES`` must
-       equal the model. Then ``EQ_SETTING`` pushes for port 2 executed in
-       the cycle before a selector decision, 32,767 frames ahead (pending),
+       equal the model. Then ``EQ_SETTING`` pushes for port 2 whose lead is
+       counted from the frame being assembled in the request cycle, two
+       cycles after the execution cycle, 32,767 frames ahead (pending),
        32,768 frames ahead (``EQ_CANCEL``, the first still pending) and 100
        frames ahead, which replaces the first without a report and is
-       applied at its frame. Small build only. The test fails, because
-       ``DOM_WAITS`` counts the frames a command waits and the request
-       32,768 frames ahead is not cancelled
+       applied at its frame. Small build only
    * - ``top_time_status``
      - Section 7, registers Sections 4 and 5
      - ``TIME_CTRL`` reads its reset value and ``AUTO_SYNC`` is cleared
@@ -476,8 +473,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        read mismatch, raise ``TIME_MISMATCHES`` with the model and set the
        ``TIME_MISMATCH`` interrupt and ``irq``. A written one clears both,
        the next message sets them again, and ``irq`` falls when the
-       interrupt is disabled. The test fails, because the hub loads from
-       the first message with ``AUTO_SYNC`` cleared
+       interrupt is disabled
    * - ``top_reset_short``
      - Section 3.2 of the interface
      - ``top_reset_first`` with ``rst_helper_n`` and ``rst_core_n`` low for
@@ -490,10 +486,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        zero and ``PREADY`` low in the reset cycle, and an APB write whose
        setup phase is in the reset cycle and access phase in the first
        cycle after it must complete. The first read after the parent's next
-       acknowledged credit reset must return its data. Every check passes,
-       but the bound assertion ``a_stable_between_updates`` of the DDMTD
-       averager fails on every lane at the one-cycle ``rst_core_n``, so the
-       test fails
+       acknowledged credit reset must return its data
 
 The tests ``top_all_full``, ``top_reaction``, ``top_isolation`` (with
 ``+babbler_sc=1``), ``top_timed`` and ``top_reset_first`` also run on the
