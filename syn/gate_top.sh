@@ -105,7 +105,11 @@ fi
 # parameter list of nsk_top, which the netlist no longer has.
 cd "$root"
 start=$(date +%s)
-if ! verilator --binary --timing --assert -j 4 --output-split 3000 --output-split-cfuncs 300 \
+# The flat netlist gives about 60 MB of C++. Verilator's default of one file
+# group per job joins it back into a few large files, so it is compiled in
+# 64 groups at -O1.
+if ! verilator --binary --timing --assert -j "$(nproc)" --output-split 3000 --output-split-cfuncs 300 \
+    --output-groups 64 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 \
     -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique --timescale 1ps/1fs \
     -Mdir "$work/obj" -o Vnsk_tb_top --top-module nsk_tb_top +incdir+dv/tb \
