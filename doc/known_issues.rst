@@ -296,11 +296,13 @@ The gaps in the verification are listed below.
    * - Gate-level test
      - The synthesized small netlist leaves reset with every control output
        known and passes a directed register and frame check in Icarus
-       (``syn/gate_sim.sh``). ``make gate_top`` builds ``top_smoke`` on the
-       netlist in Verilator with Liberty cell models, without the bound
-       checkers, coverage collectors and upset hook, but its C++ compile has
-       not yet finished on the shared machine, so no top-level test has
-       passed on a netlist.
+       (``syn/gate_sim.sh``). ``top_smoke`` passes on a synthesized small
+       netlist in Verilator with Liberty cell models (``make gate_top``),
+       without the bound checkers, coverage collectors and upset hook. That
+       netlist was taken from the RTL before the selector's decision
+       register and the lane changes that came with it. No other top-level
+       test has run on a netlist, and the run is outside continuous
+       integration.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
