@@ -80,18 +80,6 @@ the best figure measured and the command that measured it.
        and the port choice of the merger is a tree. The worst path is now a
        receive crossing under its 2.5 ns maximum delay. The small and large
        builds have not been timed after buffering.
-   * - Timing of the large build
-     - ``make synth`` completes with the hierarchy kept: 987,307 cells,
-       15.00 mm2 with macros, -10.53 ns worst setup slack at the slow
-       corner and +2.22 ns at the fast corner, before buffering
-     - The run was made on the RTL before the forwarder's area cut and the
-       aggregation hold. After gain buffering of that netlist
-       (``syn/time_buffered.sh large``) the worst setup slack is -7.04 ns
-       slow (total -17,405 ns) and +2.23 ns fast. The worst path runs from a
-       domain controller through the command selector of ``nsk_fc_arb``,
-       over the eight domains, into the calibration sequencer, about 19 ns
-       of logic in one cycle. That path needs a register stage in the RTL.
-       A flat run is not tried, because it ran past 100 minutes in Yosys.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
      - 68 min 24 s on two cores of a loaded machine, before the five tests
