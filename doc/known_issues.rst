@@ -82,8 +82,10 @@ the best figure measured and the command that measured it.
        builds have not been timed after buffering.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
-     - 68 min 24 s on two cores of a loaded machine, before the five tests
-       added last (``taskset -c 4,5 .ci/run``). Not measured on eight cores
+     - 68 min 24 s on two cores of a loaded machine before the five tests
+       added last, and 84 min 38 s with them on two cores of a more heavily
+       loaded machine (``taskset -c 0,1 .ci/run``). Not measured on eight
+       cores
      - The test stage alone takes 52 minutes on two cores. The five
        top-level calibration tests (about 930 s of CPU) and the large-build
        runs (about 1,300 s) are the largest parts, and shorter cases of the
@@ -286,11 +288,9 @@ The gaps in the verification are listed below.
        known and passes a directed register and frame check in Icarus
        (``syn/gate_sim.sh``). ``top_smoke`` passes on a synthesized small
        netlist in Verilator with Liberty cell models (``make gate_top``),
-       without the bound checkers, coverage collectors and upset hook. That
-       netlist was taken from the RTL before the selector's decision
-       register and the lane changes that came with it. No other top-level
-       test has run on a netlist, and the run is outside continuous
-       integration.
+       without the bound checkers, coverage collectors and upset hook. No
+       other top-level test has run on a netlist, and the run is outside
+       continuous integration.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
