@@ -1582,6 +1582,14 @@ before the tests ``top_fc_gaps``, ``top_time_status``, ``top_reset_short``,
 60 minutes on two cores is not met, and the run was not measured on eight
 cores.
 
+A later run of the whole suite, with those tests, on a fresh clone with an
+empty HOME under ``taskset -c 0,1`` while the other cores ran synthesis and
+other builds, took 5078 s (84 min 38 s) and 8,692 s of CPU. Lint, elab,
+formal (1375 s), test (4072 s, 6,343 s of CPU, 68 passed and the two listed
+failures) and coverage passed. The mutant stage (1005 s) failed on one row
+whose line had moved by two lines in the same change. The row was corrected
+and its mutant rerun alone.
+
 An earlier run of ``.ci/run`` with the large-build tests, pinned to two cores
 (``taskset -c 0,1``) while every other process of the machine was kept on
 the other six, took 4007 s (66 min 47 s) and 7,301 s of CPU, with a peak
