@@ -35,9 +35,6 @@ run_one() {
   if ! python3 "$ROOT/dv/mutants/mutate.py" apply "$ROOT/$file" "$line" "$old" "$work/$file" 2>"$work/apply.log"; then
     echo "$id gone"; return
   fi
-  if ! (cd "$work" && verilator --lint-only -Wno-fatal -f rtl/nsk_small.f --top-module nsk_top) >"$work/lint.log" 2>&1; then
-    echo "$id nobuild"; return
-  fi
   local cmd
   cmd=$(grep -v '^\s*#' "$ROOT/dv/tests.list" | awk -v t="$test" '$1 == t {$1=""; print substr($0, 2)}')
   if [ -z "$cmd" ]; then echo "$id notest"; return; fi

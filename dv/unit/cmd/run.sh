@@ -49,29 +49,23 @@ builds=(
 
 filter=${1:-}
 
-# Both builds compile in parallel
-for entry in "${builds[@]}"; do
-  read -r name ports domains tests <<<"$entry"
-  (
-    verilator --binary --timing --assert -Wno-fatal -j 0 -Mdir "$out/$name" \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-      --x-assign unique --x-initial unique \
-      -GNUM_PORTS="$ports" -GNUM_DOMAINS="$domains" -Idv/unit/cmd \
-      --top-module nsk_cmd_tb "${sources[@]}" >"$out/build_$name.log" 2>&1
-    echo $? >"$out/build_$name.rc"
-  ) &
-done
-wait
-
+# The small build and its tests come first, and the large build only after
+# them. A mutant that fails a small-build test is then killed before the
+# large build starts.
 pass=0
 fail=0
 for entry in "${builds[@]}"; do
   read -r name ports domains tests <<<"$entry"
-  if [ "$(cat "$out/build_$name.rc")" != 0 ]; then
+  if ! verilator --binary --timing --assert -Wno-fatal -j 0 -Mdir "$out/$name" \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+      --x-assign unique --x-initial unique \
+      -GNUM_PORTS="$ports" -GNUM_DOMAINS="$domains" -Idv/unit/cmd \
+      --top-module nsk_cmd_tb "${sources[@]}" >"$out/build_$name.log" 2>&1; then
     tail -n 30 "$out/build_$name.log"
     for t in $tests; do echo "FAIL $name/$t (build)"; fail=$((fail + 1)); done
     continue
   fi
+
   for t in $tests; do
     if [ -n "$filter" ] && [[ "$name/$t" != *$filter* ]]; then continue; fi
     log=$out/${name}_$t.log
