@@ -588,8 +588,27 @@ phase moves by one word again, the frame-phase-moved interrupt is raised and
 the downstream receivers realign. At the move the hub holds frame phase 0
 for one extra cycle, so the downstream frame that straddles the move is not
 sent whole and is lost to the receivers. The interrupt is also raised at the
-first upstream lock when the parity differs from the hub's own phase. Every downstream frame
-carries the frame count of the upstream frame it was built from.
+first upstream lock when the parity differs from the hub's own phase.
+
+Every downstream frame carries the frame count of the upstream frame it was
+built from, also across a move. When the capture moves one word later, the
+held cycle matches the move and the count runs on by one per frame. When the
+capture moves one word earlier, the held cycle leaves one upstream frame
+without a downstream frame of its own. The frame counter then steps by one
+extra, so the first frame assembled after the held cycle has a count two
+above the frame before it. The hub tells the direction from the upstream
+capture offset (Section 5.2). The capture moved earlier when the offset of
+the first word 0 at the new parity is lower than that of the last word 0
+before it, and later otherwise. The extra step is taken only once the
+counter has been loaded (Section 7).
+
+The offset tells the direction only when the far end moves its launch by
+less than one word. A far end that moves its frames by a whole word at the
+same launch phase, as a parent does when it changes the equalization parity
+of this port, leaves the offset unchanged within the error of the averaged
+phase. Such a move steps the counter only if the offset reads lower. A count
+left one frame off the parent's is then reported as a mismatch by the next
+time message (Section 7).
 
 5.4 Arrival Move at a Fine-Code Change
 --------------------------------------
@@ -732,6 +751,13 @@ compares every later message. A mismatch is counted and raises an interrupt.
 The counter is reloaded only by a new sync or by the auto-resync setting. A
 lost upstream keeps the counter running.
 
+The extra step at a frame-phase move (Section 5.3) changes the count without
+a load. It is not a mismatch and leaves ``TIME_MISMATCHES`` and the lock
+state unchanged, but it raises the reload event of Section 9.2, so every
+pending equalization update is cancelled and reported. The transmit lanes
+place frame A by its count, and an update carried across the step would
+switch one frame away from frame A.
+
 The timed-command queue holds 64 entries of a 48-bit fire frame and a
 command. Fire frames must be strictly increasing. An insert whose fire frame
 is not later than the last one queued, or not later than the current count,
@@ -740,7 +766,10 @@ fire frame, at every enabled port of its domain mask. If no command position
 is free in that frame, it leaves in the next frame with a free position and is
 reported late (status, counter and interrupt). The head is checked in every
 frame, so if a reload moves the count past its fire frame, the head is
-removed and reported late instead of blocking the queue.
+removed and reported late instead of blocking the queue. A command whose
+fire frame is stepped over at a frame-phase move is treated in the same way,
+unless it waits behind a command that found no free position. It then leaves
+late behind that command, in the next frame with a free position.
 
 8 Status Aggregation and Reaction
 =================================

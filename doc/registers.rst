@@ -718,7 +718,8 @@ cleared or disabled. The sources are listed in the table below.
      - A timed insert was rejected
    * - 3
      - ``PHASE_MOVED``
-     - The hub's frame phase moved by one word
+     - The hub's frame phase moved by one word. A move to an earlier capture
+       also stepped the frame counter (interface Section 5.3)
    * - 4
      - ``LANE_LOST``
      - Any lane, upstream or downstream, lost lock

@@ -637,6 +637,10 @@ bins are listed below.
      - Timed command fired on time, fired late, removed after a reload,
        insert rejected as not after the current count, insert rejected as
        not after the last entry
+   * - ``cg_time_move``
+     - ``nsk_time``
+     - Frame-phase move with the usual count step, and with the extra step
+       of a move to an earlier capture
    * - ``cg_rx_lane_state``
      - ``nsk_rx_lane``
      - Each of the 12 transitions of the lock state machine

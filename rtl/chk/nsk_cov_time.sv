@@ -1,5 +1,5 @@
 // =============================================================================
-// nsk_cov_time.sv : timed command cover points
+// nsk_cov_time.sv : timed command and phase move cover points
 // =============================================================================
 
 module nsk_cov_time
@@ -12,7 +12,9 @@ module nsk_cov_time
     input logic [FRAME_COUNT_W-1:0] frame_count,
     input logic                     reject,
     input logic                     late,
-    input logic                     fired
+    input logic                     fired,
+    input logic                     moved,
+    input logic                     step
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -68,6 +70,16 @@ module nsk_cov_time
 
   cg_time_timed cov_timed = new();
 
+  // ===========================================================================
+  // Frame-phase moves
+  // ===========================================================================
+
+  covergroup cg_time_move @(posedge clk_core iff (rst_core_n && moved));
+    cp_step: coverpoint step {bins single = {1'b0}; bins extra = {1'b1};}
+  endgroup
+
+  cg_time_move cov_move = new();
+
 endmodule
 
 bind nsk_time nsk_cov_time u_cov (
@@ -78,5 +90,7 @@ bind nsk_time nsk_cov_time u_cov (
     .frame_count(ftime.frame_count),
     .reject     (stat.tq_reject),
     .late       (stat.tq_late),
-    .fired      (stat.tq_fired)
+    .fired      (stat.tq_fired),
+    .moved      (move),
+    .step       (step)
 );

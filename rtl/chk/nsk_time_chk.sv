@@ -5,11 +5,14 @@
 module nsk_time_chk
   import nsk_pkg::*;
 #(
-    parameter int NUM_LANES = 1
+    parameter int NUM_LANES = 1,
+    parameter int OFFSET_W  = SUBCYCLE_W + 2
 ) (
     input logic                            clk_core,
     input logic                            rst_core_n,
     input logic                            up_sof,
+    input logic        [     OFFSET_W-1:0] up_offset,
+    input logic                            loaded,
     input logic                            phase,
     input logic        [    NUM_LANES-1:0] lane_phase,
     input logic                            sel,
@@ -50,12 +53,35 @@ module nsk_time_chk
   // Frame counter
   // ===========================================================================
 
+  // Move to an earlier capture, told by a lower capture offset at the new
+  // parity once the counter is loaded
+  localparam logic [FRAME_COUNT_W-1:0] MOVE_STEP = 2;
+
+  logic [OFFSET_W-1:0] last_offset;
+  logic                step_due;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      last_offset <= '0;
+    end else if (up_sof) begin
+      last_offset <= up_offset;
+    end
+  end
+
+  assign step_due = up_sof && phase && loaded && (up_offset < last_offset);
+
   a_count_step :
-  assert property (sel && !load |=> frame_count == $past(frame_count) + 1'b1);
+  assert property (sel && !load && !step_due |=> frame_count == $past(frame_count) + 1'b1);
   a_count_hold :
   assert property (!sel |=> frame_count == $past(frame_count));
   a_count_load :
-  assert property (sel && load |=> frame_count == $past(load_count));
+  assert property (sel && load && !step_due |=> frame_count == $past(load_count));
+
+  // Every later frame keeps the parent's count across the move
+  a_move_step :
+  assert property (sel && !load && step_due |=> frame_count == $past(frame_count) + MOVE_STEP);
+  a_move_step_load :
+  assert property (sel && load && step_due |=> frame_count == $past(load_count) + 1'b1);
 
   // Reload event with the slot of the first frame of a changed count
   logic jump_seen;
@@ -64,7 +90,7 @@ module nsk_time_chk
     if (!rst_core_n) begin
       jump_seen <= 1'b0;
     end else if (sel) begin
-      jump_seen <= load && (load_count != frame_count + 1'b1);
+      jump_seen <= step_due || (load && (load_count != frame_count + 1'b1));
     end
   end
 
@@ -87,11 +113,14 @@ module nsk_time_chk
 endmodule
 
 bind nsk_time nsk_time_chk #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .OFFSET_W (OFFSET_W)
 ) u_time_chk (
     .clk_core   (clk_core),
     .rst_core_n (rst_core_n),
     .up_sof     (up_sof),
+    .up_offset  (up_rx.cap_offset),
+    .loaded     (loaded_q),
     .phase      (phase_q),
     .lane_phase (ftime.lane_phase[NUM_LANES-1:0]),
     .sel        (sel),

@@ -22,19 +22,26 @@ module nsk_time
   // ahead of the selector stage
   localparam int PAD_FRAMES = 4;
   localparam int NUM_LANES = NUM_PORTS + 1;
+  localparam int OFFSET_W = SUBCYCLE_W + 2;
 
   // ===========================================================================
   // Frame phase
   // ===========================================================================
 
-  logic up_sof;
-  logic phase_q;
-  logic hold_q;
-  logic moved_q;
-  logic sel;
+  logic                up_sof;
+  logic                move;
+  logic                phase_q;
+  logic                hold_q;
+  logic                moved_q;
+  logic                sel;
+  logic [OFFSET_W-1:0] last_offset_q;
+  logic                earlier;
+  logic                step;
+  logic                loaded_q;
 
   // No unit takes a transfer in a sel cycle while the core is in reset
   assign up_sof = up_rx.up && up_rx.sof;
+  assign move   = up_sof && phase_q;
   assign sel    = phase_q && rst_core_n;
 
   // An upstream word 0 seen in a phase-1 cycle holds phase 0 for one extra
@@ -47,8 +54,23 @@ module nsk_time
       moved_q <= 1'b0;
     end else begin
       phase_q <= hold_q ? 1'b0 : !phase_q;
-      hold_q  <= up_sof && phase_q;
-      moved_q <= up_sof && phase_q;
+      hold_q  <= move;
+      moved_q <= move;
+    end
+  end
+
+  // A lower capture offset at the new parity means the capture moved one word
+  // earlier and one upstream frame got no downstream frame, so the counter
+  // steps once more in the sel cycle of the move. This holds while the far
+  // end moves its launch by less than one word.
+  assign earlier = (up_rx.cap_offset < last_offset_q);
+  assign step    = move && earlier && loaded_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      last_offset_q <= '0;
+    end else if (up_sof) begin
+      last_offset_q <= up_rx.cap_offset;
     end
   end
 
@@ -206,9 +228,14 @@ module nsk_time
   // Frame counter
   // ===========================================================================
 
-  logic count_jump;
+  logic                     count_jump;
+  logic                     count_changed;
+  logic [FRAME_COUNT_W-1:0] count_inc;
+  logic [FRAME_COUNT_W-1:0] load_value;
 
-  logic loaded_q;
+  // The low bits of a loaded count are zero, so the step needs no adder
+  assign count_inc  = step ? FRAME_COUNT_W'(2) : FRAME_COUNT_W'(1);
+  assign load_value = msg_count | FRAME_COUNT_W'(step);
 
   // No time message leaves before the first load
   always_ff @(posedge clk_core) begin
@@ -216,12 +243,16 @@ module nsk_time
       count_q  <= '0;
       loaded_q <= 1'b0;
     end else if (sel) begin
-      count_q <= load ? msg_count : count_q + 1'b1;
+      count_q <= load ? load_value : count_q + count_inc;
       if (load) loaded_q <= 1'b1;
     end
   end
 
-  assign count_jump = load && !msg_match;
+  // The queue clears its backlog only on a message load. The step at a
+  // phase move is a reload for the transmit lanes, because they place
+  // frame A by count.
+  assign count_jump    = load && !msg_match;
+  assign count_changed = count_jump || step;
 
   // Reload event, raised with the slot of the first frame of the new count
   logic reload_due_q;
@@ -232,7 +263,7 @@ module nsk_time
       reload_due_q <= 1'b0;
       reload_q     <= 1'b0;
     end else begin
-      if (sel) reload_due_q <= count_jump;
+      if (sel) reload_due_q <= count_changed;
       reload_q <= sel && reload_due_q;
     end
   end

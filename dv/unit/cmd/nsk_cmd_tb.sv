@@ -130,7 +130,7 @@ module nsk_cmd_tb
   int     pos_limit;
 
   // Event counts from the status pulses
-  int n_tq_fired, n_tq_late, n_tq_reject, n_mismatch, n_moved, n_crc_drop, n_wait;
+  int n_tq_fired, n_tq_late, n_tq_reject, n_mismatch, n_moved, n_reload, n_crc_drop, n_wait;
 
   function automatic void fail(input string msg);
     errors++;
@@ -477,6 +477,7 @@ module nsk_cmd_tb
       n_tq_reject += int'(stat.tq_reject);
       n_mismatch += int'(stat.time_mismatch);
       n_moved += int'(stat.phase_moved);
+      n_reload += int'(ftime.reload);
       n_crc_drop += int'(stat.up_crc_cmd_drop);
       n_wait += $countones(stat.dom_wait);
     end
@@ -594,6 +595,7 @@ module nsk_cmd_tb
     n_tq_reject = 0;
     n_mismatch = 0;
     n_moved = 0;
+    n_reload = 0;
     n_crc_drop = 0;
     n_wait = 0;
   endtask
@@ -679,6 +681,7 @@ module nsk_cmd_tb
       "timed_exact":       t_timed_exact();
       "timed_stale":       t_timed_stale();
       "phase_move":        t_phase_move();
+      "phase_step":        t_phase_step();
       "crc_drop":          t_crc_drop();
       "reaction":          t_reaction();
       "echo_reply":        t_echo_reply();

@@ -427,6 +427,90 @@ task automatic t_phase_move();
 endtask
 
 // ===========================================================================
+// Frame count across a phase move in either direction
+// ===========================================================================
+
+// Relock of the parent model in two steps. The parent keeps counting while
+// the lane is down, and its frames come back shift words off their old grid
+// (-1 earlier, +1 later) with a new capture offset.
+int restart_cycle;
+
+task automatic stop_upstream(input int shift, input int gap, output longint first);
+  int last;
+
+  @(negedge clk_core iff !up_in_frame);
+  up_run = 1'b0;
+  last   = -1;
+  foreach (up_log[c]) if (c > last) last = c;
+  first         = up_log[last].count + gap;
+  restart_cycle = last + 2 * gap + shift;
+  jump_to       = first;
+endtask
+
+task automatic restart_upstream(input logic [9:0] offset);
+  up_rx.cap_offset = offset;
+  @(negedge clk_core iff cyc == restart_cycle - 1);
+  up_run = 1'b1;
+endtask
+
+task automatic t_phase_step();
+  longint first;
+  int     c0;
+  int     moves;
+  int     reloads;
+
+  reset_all(3 * 2048 - 40);
+  strict_hub       = 1'b0;
+  hub_codes        = {8'h3A, 8'h3B, 8'h3C};
+  up_rx.cap_offset = 10'd123;
+  time_sync_pulse();
+  time_loaded_at = 3 * 2048;
+  start_upstream();
+  while (ftime.frame_count < 3 * 2048 + 10) tick();
+  if (stat.time_state != TIME_LOCKED) fail("time not locked after the message");
+  moves   = n_moved;
+  reloads = n_reload;
+
+  // Earlier capture: one upstream frame has no downstream frame, so the
+  // count steps once more and the command due in the skipped count is late
+  stop_upstream(-1, 20, first);
+  push_timed(first - 6, mk(8'h3A, 8'b0001));
+  push_timed(first - 4, mk(8'h3B, 8'b0010));
+  restart_upstream(10'd60);
+  wait_sent(first + 4, c0);
+  tick(40);
+  if (n_moved != moves + 1) fail($sformatf("earlier move: %0d moves", n_moved - moves));
+  if (n_reload != reloads + 1) fail($sformatf("earlier move: %0d reload events", n_reload - reloads));
+  if (find_slot_count(first - 6) >= 0) fail("skipped count was assembled");
+  if (count_code(8'h3A) != 0) fail("command of the skipped count was sent");
+  if (n_tq_late != 1) fail($sformatf("late count %0d after the step", n_tq_late));
+  expect_cmd(find_slot_count(first - 4), mk(8'h3B, 8'b0010), "command after the step");
+  check_counts_from(first);
+
+  // The next time message matches
+  while (ftime.frame_count < 4 * 2048 + 10) tick();
+  if (n_mismatch != 0) fail($sformatf("mismatch count %0d after the earlier move", n_mismatch));
+
+  // Later capture: the held cycle matches the move and the count runs on
+  moves   = n_moved;
+  reloads = n_reload;
+  stop_upstream(1, 20, first);
+  push_timed(first - 6, mk(8'h3C, 8'b0100));
+  restart_upstream(10'd200);
+  wait_sent(first + 4, c0);
+  tick(40);
+  if (n_moved != moves + 1) fail($sformatf("later move: %0d moves", n_moved - moves));
+  if (n_reload != reloads) fail("later move raised a reload event");
+  expect_cmd(find_slot_count(first - 6), mk(8'h3C, 8'b0100), "command before the later move");
+  if (n_tq_late != 1) fail($sformatf("late count %0d after the later move", n_tq_late));
+  check_counts_from(first);
+
+  while (ftime.frame_count < 5 * 2048 + 10) tick();
+  if (n_mismatch != 0) fail($sformatf("mismatch count %0d after the later move", n_mismatch));
+  if (stat.time_state != TIME_LOCKED) fail("time not locked at the end");
+endtask
+
+// ===========================================================================
 // CRC error on an upstream frame with fast control
 // ===========================================================================
 
