@@ -91,19 +91,23 @@ the best figure measured and the command that measured it.
        runs (about 1,300 s) are the largest parts, and shorter cases of the
        same checks have not been written.
    * - Hub latency over 200 relocks per port at random recovered phases
-     - 16 cycles on every frame of every port over the first 8 relocks of
-       seed 1 (``top_latency_phase``), with 22 content checks failed. The
-       200-relock run of ``make latency`` had reached 115 relocks with the
-       same failure when it was last read
-     - An upstream relock that moves the capture one word earlier raises
-       ``PHASE_MOVED``, and the hub's frame counter then disagrees with the
-       parent's. ``TIME_MISMATCHES`` counts every later upstream time
-       message, and the frame built from each upstream time message carries
-       no time message on any port. A move one word later keeps the count.
-       Interface Section 5.3 has every downstream frame carry the count of
-       the upstream frame it was built from, while Section 7 reloads the
-       counter only by a sync or ``AUTO_RESYNC``, which is off by default.
-       The rule must be settled in the specification and the design.
+     - 16 cycles on every frame of every port over 200 relocks of seed 1
+       (``make latency``), with 869 time-message content checks failed from
+       upstream relock 122 on. ``top_latency_phase`` (8 relocks) passes
+     - At relock 122 the upstream lane came back on its direct path at an
+       averaged phase of 0 ps, on its capture edge, and the frame counter
+       was one frame off the parent's from then on. An offset read within
+       one DDMTD count of the edge can be one cycle off the edge that took
+       the word, so the direction test of interface Section 5.3 can misjudge
+       the move. This cause has not been confirmed.
+   * - Frame count after a whole-word upstream move
+     - Not measured. ``top_r1`` makes such moves but does not compare counts
+     - A far end that moves its frames by a whole word at the same launch
+       phase leaves the capture offset unchanged, so the hub cannot tell an
+       earlier move from a later one (interface Section 5.3). After such a
+       move one word earlier the count stays one behind the parent's until a
+       sync or ``AUTO_RESYNC``, and ``TIME_MISMATCHES`` counts every later
+       message.
    * - Hub latency over 200 relocks per port, large build
      - 16 cycles on every frame over 8 of 200 relocks (``make
        latency_large``, split run stopped, without new phases), and over 70
@@ -128,11 +132,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Reason
    * - ``top_sc_uplink_long``
      - The flood limit above.
-   * - ``top_latency_phase``
-     - ``top_latency`` with eight relocks at random phases. From the first
-       upstream relock that moves the capture one word earlier, time
-       messages leave outside the frame built from the upstream time
-       message (Section 1.1).
 
 1.3 Proofs
 ----------
