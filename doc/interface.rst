@@ -888,7 +888,8 @@ in place. A reload of the frame counter that changes the count cancels the
 pending update of every port and reports it, because the frames counted
 before A would no longer be the frames assembled before A. The time unit
 raises a reload event for every load from a time message whose value is not
-the count that would have followed, whatever the difference, and the event
+the count that would have followed, whatever the difference, and for the
+extra step at a frame-phase move (Section 5.3), and the event
 reaches each transmit lane with the slot of the first frame of the new count.
 The lanes cancel on that event alone, so a reload by a multiple of 65,536
 frames cancels as well, and an upset of a lane's own frame count does not
