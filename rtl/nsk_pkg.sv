@@ -11,12 +11,12 @@ package nsk_pkg;
   localparam int LARGE_NUM_PORTS    = 47;
   localparam int LARGE_NUM_DOMAINS  = 8;
   localparam int LARGE_REPLY_WORDS  = 2048;
-  localparam int LARGE_REPLY_WINDOW = 8;
+  localparam int LARGE_REPLY_WINDOW = 32;
 
   localparam int SMALL_NUM_PORTS    = 11;
   localparam int SMALL_NUM_DOMAINS  = 4;
   localparam int SMALL_REPLY_WORDS  = 512;
-  localparam int SMALL_REPLY_WINDOW = 4;
+  localparam int SMALL_REPLY_WINDOW = 32;
 
   // Fields sized for eight domains carry zeros above NUM_DOMAINS in small builds
   localparam int MAX_DOMAINS        = 8;
@@ -72,13 +72,13 @@ package nsk_pkg;
 
   // Downstream frame, parent to hub and hub to endpoint
   //   [79:76] header          [75:68] command code   [67:60] domain mask
-  //   [59:56] credit count    [55:53] shared kind    [52:16] shared payload
+  //   [59:54] grant count     [53:51] shared kind    [50:16] shared payload
   //   [15:0]  CRC
   localparam int DN_FC_MSB          = 75;
   localparam int DN_CREDIT_MSB      = 59;
-  localparam int DN_KIND_MSB        = 55;
-  localparam int DN_PAYLOAD_MSB     = 52;
-  localparam int DN_PAYLOAD_W       = 37;
+  localparam int DN_KIND_MSB        = 53;
+  localparam int DN_PAYLOAD_MSB     = 50;
+  localparam int DN_PAYLOAD_W       = 35;
 
   // Upstream frame, endpoint or hub to parent
   //   word 0: [79:76] header   [75:68] throttled   [67:60] fill level
@@ -89,7 +89,7 @@ package nsk_pkg;
 
   localparam int CMD_W              = 16;
   localparam int CODE_W             = 8;
-  localparam int CREDIT_W           = 4;
+  localparam int CREDIT_W           = 6;    // grant count modulo 64
   localparam int KIND_W             = 3;
 
   typedef logic [MAX_DOMAINS-1:0] dmask_t;
@@ -115,12 +115,15 @@ package nsk_pkg;
     UP_KIND_IDLE         = 3'd0,
     UP_KIND_ECHO_REPLY   = 3'd1,
     UP_KIND_REPLY_HEAD   = 3'd2,
-    UP_KIND_REPLY_BODY   = 3'd3,
-    UP_KIND_CREDIT_ACK   = 3'd4,
-    UP_KIND_RSVD5        = 3'd5,
-    UP_KIND_RSVD6        = 3'd6,
-    UP_KIND_RSVD7        = 3'd7
+    UP_KIND_CREDIT_ACK   = 3'd3,
+    UP_KIND_REPLY_BODY0  = 3'd4,
+    UP_KIND_REPLY_BODY1  = 3'd5,
+    UP_KIND_REPLY_BODY2  = 3'd6,
+    UP_KIND_REPLY_BODY3  = 3'd7
   } up_kind_e;
+
+  // A reply body sets kind bit 2 and carries reply data [23:22] in kind [1:0]
+  localparam int UP_KIND_BODY_BIT   = 2;
 
   // Decoded downstream frame, after whitening removal
   typedef struct packed {
@@ -174,15 +177,15 @@ package nsk_pkg;
   localparam int POS_SHARED_A          = 1;   // shared slot, first command
   localparam int POS_THROTTLE          = 2;   // shared slot, reserved for throttle on
 
-  // Shared-slot command payload: [36:21] position 1, [20:5] position 2
-  localparam int CMDS_POS1_MSB         = 36;
-  localparam int CMDS_POS2_MSB         = 20;
+  // Shared-slot command payload: [34:19] position 1, [18:3] position 2
+  localparam int CMDS_POS1_MSB         = 34;
+  localparam int CMDS_POS2_MSB         = 18;
 
   // ===========================================================================
   // Time messages and timed commands
   // ===========================================================================
 
-  localparam int TIME_MSG_LSB          = 11;  // message carries count [47:11]
+  localparam int TIME_MSG_LSB          = 13;  // message carries count [47:13]
   localparam int TIMEQ_DEPTH           = 64;
 
   typedef struct packed {
@@ -198,7 +201,7 @@ package nsk_pkg;
   localparam int ECHO_TURN_W           = 18;  // far-end turnaround in T/256 units
   localparam int ECHO_TURNAROUND       = 16;  // hub answer delay in core cycles
 
-  // Downstream echo request payload: [36:33] id, rest zero
+  // Downstream echo request payload: [34:31] id, rest zero
   // Upstream echo reply payload:     [21:18] id, [17:0] turnaround in T/256 units
 
   // ===========================================================================
@@ -209,9 +212,9 @@ package nsk_pkg;
   localparam logic [ROUTE_HOP_W-1:0] ROUTE_SELF = 6'd63;
   localparam int TAG_W                 = 4;
   localparam int GEN_W                 = 2;
-  localparam int SEQ_W                 = 3;
+  localparam int SEQ_W                 = 5;
   localparam int OP_W                  = 4;
-  localparam int STATUS_W              = 4;
+  localparam int STATUS_W              = 3;
   localparam int SC_ADDR_W             = 32;
   localparam int SC_DATA_W             = 32;
   localparam int REQ_POOL              = 16;
@@ -226,21 +229,21 @@ package nsk_pkg;
   } sc_op_e;
 
   typedef enum logic [STATUS_W-1:0] {
-    ST_OK          = 4'd0,
-    ST_OK_MORE     = 4'd1,
-    ST_TIMEOUT     = 4'd2,
-    ST_LINK_DOWN   = 4'd3,
-    ST_PORT_DOWN   = 4'd4,
-    ST_BAD_ROUTE   = 4'd5,
-    ST_ADDR_ERROR  = 4'd6,
-    ST_BAD_OP      = 4'd7
+    ST_OK          = 3'd0,
+    ST_OK_MORE     = 3'd1,
+    ST_TIMEOUT     = 3'd2,
+    ST_LINK_DOWN   = 3'd3,
+    ST_PORT_DOWN   = 3'd4,
+    ST_BAD_ROUTE   = 3'd5,
+    ST_ADDR_ERROR  = 3'd6,
+    ST_BAD_OP      = 3'd7
   } sc_status_e;
 
   // Request as carried in three downstream frames
-  //   head   [36:31] hop 0   [30:25] hop 1   [24:22] domain   [21:18] tag
-  //          [17:16] generation   [15:12] operation   [11:0] address [31:20]
-  //   body 0 [36] = 0   [35:16] address [19:0]   [15:0] data [31:16]
-  //   body 1 [36] = 1   [35:20] data [15:0]      [19:0] zero
+  //   head   [34:29] hop 0   [28:23] hop 1   [22:20] domain   [19:16] tag
+  //          [15:14] generation   [13:10] operation   [9:0] address [31:22]
+  //   body 0 [34] = 0   [33:12] address [21:0]   [11:0] data [31:20]
+  //   body 1 [34] = 1   [33:14] data [19:0]      [13:0] zero
   typedef struct packed {
     logic [ROUTE_HOP_W-1:0] hop0;
     logic [ROUTE_HOP_W-1:0] hop1;
@@ -253,9 +256,9 @@ package nsk_pkg;
   } sc_req_t;
 
   // Reply as carried in two upstream frames
-  //   head [21:18] tag   [17:16] generation   [15:13] sequence
-  //        [12:10] status (three bits on the wire)   [9:0] data [31:22]
-  //   body [21:0]  data [21:0]
+  //   head kind 2   [21:18] tag   [17:16] generation   [15:11] sequence
+  //        [10:8] status   [7:0] data [31:24]
+  //   body kind 3'b1xx with data [23:22] in kind [1:0]   [21:0] data [21:0]
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [GEN_W-1:0]     gen;
@@ -263,6 +266,17 @@ package nsk_pkg;
     sc_status_e           status;
     logic [SC_DATA_W-1:0] data;
   } sc_reply_t;
+
+  // Reply as held in the staging memory; the sequence number is checked on
+  // arrival and not stored
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic [GEN_W-1:0]     gen;
+    sc_status_e           status;
+    logic [SC_DATA_W-1:0] data;
+  } sc_staged_t;
+
+  localparam int SC_STAGED_W           = $bits(sc_staged_t);
 
   // In-band register access from slow control
   typedef struct packed {
@@ -291,7 +305,7 @@ package nsk_pkg;
   typedef enum logic [1:0] {
     TIME_IDLE    = 2'd0,   // counting alone, not locked to upstream
     TIME_ARMED   = 2'd1,   // waiting for the first valid message
-    TIME_LOCKED  = 2'd2,   // messages compared every 2048 frames
+    TIME_LOCKED  = 2'd2,   // messages compared every 8192 frames
     TIME_ERROR   = 2'd3    // mismatch seen
   } time_state_e;
 
@@ -390,9 +404,9 @@ package nsk_pkg;
     dn_frame_t            f;
     payload   = frame[75:16] ^ WHITEN_PATTERN;
     f.fc      = payload[59:44];
-    f.credit  = payload[43:40];
-    f.kind    = dn_kind_e'(payload[39:37]);
-    f.payload = payload[36:0];
+    f.credit  = payload[43:38];
+    f.kind    = dn_kind_e'(payload[37:35]);
+    f.payload = payload[34:0];
     return f;
   endfunction
 

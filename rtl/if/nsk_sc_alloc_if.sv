@@ -59,6 +59,9 @@ interface nsk_sc_alloc_if #(
   logic                        parent_reset;  // pulse: new CREDIT_RESET from upstream
   logic       [ NUM_PORTS-1:0] reply_lost;  // pulse: a reply on the port was lost
 
+  // CREDIT_ACK to the parent waits while an orphan still holds a pool entry
+  logic                        orphans_held;
+
   modport fwd(
       output rsv_valid, rsv_domain, rsv_cells,
       input rsv_ready,
@@ -69,7 +72,8 @@ interface nsk_sc_alloc_if #(
       output lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
       output lookup_release, lookup_drop,
       output reset_start,
-      input reset_busy, reset_id, parent_reset, reply_lost
+      input reset_busy, reset_id, parent_reset, reply_lost,
+      output orphans_held
   );
 
   modport merge(
@@ -82,7 +86,8 @@ interface nsk_sc_alloc_if #(
       input lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
       input lookup_release, lookup_drop,
       input reset_start,
-      output reset_busy, reset_id, parent_reset, reply_lost
+      output reset_busy, reset_id, parent_reset, reply_lost,
+      input orphans_held
   );
 
 endinterface
