@@ -6,35 +6,43 @@ Slow Control and Reply Merge
 ========
 
 Slow control travels hop by hop. A request from the parent is held in the
-hub's request pool, admitted once a reply cell is reserved for it, and sent on
-its downstream port with a link tag and generation of that port. The reply
-comes back on the same port, is staged in the port's receive window, matched
-to its request by tag and generation, written into the shared reply buffer and
-sent upstream in deficit round robin order over the domains. Every request
-ends with exactly one final reply to the parent, either the answer of the far
-end or a status made by the hub itself.
+hub's request pool, admitted once its domain has a link tag of the port and
+its reply cells reserved, and sent on its downstream port with a link tag and
+generation of that port. The reply comes back on the same port, is staged in
+the port's receive window, matched to its request by tag and generation,
+written into the shared reply buffer and sent upstream in deficit round robin
+order over the domains. Every request ends with exactly one final reply to
+the parent, either the answer of the far end or a status made by the hub
+itself.
 
-``nsk_sc_fwd`` owns the request pool, admission, the per-port link state,
-timers and generations, and the downstream frames. ``nsk_sc_merge`` owns the
-receive staging, the reply credits in both directions, the reply buffer with
-its accounting, the fair merge and the upstream frames. The two units meet at
-``nsk_sc_alloc_if``.
+Replies on every link flow on credits. The receiver of a link grants its
+window as a running count, and the sender starts a reply only while it holds
+a credit. The window of every link covers its credit loop up to 100 m, so no
+link is credit-bound and the upstream lane runs at line rate.
+
+``nsk_sc_fwd`` owns the request pool, the reservation of pool entries and
+link tags, admission, the per-port link state, timers and generations, and
+the downstream frames. ``nsk_sc_merge`` owns the receive staging, the reply
+credits in both directions, the reply buffer with its accounting, the fair
+merge and the upstream frames. The two units meet at ``nsk_sc_alloc_if``.
 
 The build parameters used in this chapter are listed below.
 
-==========================  ===========  ===========
-Parameter                   Large build  Small build
-==========================  ===========  ===========
-Downstream ports            47           11
-Domains                     8            4
-Reply buffer                2048 x 32    512 x 32
-Reply cells (two words)     1024         256
-Staging window per port     8            4
-Upstream reply window       8            8
-Reply sequence modulus      8            8
-Upstream pace (reset)       2 frames     2 frames
-Request pool                16           16
-==========================  ===========  ===========
+===================================  ===========  ===========
+Parameter                            Large build  Small build
+===================================  ===========  ===========
+Downstream ports                     47           11
+Domains                              8            4
+Reply buffer                         2048 x 32    512 x 32
+Reply cells (two words)              1024         256
+Staging window per port              32           32
+Upstream reply window                32           32
+Reply sequence modulus               32           32
+Credit count modulus                 64           64
+Request pool                         16           16
+Reserved pool entries per domain     1            1
+Shared pool entries                  8            12
+===================================  ===========  ===========
 
 2 Messages
 ==========
@@ -45,23 +53,24 @@ Request pool                16           16
 A request takes three downstream frames of the shared slot, SC_HEAD, then
 SC_BODY with index 0, then SC_BODY with index 1. Frames of other kinds may
 come between them. The payload fields are given below (bit positions of the
-37-bit shared payload).
+35-bit shared payload).
 
 =========  =========  ==================================================
 Frame      Bits       Field
 =========  =========  ==================================================
-SC_HEAD    [36:31]    Hop 0, the port at the receiving hub, 63 for the hub
-SC_HEAD    [30:25]    Hop 1
-SC_HEAD    [24:22]    Domain
-SC_HEAD    [21:18]    Link tag
-SC_HEAD    [17:16]    Generation
-SC_HEAD    [15:12]    Operation
-SC_HEAD    [11:0]     Address [31:20]
-SC_BODY 0  [36]       Index, 0
-SC_BODY 0  [35:16]    Address [19:0]
-SC_BODY 0  [15:0]     Data [31:16]
-SC_BODY 1  [36]       Index, 1
-SC_BODY 1  [35:20]    Data [15:0]
+SC_HEAD    [34:29]    Hop 0, the port at the receiving hub, 63 for the hub
+SC_HEAD    [28:23]    Hop 1
+SC_HEAD    [22:20]    Domain
+SC_HEAD    [19:16]    Link tag
+SC_HEAD    [15:14]    Generation
+SC_HEAD    [13:10]    Operation
+SC_HEAD    [9:0]      Address [31:22]
+SC_BODY 0  [34]       Index, 0
+SC_BODY 0  [33:12]    Address [21:0]
+SC_BODY 0  [11:0]     Data [31:20]
+SC_BODY 1  [34]       Index, 1
+SC_BODY 1  [33:14]    Data [19:0]
+SC_BODY 1  [13:0]     Zero
 =========  =========  ==================================================
 
 Only frames that pass CRC are used. A request is assembled from a head and
@@ -72,33 +81,38 @@ by the parent's own timer.
 The operations are READ (code 1), WRITE (code 2) and READ_BLOCK (code 3).
 Code 0 and codes 4 to 15 are not defined. READ_BLOCK reads data[3:0] + 1
 words (1 to 16) at byte addresses that increase by 4 per word and returns one
-reply per word. The
-hub forwards every operation unchanged. Requests to the hub itself accept the
-three operations and complete any other with ST_BAD_OP.
+reply per word. The hub forwards every operation unchanged. Requests to the
+hub itself accept the three operations and complete any other with
+ST_BAD_OP.
 
 2.2 Replies
 -----------
 
-A reply takes two upstream frames, REPLY_HEAD then REPLY_BODY in the frame
-right after it. Nothing may come between them, because a body carries nothing
-that ties it to its head. The payload fields are given below (bit
-positions of the 22-bit upstream payload).
+A reply is 46 bits and takes two upstream frames, REPLY_HEAD then REPLY_BODY
+in the frame right after it. Nothing may come between them, because a body
+carries nothing that ties it to its head. The body uses the four kind codes
+4 to 7 and carries data bits [23:22] in the two low kind bits. The fields are
+given below (bit positions of the 22-bit upstream payload and of the 3-bit
+kind).
 
-==========  =======  ===============================================
-Frame       Bits     Field
-==========  =======  ===============================================
-REPLY_HEAD  [21:18]  Link tag of the request
-REPLY_HEAD  [17:16]  Generation of the request
-REPLY_HEAD  [15:13]  Sequence number of the reply on this link
-REPLY_HEAD  [12:10]  Status
-REPLY_HEAD  [9:0]    Data [31:22]
-REPLY_BODY  [21:0]   Data [21:0]
-==========  =======  ===============================================
+==========  ============  ===============================================
+Frame       Bits          Field
+==========  ============  ===============================================
+REPLY_HEAD  Kind          2
+REPLY_HEAD  [21:18]       Link tag of the request
+REPLY_HEAD  [17:16]       Generation of the request
+REPLY_HEAD  [15:11]       Sequence number of the reply on this link
+REPLY_HEAD  [10:8]        Status
+REPLY_HEAD  [7:0]         Data [31:24]
+REPLY_BODY  Kind [2]      1
+REPLY_BODY  Kind [1:0]    Data [23:22]
+REPLY_BODY  [21:0]        Data [21:0]
+==========  ============  ===============================================
 
 The layout is the same on every link, from an endpoint to its hub and from a
-hub to its parent. The sequence number counts modulo 8, which is at least the
-reply window of every link, so that every burst of lost replies is detected
-(Section 5.2). The status takes three bits because all eight codes fit.
+hub to its parent. The sequence number counts modulo 32, which equals the
+largest window of any link, so that every burst of lost replies is detected
+(Section 5.2).
 
 The status codes are listed below. Every status except ST_OK_MORE is final
 and frees the link tag.
@@ -119,18 +133,18 @@ ST_BAD_OP      7      Operation not supported by the target
 2.3 Credit messages
 -------------------
 
-The credit field of every downstream frame carries the running count, modulo
-16, of staging entries freed by the sender of the frame. The two resynchron-
-isation messages are given below.
+The credit field of every downstream frame carries the grant count of the
+sender of the frame, a running count modulo 64 (Section 5.2). The two
+resynchronisation messages are given below.
 
-============  ==========  =======  ========================================
-Message       Direction   Bits     Field
-============  ==========  =======  ========================================
-CREDIT_RESET  Downstream  [36]     Reset identifier, toggled per reset
-CREDIT_RESET  Downstream  [35:0]   Zero
-CREDIT_ACK    Upstream    [21]     Identifier of the reset answered
-CREDIT_ACK    Upstream    [20:0]   Zero
-============  ==========  =======  ========================================
+============  ==========  =====  =======  ===================================
+Message       Direction   Kind   Bits     Field
+============  ==========  =====  =======  ===================================
+CREDIT_RESET  Downstream  6      [34]     Reset identifier, toggled per reset
+CREDIT_RESET  Downstream  6      [33:0]   Zero
+CREDIT_ACK    Upstream    3      [21]     Identifier of the reset answered
+CREDIT_ACK    Upstream    3      [20:0]   Zero
+============  ==========  =====  =======  ===================================
 
 3 Requests
 ==========
@@ -139,20 +153,24 @@ CREDIT_ACK    Upstream    [20:0]   Zero
 ----------------------
 
 A complete request takes a free entry of the 16-entry pool and its index is
-placed in the FIFO of its domain. A request that finds the pool full, or names
-a domain at or above NUM_DOMAINS, is dropped and counted (``sc_reject``). The
-parent never has more than 16 requests outstanding on its link to the hub, so
-the pool is full only when the parent's timeout is shorter than the hub's
-(Section 10).
+placed in the FIFO of its domain. Each domain has one reserved pool entry,
+and the other 16 - NUM_DOMAINS entries are shared. A request takes the
+reserved entry of its domain when that entry is free and a shared entry
+otherwise. A request that finds neither, or names a domain at or above
+NUM_DOMAINS, is dropped and counted (``sc_reject``). A parent that follows
+Section 10 never causes a drop, because it grants its own link tags toward
+the hub by the same rule, so the shared pool entries are handed out by the
+parent and the hub only checks them.
 
 Admission takes at most one request per cycle, from the heads of the domain
-FIFOs in round robin order. A head is admitted when all of the following hold:
+FIFOs in round robin order. A head is admitted when all of the following
+hold:
 
 * its domain can reserve the request's reply cells (Section 4.3), one cell,
   or data[3:0] + 1 cells for READ_BLOCK;
-* for a downstream port, the port is up, not in a credit reset, has fewer
-  outstanding requests than its quota (``port.quota``, 0 counts as 1) and its
-  serializer is idle;
+* for a downstream port, the port is up, not in a credit reset, its
+  serializer is idle and a link tag of the port is available to the domain
+  (Section 3.6);
 * for the hub itself, the in-band access path is idle.
 
 A head that cannot be admitted waits and blocks only its own domain.
@@ -160,15 +178,16 @@ A head that cannot be admitted waits and blocks only its own domain.
 A request whose hop 0 lies between NUM_PORTS and 62 is completed at once with
 ST_BAD_ROUTE. A request for a port that is disabled, fenced or whose receive
 lane is not up is completed at once with ST_PORT_DOWN. Both still reserve one
-cell, because the completion is a reply like any other.
+cell, because the completion is a reply like any other, and neither takes a
+link tag.
 
 3.2 Link tags and generations
 -----------------------------
 
 The link tag sent downstream is the index of the request's pool entry. The
-entry records the port, and the port has a 2-bit generation that steps on
-every timeout and every link loss. The request carries the port's current
-generation, and the route (hop 1, 63). The generation and the CREDIT_RESET
+entry records the port, the port has a 2-bit generation that steps on every
+timeout and every link loss, and the request carries the port's current
+generation and the route (hop 1, 63). The generation and the CREDIT_RESET
 state of each port are held in three copies with a majority vote
 (``nsk_tmr_reg``). A disagreement between the copies is repaired at the next
 edge and reported on ``sc_fwd_upset`` of that port.
@@ -214,6 +233,46 @@ Requests with hop 0 equal to 63 go to ``nsk_regs`` through ``nsk_inband_if``
 after the same admission. The register address is address [11:0]. A block
 read issues one access per word with the address stepped by 4 and writes one
 reply per word. An access error ends the request with ST_ADDR_ERROR.
+
+3.6 Link tag reservation
+------------------------
+
+A port has ``port.quota`` link tags (1 to 16). Every domain named in the
+port's ``port.dmask`` has one reserved tag of the port, and the remaining
+quota less the number of those domains are shared, or none when the quota
+is smaller. A domain outside the mask has no reserved tag and draws only on
+the shared tags. A request takes the reserved tag of its domain when that
+tag is free and a shared tag otherwise. The port never has more than its
+quota of requests outstanding.
+
+The shared tags are granted by deficit round robin over the domains, with the
+rules of Section 8.1 applied to admission. A request that takes a shared tag
+costs 16. A head that needs a shared tag and finds one free on its port is
+eligible, and it is admitted on its round robin turn when its domain's
+admission deficit is at least 16. When eligible heads exist and none of them
+has enough deficit, every domain with an eligible head gains four times its
+weight (``dom.weight``, 0 counts as 1) in one cycle. A domain without an
+eligible head has its admission deficit cleared. A head that takes the
+reserved tag is admitted on its turn and leaves the deficit alone. Over a
+busy period the shared tags of a port are therefore granted in proportion to
+the weights of the domains that contend for them.
+
+The state below is kept for this, all in flip-flops:
+
+* per port and domain, one bit that marks the reserved tag in use;
+* per port, the count of shared tags in use, and its limit, the quota less
+  the number of domains in the mask, which is registered when
+  ``PORT_CTRL`` is written;
+* per domain, the admission deficit and one bit that marks the reserved pool
+  entry in use, and one count of shared pool entries in use;
+* per pool entry, one bit that records whether the request holds a reserved
+  or a shared tag, and one bit that records the same for the entry itself.
+
+A final reply, a completion by the hub or a discarded request gives back the
+tag and the pool entry of the kinds recorded in its entry. A release is seen
+by admission in the next cycle. A write of ``port.quota`` or ``port.dmask``
+applies to later admissions only. When the shared tags in use exceed a new
+limit, no shared tag of the port is granted until enough are released.
 
 4 Reply Buffer
 ==============
@@ -299,11 +358,11 @@ pool count (``sc_pool_free``) is the shared cells not in use.
 ---------------------------
 
 One reply is written per cycle. In the select cycle a completion by the hub
-has priority, otherwise one port's oldest staged reply is taken in round robin
-order and its tag is looked up. The lookup updates the pool entry in the same
-cycle, so a second word of the same block read in the next cycle sees the
-decremented count. In the next cycle the reply is written into the tail cell
-of its domain.
+has priority, otherwise the output register of one staging group (Section
+5.3) is taken in round robin order over the groups and its tag is looked up.
+The lookup updates the pool entry in the same cycle, so a second word of the
+same block read in the next cycle sees the decremented count. In the next
+cycle the reply is written into the tail cell of its domain.
 
 The reader keeps one reply register and reads one cell at a time, only in
 cycles without a write. When a read waits for a write, the select stage
@@ -318,30 +377,44 @@ never read past its count.
 5.1 Staging
 -----------
 
-Each downstream port stages a window of replies (Section 1). A reply head is
-held for one frame. If the next frame is not a body that passes CRC, or the
-lane is lost, the head is discarded. A body without a held head is ignored. A
-staging entry is freed when its reply is written or discarded.
+Each downstream port stages a window of 32 replies in both builds. A small
+build is never the parent of a hub, but its ports face endpoints at up to
+100 m, whose credit loop is the same as that of a hub port (Section 8.3). A
+smaller window would let one port's block reads run credit-bound, below line
+rate, and the staging memory of 11 ports costs little (Section 5.3).
 
-A reply that finds every staging entry of its port occupied breaks the rule
-of Section 10 on the window of the far end. It is discarded, counted as a
-freed entry and handled as a lost reply, so the port fails and a credit reset
-starts (Section 7).
+A reply head is held for one frame. If the next frame is not a body that
+passes CRC, or the lane is lost, the head is discarded. A body without a held
+head is ignored. A reply takes a staging entry when its body passes CRC, and
+the entry is freed when the reply is written to the reply buffer or
+discarded.
+
+A reply that finds all 32 entries of its port taken breaks the credit rule of
+Section 5.2. It is discarded and handled as a lost reply, so the port fails
+and a credit reset starts (Section 7).
 
 5.2 Credits and sequence numbers
 --------------------------------
 
-The port's freed count, modulo 16, goes into the credit field of every frame
-sent on the port. The far end keeps its own count of replies sent and may
-start a reply only while (sent - credit) mod 16 is below the window, taking
-the credit from the last frame that passed CRC. The window of a link is the
-staging window of the receiving port, 8 on a large-build port and 4 on a
-small-build port (Section 1), and the far end must use it (Section 10).
+Each port keeps a grant count modulo 64, the number of entries freed since
+the last credit reset plus the window, and places it in the credit field of
+every frame sent on the port. The transmit lane inserts the count as the
+frame leaves the equalization buffer, so the buffer's delay of up to 64
+frames stays out of the credit loop. The far end keeps its own count of
+replies sent (S) and takes the grant count (G) only from frames that pass
+CRC. It may start a reply only while (G - S) mod 64 lies between 1 and 32. A
+difference above 32 grants nothing, because a conforming receiver never
+sends it and a larger window would defeat the sequence check below.
 
-The far end numbers its replies modulo 8. The hub expects the next number.
-A head whose number is k ahead (k from 1 to 7) shows that k replies were lost
-to CRC errors, and k entries are counted as freed. A discarded head counts as
-one lost reply.
+Because the grant count already contains the window, a far end learns its
+window from the credits alone and holds no window setting. A far end may use
+fewer credits than it is granted. It then sends more slowly and nothing else
+changes.
+
+The far end numbers its replies modulo 32. The hub expects the next number.
+A head whose number is k ahead (k from 1 to 31) shows that k replies were
+lost to CRC errors, and the grant count steps by k to return their credits.
+A discarded head counts as one lost reply.
 
 A lost reply fails the port as a link loss does (Section 7). Without it, the
 words of a block read that follow a lost word would take the wrong places, and
@@ -350,14 +423,89 @@ a late word could match a request that reuses the tag.
 Every loss is detected, because a reply needs a credit and a credit is
 returned only for a reply that the hub has received or counted as lost. A far
 end can therefore lose at most a window of replies in a row before it stops.
-A burst shorter than the window leaves a gap of 1 to 7, which the next reply
+A burst shorter than the window leaves a gap of 1 to 31, which the next reply
 shows. A burst of a whole window leaves the far end without credit, so no
 reply follows it and the port timer completes every outstanding request with
 ST_TIMEOUT (Section 7). A longer burst cannot occur without a credit reset,
 which restarts the numbering. The window of a link must never exceed the
-modulus of 8. An earlier layout numbered replies modulo 4 with a window of 8,
+modulus of 32. An earlier layout numbered replies modulo 4 with a window of 8,
 and four replies lost in a row then put the following words of a block read
 in the wrong places (Section 11).
+
+5.3 Staging memory
+------------------
+
+The staging of the large build holds 47 x 32 replies of 41 bits, about
+62 kbit, which is too much for flip-flops. It is held in two-port SRAM
+macros behind ``nsk_ram_dp``, each macro set shared by a group of ports. The
+entry layout is given below. The sequence number is checked on arrival and
+is not stored.
+
+=======  ==============
+Bits     Field
+=======  ==============
+[40:37]  Link tag
+[36:35]  Generation
+[34:32]  Status
+[31:0]   Data
+=======  ==============
+
+Port i of a group owns the rows from 32 x i to 32 x i + 31. Each port keeps
+a 5-bit write pointer, a 5-bit read pointer and a 6-bit count of taken
+entries in flip-flops, with its head register and one 41-bit holding
+register. A reply that takes an entry is loaded into the holding register
+and written into the macro in the port's own write slot. A free-running
+2-bit cycle count, common to all groups, gives every port one write slot in
+every four cycles. A port completes at most one reply in four cycles, so its
+holding register is empty again by its next reply, and ports of a group
+never contend for a write.
+
+Each group has one output register that holds an entry and its port. In a
+read slot, the group reads the oldest entry of the next port, in round robin
+order over its ports with a written entry, when its output register is empty
+or taken by the select stage in that cycle. The data arrive in the next
+cycle. An entry can be read only from the cycle after its write, so a read
+and a write never address the same row, which the wrapper leaves undefined.
+The select stage takes at most one output register per cycle (Section 4.4),
+and the uplink needs one reply per four cycles, so the drain keeps up with
+the uplink even when every reply comes from one group.
+
+Two shapes are candidates. Their slots and sizes are given below. Shape A
+uses macro port A for writes and port B for reads in every cycle. Shape B
+writes four ports on macro port A and two ports on port B, whose other two
+slots are read slots.
+
+=============================  ==========================  ==========================
+Item                           Shape A                     Shape B
+=============================  ==========================  ==========================
+Ports per group                2                           6
+Macros per group               2 x RM_IHPSG13_2P_64x22_c2  RM_IHPSG13_2P_256x32_c2,
+                                                           RM_IHPSG13_2P_256x16_c2
+Macro width, rows used         44 bits, 64 of 64           48 bits, 192 of 256
+Writes per cycle per group     0.5                         1.5
+Reads per cycle per group      1                           0.5
+Port A, slots 0 to 3           port 0, idle, port 1, idle  ports 0, 1, 2, 3
+Port B, slots 0 to 3           read in every slot          port 4, read, port 5, read
+Groups, large and small        24 and 6                    8 and 2
+Macros, large and small        48 and 12                   16 and 4
+Macro outlines, large build    1.890 mm2                   1.230 mm2
+=============================  ==========================  ==========================
+
+The macro outlines are the sums of the ``SIZE`` lines of the LEF files and
+include no routing or logic. The last group of the large build has one port
+(shape A) or five ports (shape B), and its unused slots stay idle. Unused
+macro bits are written as zero.
+
+The shape is chosen by the area of ``nsk_sc_merge`` on the large build, from
+``make synth`` with the hierarchy kept (``syn/area_table.py``). The figures
+are to be entered below.
+
+=============================  ====================  ====================
+Large build, ``nsk_sc_merge``  Shape A               Shape B
+=============================  ====================  ====================
+Unit area                      not yet measured      not yet measured
+Chosen shape                   open                  open
+=============================  ====================  ====================
 
 6 Credit Reset
 ==============
@@ -366,30 +514,37 @@ A port starts a credit reset after its receive lane relocks, after every
 timeout on the port and after a lost reply. During the reset no request is
 admitted for the port.
 
-The hub freezes the count it sends at its value at the start (the base),
-toggles the reset identifier and sends CREDIT_RESET. It repeats the message
-every sc_timeout cycles until the matching CREDIT_ACK arrives. A new cause
-during a reset joins the reset in progress and keeps its identifier.
+The hub freezes the grant count it sends at its value at the start (the
+base), toggles the reset identifier and sends CREDIT_RESET. It repeats the
+message every sc_timeout cycles until the matching CREDIT_ACK arrives. A new
+cause during a reset joins the reset in progress and keeps its identifier.
 
 The far end, on a CREDIT_RESET with a new identifier, discards every request
-it has not answered, sets its sent count to the base plus the window, resets
-its sequence number to 0 and answers CREDIT_ACK after the replies it has
-already started. A repeated identifier is answered with CREDIT_ACK only. The
-sent count of base plus window makes the frozen base grant no credit, so the
+it has not answered, sets its sent count to the base carried in the credit
+field of that frame, resets its sequence number to 0 and answers CREDIT_ACK
+after the replies it has already started. A repeated identifier is answered
+with CREDIT_ACK only. A sent count equal to the base grants no credit, so the
 far end waits until the hub has seen the ack.
 
-Replies that arrive before the ack are processed as usual, but neither their
-sequence numbers nor their freed entries are counted. On the ack the hub sets
-its freed count to the base plus the window minus the staging entries still
-occupied, clears the expected sequence number and resumes. The far end then
-holds exactly as many credits as there are free entries.
+Replies that arrive before the ack are staged and processed as usual, but
+neither their sequence numbers nor their freed entries are counted. On the
+ack the hub sets its grant count to the base plus the number of free staging
+entries, clears the expected sequence number and resumes. Entries still taken
+at the ack step the grant count when they are freed. The far end then holds
+exactly as many credits as there are free entries.
 
 The far end may keep the identifier of its last reset over a core reset of the
 hub. The first credit reset of each port after a core reset therefore runs
 twice, with identifier 0 and then 1, and the second starts on the first ack
 with the base moved on by the same rule. One of the two is new to the far end
 whatever it holds. In the same way a far end takes the first CREDIT_RESET
-after its own reset as new, whatever its identifier.
+after its own reset as new, whatever its identifier, and holds no credit
+until it has taken one.
+
+A far end whose own receive lane relocks keeps its sent count and sequence
+number. The grant count is absolute, so the next frame that passes CRC gives
+it the right credit. Requests lost in the relock expire at the hub, whose
+timeout then starts a credit reset.
 
 7 Timeouts and Link Loss
 ========================
@@ -431,12 +586,12 @@ ahead of it.
 While ``glb.sc_timeout`` is not 0, every admitted request ends exactly once,
 by the reply of the far end, by ST_TIMEOUT or by ST_LINK_DOWN. Its final reply
 is written into the reply buffer at most ``glb.sc_timeout`` + 40 core cycles
-after its admission. The
-bound is made of three cycles from the expiry to the completion, and at most
-two cycles for each of the 16 pool entries, because completions are taken
-one at a time and give way to the reader every second cycle (Section 4.4).
-The time from the reply buffer to the parent depends on the merge and the
-upstream credits (Section 8) and is not part of the bound.
+after its admission. The bound is made of three cycles from the expiry to the
+completion, and at most two cycles for each of the 16 pool entries, because
+completions are taken one at a time and give way to the reader every second
+cycle (Section 4.4). Completions do not pass the staging memory. The time
+from the reply buffer to the parent depends on the merge and the upstream
+credits (Section 8) and is not part of the bound.
 
 The counters ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` count requests, as given
 in the register map.
@@ -455,74 +610,61 @@ one cycle. A domain without replies has its deficit cleared. Over a long busy
 period every domain gets a share of replies in proportion to its weight, and
 one domain can delay another by at most one reply per round.
 
-8.2 Credits and pacing
-----------------------
+8.2 Upstream credits
+--------------------
 
 The hub offers a reply body right after its head was taken, and the upstream
-lane must take it in the next frame (Section 2.2). The hub sends a reply
-upstream only while (sent - credit) mod 16 is below 8, with the credit from
-the last upstream-lane frame that passed CRC. The parent must therefore stage
-8 replies on the port that faces the hub (Section 10). The starts of two
-replies are at least ``glb.reply_pace`` frames apart (0 and 1 do not pace).
-Software sets the pace from the credit loop L of the uplink as ceil(L / 8)
-(Section 8.3).
+lane must take it in the next frame (Section 2.2). The hub starts a reply
+upstream only while (G - S) mod 64 lies between 1 and 32, with G from the
+last upstream-lane frame that passed CRC and S its own count of replies sent.
+The parent grants a window of 32 on the port that faces the hub (Section 10).
 
-The sequence number of a reply head is a 3-bit counter of its own. It steps
+The reader loads the reply register as soon as it is empty. The upstream
+pace (``REPLY_PACE``) and the late binding of a reply to the sender are
+removed, because the uplink is no longer credit-bound.
+
+The sequence number of a reply head is a 5-bit counter of its own. It steps
 with every reply head sent and is cleared by a credit reset from the parent
 (Section 8.4). It is not derived from the sent count, because the base of
-that count after a reset is whatever the parent had freed.
+that count after a reset is whatever the parent had granted.
 
 8.3 Latency under a flood
 -------------------------
 
-The upstream is credit-bound. With a window of 8 and a credit loop of L
-frames, at most 8 replies start per L frames, and the pace spreads them so
-that a flood cannot take the whole window in one burst.
+The credit loop L is the time from a reply head leaving a sender to the
+credit for it reaching the sender. It contains both fiber passes (0.196
+frames per metre each), the serializer, deserializer and frame delays of both
+ends (about 2.4 frames), the receiver's staging time (4 frames in the
+testbench) and the sender's own receive and send pipelines (taken as 3
+frames). A reply takes two frames, so a link runs at line rate while its
+window is at least L / 2. The loops of the uplink lengths under test are
+given below.
 
-The credit loop is the time from a reply head leaving the hub to its credit
-reaching the sender. It contains both fiber passes (0.196 frames per metre
-each), the serializer, deserializer and frame delays of both ends (about 2.4
-frames), the parent's staging time (4 frames in the testbench) and the hub's
-own receive and send pipelines (taken as 3 frames, not measured). A parent
-hub built to this chapter writes one staged reply per cycle in round robin
-over its ports and skips cycles for reads (Section 4.4), so its staging time
-can reach about 24 frames and L grows by the same amount. The estimate for
-the lengths of the uplink tests with the testbench parent is given below.
+===========  =============  ==================  =======
+Uplink       Credit loop L  Replies in flight   Window
+===========  =============  ==================  =======
+1 m          10 frames      5                   32
+20 m         18 frames      9                   32
+50 m         29 frames      15                  32
+73.5 m       39 frames      20                  32
+100 m        49 frames      25                  32
+===========  =============  ==================  =======
 
-===========  =============  ==============
-Uplink       Credit loop L  ceil(L / 8)
-===========  =============  ==============
-1 m          10 frames      2 frames
-20 m         18 frames      3 frames
-50 m         29 frames      4 frames
-73.5 m       39 frames      5 frames
-100 m        49 frames      7 frames
-===========  =============  ==============
+A window of 32 covers a loop of up to 64 frames. A parent hub whose drain is
+busy with other ports can hold a reply in staging longer and lengthen the
+loop beyond that, but the parent's drain then sets the rate and the window
+does not.
 
-Of the stages that a reply passes inside the hub, only the wait of the
-upstream sender for its credit and its pace slot depends on the uplink
-length. The reader therefore binds a reply to the sender late. It picks the
-next reply only when the reply register is empty and the send slot of that
-reply, by credit and pace, is due within 3 frames, the time from a pick to
-the send register. At a pace of 3 or less a reply may also be picked while
-the send register waits for the lane, so a 1 m uplink keeps line rate.
-Behind a flood, a reply of another domain waits for the slot of the flood
-reply already in the send register and then for its own. When both registers
-were loaded by the round robin whatever the credit or pace state, it also
-waited behind a second flood reply, about 3 x ceil(L / 8) frames in all.
+With the uplink at line rate, a reply of another domain that arrives during a
+flood waits behind the flood reply on the lane, the one in the reply
+register and at most one more that the round robin takes before it. This
+adds at most 3 replies (6 frames), and one more frame when the head is held
+for an echo reply, to its latency. The expected rise of the 99th-percentile
+latency is therefore at most 7 frames at every length, within the limit of
+8 frames. The bound is not yet measured (Section 12).
 
-A flooding domain can still raise the 99th-percentile reply latency of
-another domain above 8 frames on a long uplink. The rise measured at 100 m is
-11 frames with late binding and was 16 frames without it (Section 12). Closing it needs an uplink window of about L / 2
-entries (25 at 100 m), so that the flood cannot hold the whole window for a
-credit loop. That needs a wider credit count and sequence field than the
-frames carry, which is a change of the frame format.
-
-Per-domain shares of the upstream credits in place of the pace were
-specified and then rejected. As written they hung the upstream after a
-parent credit reset, still missed the figure at 73.5 m and 100 m because the
-window stays 8, and lost the weighted fairness beyond about 17 m
-(``doc/design_review.rst``, R-8).
+With a window of 8 the uplink was credit-bound beyond about 17 m, and pacing
+with late binding still left a rise of 11 frames at 100 m.
 
 8.4 Credit reset from the parent
 --------------------------------
@@ -536,26 +678,32 @@ register or the send register whose head has not left is discarded in the
 same way. Its cell and reservation need no release, because both were
 released when the reply was loaded (Section 4.4). A reply whose head has left
 is completed with its body, and then CREDIT_ACK is sent. The reset sets the
-sent count to the base plus 8 and clears the sequence number, so that no
-credit is free until the parent has seen the ack and the first reply after it
-carries sequence number 0.
+sent count to the base and clears the sequence number, so that no credit is
+free until the parent has seen the ack and the first reply after it carries
+sequence number 0.
 
 8.5 Reset
 ---------
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
-domain FIFOs, the staging and the lists, and clears every count, timer and
-generation. The reset identifier of every port is set to 1, so that its next
-reset uses 0 (Section 6). Requests in flight are lost and are completed by the parent's own
-timer. While the reset is asserted no frame is offered downstream or upstream
-and no in-band access is made. The lanes relock after the reset, and each
-relock starts a credit reset, so both ends of every link agree again.
+domain FIFOs, the staging and the lists, and clears every count, timer,
+deficit, reservation bit and generation. The reset identifier of every port
+is set to 1, so that its next reset uses 0 (Section 6). Requests in flight
+are lost and are completed by the parent's own timer. While the reset is
+asserted no frame is offered downstream or upstream and no in-band access is
+made. The lanes relock after the reset, and each relock starts a credit
+reset, so both ends of every link agree again.
+
+After the reset the hub sends no reply upstream until it has taken a
+CREDIT_RESET from its parent. A reset too short for the parent's receive lane
+to leave LANE_UP starts no relock at the parent, so the parent's timeout of
+the lost requests starts that credit reset.
 
 9 Where Requests and Replies Meet
 =================================
 
-The outcome of operations that meet on one tag, cell, port or credit count is
-given below.
+The outcome of operations that meet on one tag, cell, port, staging group or
+credit count is given below.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +742,26 @@ given below.
    * - CREDIT_RESET from the parent with a reply loaded but its head not sent
      - The reply is discarded as an orphan's. Its cell was released at the load.
    * - Reply on a port whose staging is full
-     - Discarded and counted as freed. The port fails as on a lost reply.
+     - Discarded and handled as a lost reply, so the port fails and a credit reset starts.
+
+   * - Head that needs a shared link tag while every shared tag of its port is in use
+     - The head waits and blocks only its own domain. Every other domain of the port is still admitted on its reserved tag, and no deficit is spent.
+   * - Request from the parent beyond its domain's reserved pool entry while every shared entry is in use
+     - Dropped and counted in ``sc_reject``. The parent broke the rule of Section 10, and its own timer completes the request.
+   * - Release of a tag or pool entry and admission of the same domain in one cycle
+     - The admission sees the release in the next cycle.
+   * - Replies of several ports of one staging group in one cycle
+     - Each is written in its own port's write slot. None waits longer than its slot.
+   * - Read slot and write of the same port in one cycle
+     - The read takes only entries written in earlier cycles, so it never addresses the row being written.
+   * - Credit reset with a whole window of replies in flight
+     - The replies arrive during the reset and are staged in the entries their credits stand for. They are stale after the generation step and discarded, uncounted. On the ack the grant count is the base plus the free entries, so no entry is granted twice.
+   * - Far end that uses fewer credits than granted
+     - Allowed. The grant count runs ahead of its sent count by up to 32, and only its own rate is lower.
+   * - Grant count more than 32 ahead of the sent count
+     - No reply is started until the difference is between 1 and 32 again.
+   * - Write of ``port.quota`` or ``port.dmask`` with requests outstanding
+     - Later admissions use the new limit. While the shared tags in use exceed it, no shared tag of the port is granted.
 
 10 Software Rules
 =================
@@ -605,15 +772,23 @@ The settings below must hold for the guarantees of this chapter.
   not exceed the reply cells less NUM_DOMAINS.
 * The parent's timeout must exceed the hub's ``glb.sc_timeout`` plus the time
   to drain the reply buffer, so that no request can be reused while the hub
-  still holds it.
+  still holds it. It must not be 0, because after a short core reset of the
+  hub only that timeout restarts the upstream credits (Section 8.5).
 * ``glb.sc_timeout`` must exceed the longest round trip of a request on any
   port, or CREDIT_RESET is repeated before its ack can arrive. A repeat is
   harmless but costs a round trip.
-* The far end of every port must use the staging window of that port as its
-  reply window, 8 on the large build and 4 on the small build. An endpoint
-  with a window of 8 must not be attached to a small-build hub.
-* A hub sends up to 8 replies upstream, so its parent must stage 8 on the
-  port that faces it. A small-build hub must not be the parent of a hub.
+* ``port.quota`` must be at least the number of domains in ``port.dmask``,
+  so that every domain of the port keeps its reserved link tag.
+* The parent of a hub must never hold more than 16 requests toward the hub,
+  and no more than 16 - NUM_DOMAINS of them beyond the first request of each
+  domain. A parent hub built to this chapter meets this with a quota of 16
+  and a domain mask that names every domain of the child, on the port that
+  faces it.
+* The parent of a hub must grant a window of 32 on the port that faces the
+  hub, which a hub built to this chapter does on every port.
+* A far end must follow the grant count of Section 5.2 and number its
+  replies modulo 32. An endpoint built for the former 4-bit count cannot be
+  attached.
 
 11 Protocol Model Checking
 ==========================
@@ -726,78 +901,68 @@ flood           One domain flooding block reads, 99th-percentile latency of
 Every test passed in both builds on its seed. The measured figures are given
 below (seed 1, 20,000 frames for fairness, 6,000 frames per flood run).
 
-====================================  ======================  ======================
-Figure                                Small build             Large build
-====================================  ======================  ======================
-Replies upstream in 20,000 frames     9,954                   9,965
-Largest share error over domains      under 0.1 %             0.2 %
-Reply latency p99, alone              19 frames               19 frames
-Reply latency p99, with a flood       25 frames               23 frames
-====================================  ======================  ======================
-
-The fairness and flood tests use a parent that returns credits at once, so the
-credit loop of a long uplink is not covered by them.
-
-The tests below are specified for the sequence modulus of Section 5.2.
-``reply_burst`` is a case of the unit testbench, in both builds. It starts
-every burst at the first word of the block read on an idle port, so a burst
-of a whole window or more always ends in ST_TIMEOUT and a shorter one in
-ST_LINK_DOWN. Its top-level form is ``top_sc_lost_burst``. The lengths of
-``uplink_lengths`` are run as ``top_sc_flood`` with ``+uplink_m``, and
-``reply_burst_up`` is not written yet.
+The tests below are new with this revision and are not yet written. The
+endpoint and parent models follow the grant count of Section 5.2, and the
+parent model grants its link tags toward the hub by the rule of Section 3.6.
 
 =================  ===========================================================
 Test               Checks
 =================  ===========================================================
-reply_burst        On one port during a 16-word block read, k reply heads in
-                   a row lost, for k from 1 to the window plus one, then k
-                   bodies in a row. Every word is at its place or the request
-                   ends with ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole
-                   window ends in ST_TIMEOUT, and clean traffic then
-                   completes (model counterexample 4).
+reserve            One domain floods block reads on every port with no cap on
+                   its outstanding requests. Every other domain of each port
+                   keeps one request admitted on its reserved tag, no request
+                   is dropped from the pool, and the shared tags in use never
+                   exceed quota less the domains of the mask.
+reserve_weights    Weights 1, 3, 5 and 7, every domain backlogged on one port
+                   with a quota of 16. Shared tags granted in proportion to
+                   the weights within 3 % over 20,000 frames.
+staging_group      Every port of one staging group replies at line rate with
+                   all 32 credits. No write waits beyond its slot, no reply
+                   finds the staging full and the group drains to the uplink.
+window_reset       Credit reset with a whole window of 32 replies in flight,
+                   by timeout and by relock. No staging overflow, and the
+                   grant count after the ack equals the free entries.
+few_credits        A far end that keeps at most 4 replies outstanding. Every
+                   request completes and no count drifts.
 reply_burst_up     The parent model loses k upstream reply frames in a row
-                   from the hub, k from 1 to 8, during block reads. The
+                   from the hub, k from 1 to 33, during block reads. The
                    parent model completes or fails each request as a hub
                    does, and no word is out of place.
-uplink_lengths     The top-level flood test at 1, 20, 50, 73.5 and 100 m with
-                   ``glb.reply_pace`` set from the credit loop, and the added
-                   latency of domain 1 at each length.
 =================  ===========================================================
 
-The latency of the top-level flood test counts from the request head at the
-hub's upstream pins to the reply body at the same pins, so the parent's
-request queue and the uplink fiber are outside it. Of the stages inside, only
-the wait of the upstream sender depends on the uplink length (Section 8.3).
-The estimate below takes the pace that the test writes, a flood reply on the
-lane, a flood reply in the send register and the reply's own start, which is
-the sender without late binding. The test
-computes the pace from the testbench loop without the hub's own pipelines
-(3 frames), so its pace is one frame below ceil(L / 8) of Section 8.3 at some
-lengths. The per-stage times were not measured, because the probe build did
-not finish on the shared machine.
+The test ``reply_burst`` is a case of the unit testbench in both builds. On
+one port during a 16-word block read, k reply heads in a row are lost, for k
+from 1 to the window plus one, then k bodies in a row. Every word is at its
+place or the request ends with ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole
+window ends in ST_TIMEOUT, and clean traffic then completes (model
+counterexample 4). Each burst starts at the first word of the block read on
+an idle port. With a window of 32 a burst needs two block reads, so the test
+issues the second at once. Its top-level form is ``top_sc_lost_burst``.
 
-===========  ==========  ========================  ============  ============
-Uplink       Test pace   Added latency, estimate   Rise, early   Rise, late
-                                                   binding       binding
-===========  ==========  ========================  ============  ============
-1 m          1           up to 6 frames            2 frames      2 frames
-20 m         2           up to 6 frames            not run       not run
-50 m         4           up to 12 frames           not run       not run
-73.5 m       5           up to 15 frames           8 frames      8 frames
-100 m        6           up to 18 frames           16 frames     11 frames
-===========  ==========  ========================  ============  ============
+The flood figure is measured by the top-level flood test at uplinks of 1, 20,
+50, 73.5 and 100 m (``top_sc_flood`` with ``+uplink_m``). Its latency counts
+from the request head at the hub's upstream pins to the reply body at the
+same pins, so the parent's request queue and the uplink fiber are outside
+it. The test sets no pace.
 
-The rises are measured by ``dv/tb/run.sh top_sc_uplink_short 1``,
-``dv/tb/run.sh top_fair 2 +flood=1`` and ``dv/tb/run.sh top_sc_uplink_long
-1``, on the sequence modulo 8 with the models written for it. The p99 of
-domain 1 went from 38 to 40 frames at 1 m in both runs, from 51 to 59 frames
-at 73.5 m in both runs, and from 38 to 54 frames at 100 m without late
-binding and 38 to 49 frames with it. The lengths of 20 m and 50 m were not
-run.
+The figures of this revision are listed below. None is measured yet.
 
-The runs on the sequence modulo 8 are listed below (seed 1, small build).
-Every run except ``top_sc_lost_burst`` was repeated with late binding and
-gave the same result, apart from the rise at 100 m.
+=======================================  ==================  ==================
+Figure                                   Small build         Large build
+=======================================  ==================  ==================
+Flood rise of domain 1 p99, 1 m          not yet measured    not yet measured
+Flood rise of domain 1 p99, 100 m        not yet measured    not yet measured
+Upstream replies per frame, 100 m        not yet measured    not yet measured
+Shared-tag share error, reserve_weights  not yet measured    not yet measured
+=======================================  ==================  ==================
+
+The expected values are a rise of at most 7 frames at every length (Section
+8.3) and 0.5 replies per frame on a backlogged uplink.
+
+On the former format (window 8, sequence modulo 8) every test of the first
+table passed in both builds, and the runs below were made on the small build
+with seed 1. The flood rise measured on it was 2 frames at 1 m, 8 frames at
+73.5 m and 11 frames at 100 m with late binding.
 
 ========================================  ============================
 Command                                   Result
@@ -830,9 +995,9 @@ free but fixed, with the minimums and the pool within the cells. The
 properties are that every cell is free, queued, a tail, in a list or being
 read, exactly once, that a write always finds a queued cell, that a read gives
 back a cell that is neither free nor queued, that the reservations cover every
-reply held and, at a write, the reply being written, that no domain holds more than its minimum outside the pool, and
-that the pool is never exceeded. Together these give the contract of the
-supply proof.
+reply held and, at a write, the reply being written, that no domain holds more
+than its minimum outside the pool, and that the pool is never exceeded.
+Together these give the contract of the supply proof.
 
 These properties are proved without bound by k-induction at depth 2 (task
 ``prove``), with helper invariants that follow each domain list through the
@@ -841,24 +1006,34 @@ next pointers of the RAM model (``formal/README.rst`` Section 3). The task
 free cell and that a read can return a cell while the map holds others. The
 proof runs on the dual-port RAM model of the small build only. The staging
 overflow check (``a_no_overflow``) is not in it, because the harness has no
-far-end credit model, and it is checked in simulation. An earlier version of the
-harness, with the forwarder included, found the fault in the release count of
-a block read completed at once by the hub (Section 3.1), which is fixed and
-covered by the ``errors`` test.
+far-end credit model, and it is checked in simulation. An earlier version of
+the harness, with the forwarder included, found the fault in the release
+count of a block read completed at once by the hub (Section 3.1), which is
+fixed and covered by the ``errors`` test. The proof is on the former staging
+in flip-flops and must be run again on the staging memory of Section 5.3.
 
-The sequence numbers of Section 5.2 and the pace of Section 8.2 hold no cell,
-so the properties above do not depend on them. They are checked by concurrent
-assertions in the bound checker of ``nsk_sc_merge``, which runs in the unit
-and top-level testbenches and not in the formal harness. The properties are
-listed below.
+The sequence numbers and grant counts of Section 5.2 and the link tag
+reservation of Section 3.6 hold no cell, so the properties above do not
+depend on them. They are checked by concurrent assertions in the bound
+checkers of both units, which run in the unit and top-level testbenches and
+not in the formal harness. The properties are listed below.
 
 * A reply head taken outside a credit reset either carries the expected
   sequence number or fails the port in the same cycle.
-* No port stages more replies than its window, and a reply that finds the
-  staging full fails the port.
-* A reply head is taken upstream only while fewer than 8 replies are
-  started and not credited.
+* No port takes more staging entries than its window, and a reply that finds
+  the staging full fails the port.
+* No staging row is read in the cycle it is written, and every holding
+  register is empty at the port's next reply.
+* Outside a credit reset, the credits outstanding on a port equal its free
+  staging entries. The credits outstanding are the grant count less the
+  base and the replies received or counted lost since the ack, modulo 64.
+* A reply head is taken upstream only while (G - S) mod 64 lies between 1
+  and 32.
 * The first reply head after a reset from the parent carries sequence
-  number 0, and each later head carries the previous number plus 1 modulo 8.
+  number 0, and each later head carries the previous number plus 1 modulo
+  32.
 * No reply head is offered in the cycle of a reset from the parent, and the
   reply register is empty in the cycle after it.
+* No port has more requests outstanding than its quota, no domain holds more
+  than one reserved tag per port or one reserved pool entry, and the shared
+  tags and entries in use never exceed their limits.
