@@ -33,8 +33,8 @@ is built in two sizes, listed in the table below.
      - 2048 x 32
      - 512 x 32
    * - Reply window per downstream port
-     - 8
-     - 4
+     - 32
+     - 32
    * - File list
      - ``rtl/nsk_large.f``
      - ``rtl/nsk_small.f``
@@ -291,21 +291,29 @@ child hub. Its fields, after whitening is removed, are listed below.
      - Domain mask
      - 8
      - Domains addressed by the command in position 0
-   * - [59:56]
+   * - [59:54]
      - Credit count
-     - 4
-     - Running count modulo 16 of reply-staging entries freed by the sender
-   * - [55:53]
+     - 6
+     - Running count modulo 64 of reply credits granted by the sender
+   * - [53:51]
      - Kind
      - 3
-     - Shared-slot kind, Table 4.4
-   * - [52:16]
+     - Shared-slot kind, table below
+   * - [50:16]
      - Payload
-     - 37
+     - 35
      - Shared-slot payload
 
+The credit count is inserted by the transmit lane after the equalization
+buffer, so a frame carries the count of the cycle in which it leaves. The
+count is whitened like the rest of the payload and the CRC covers it. The
+lane can add the count's share of the CRC to the CRC held in the buffer,
+because the CRC is linear, and an inverted CRC then stays inverted. A
+receiver applies a count only from a frame that passes CRC, and both ends
+resynchronise their counts after a relock (``doc/slow_control.rst``).
+
 The shared-slot kinds and payloads of downstream frames are listed below.
-Payload bit numbers are relative to the 37-bit payload.
+Payload bit numbers are relative to the 35-bit payload.
 
 .. list-table:: Downstream shared-slot kinds
    :header-rows: 1
@@ -319,14 +327,16 @@ Payload bit numbers are relative to the 37-bit payload.
      - Zero
    * - 1
      - ``TIME``
-     - [36:0] frame count bits [47:11] of this frame
+     - [34:0] frame count bits [47:13] of this frame. Sent only in frames
+       whose count bits [12:0] are zero. When a higher-priority user takes
+       the slot in such a frame, the message is skipped, not delayed
    * - 2
      - ``CMDS``
-     - [36:21] command position 1 (code, mask), [20:5] command position 2
-       (code, mask), [4:0] zero
+     - [34:19] command position 1 (code, mask), [18:3] command position 2
+       (code, mask), [2:0] zero
    * - 3
      - ``ECHO_REQ``
-     - [36:33] echo identifier, rest zero
+     - [34:31] echo identifier, rest zero
    * - 4
      - ``SC_HEAD``
      - Slow-control request head (``doc/slow_control.rst``)
@@ -335,7 +345,8 @@ Payload bit numbers are relative to the 37-bit payload.
      - Slow-control request body (``doc/slow_control.rst``)
    * - 6
      - ``CREDIT_RESET``
-     - [36] reset identifier, rest zero. Credit resynchronisation request
+     - [34] reset identifier, rest zero. Credit resynchronisation request,
+       with the base in the credit count
        (``doc/slow_control.rst``)
    * - 7
      - reserved
@@ -405,8 +416,9 @@ domain the hub takes the fill level for that domain and ignores the fill
 domain field. On a port with several domains the fill level counts for the
 named domain when it is one of the port's domains, and is ignored otherwise.
 
-A slow-control reply takes a ``REPLY_HEAD`` frame and its ``REPLY_BODY`` in
-the next frame, since the body carries no tag. The hub holds back a reply
+A slow-control reply of 46 bits takes a ``REPLY_HEAD`` frame and its
+``REPLY_BODY`` in the next frame, since the body carries no tag. The body
+uses the four kinds 4 to 7 and carries two data bits in the low kind bits. The hub holds back a reply
 head when its echo reply is due in the following frame. The three frames of a
 request in the downstream direction may have frames of other kinds between
 them (``doc/slow_control.rst``).
@@ -428,14 +440,12 @@ them (``doc/slow_control.rst``).
      - ``REPLY_HEAD``
      - Slow-control reply head (``doc/slow_control.rst``)
    * - 3
-     - ``REPLY_BODY``
-     - Slow-control reply body (``doc/slow_control.rst``)
-   * - 4
      - ``CREDIT_ACK``
      - [21] identifier of the ``CREDIT_RESET`` acknowledged, rest zero
-   * - 5 to 7
-     - reserved
-     - Frames of these kinds are ignored
+   * - 4 to 7
+     - ``REPLY_BODY``
+     - Slow-control reply body, data bits [23:22] in kind bits [1:0]
+       (``doc/slow_control.rst``)
 
 4.4 Command Format and Codes
 ----------------------------
@@ -926,12 +936,22 @@ credits. The protocol is specified in ``doc/slow_control.rst``. The points
 that concern every port are summarised here.
 
 - A request takes three downstream frames and a reply two upstream frames.
-- The credit count in downstream frames is an absolute running count. The
-  reply sender may send a reply only while its own count of replies sent,
-  minus the latest credit count, modulo 16, is below the window.
+- The credit count in downstream frames is a grant count, the running count
+  modulo 64 of replies the receiver allows, which is its freed entries plus
+  its window. The reply sender may start a reply only while the latest grant
+  count minus its own count of replies sent, modulo 64, lies between 1 and
+  32.
+- Every port stages 32 replies, and a hub needs a grant of 32 from its
+  parent. Replies carry a sequence number modulo 32.
 - ``CREDIT_RESET`` and ``CREDIT_ACK`` resynchronise the counts after a relock
-  of the reply receiver and after a reply timeout.
-- Upstream replies are paced at least ``REPLY_PACE`` frames apart.
+  of the reply receiver, after a reply timeout and after a lost reply. A
+  reply sender holds no credit after its own reset until it has taken a
+  ``CREDIT_RESET``.
+- Upstream replies are not paced. The former ``REPLY_PACE`` register is
+  removed.
+- Each domain has one reserved pool entry of the hub and one reserved link
+  tag on each port whose domain mask names it. The parent of a hub must
+  grant its tags toward the hub by the same rule.
 
 11 Order of Events that Meet
 ============================

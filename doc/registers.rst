@@ -129,9 +129,9 @@ cycle in which the register is not written, each copy is rewritten from that
 vote, so an upset of one copy is repaired at the next clock edge and the
 voted value does not change. A write loads all three copies.
 
-The voted fields are listed in the table below. The block holds 16 global
+The voted fields are listed in the table below. The block holds 15 global
 voted registers, 4 per port, 1 for the upstream lane and 3 per domain, which
-is 229 registers in the large build and 73 in the small build.
+is 228 registers in the large build and 72 in the small build.
 
 .. list-table:: Voted fields
    :header-rows: 1
@@ -165,8 +165,6 @@ is 229 registers in the large build and 73 in the small build.
      - ``VALUE`` (one register of 48 bits)
    * - ``EQ_SETTING``
      - ``DEPTH``, ``PARITY``, ``FINE``
-   * - ``REPLY_PACE``
-     - ``FRAMES``
    * - ``POOL_CELLS``
      - ``CELLS``
    * - ``SC_TIMEOUT``
@@ -406,11 +404,6 @@ addresses.
      - RW, W1P
      - 0x00000000
      - Settings of the update and push
-   * - 0x090
-     - ``REPLY_PACE``
-     - RW
-     - 0x00000002
-     - Upstream reply pacing
    * - 0x094
      - ``POOL_CELLS``
      - RW
@@ -632,11 +625,6 @@ are not repeated here.
      - ``PUSH``
      - 0
      - W1P. Requests the update for ``EQ_PORT`` at frame ``EQ_FRAME``
-   * - ``REPLY_PACE``
-     - [5:0]
-     - ``FRAMES``
-     - 2
-     - Minimum frames between the starts of two upstream replies
    * - ``POOL_CELLS``
      - [11:0]
      - ``CELLS``
@@ -656,7 +644,9 @@ are not repeated here.
 
 The values given as "47 or 11", "8 or 4" and "888 or 188" belong to the large
 and the small build. The pool reset value is the reply buffer's cells (1024 or
-256) less one tail cell and 16 reserved cells per domain.
+256) less one tail cell and 16 reserved cells per domain. Offset 0x090, which
+held the upstream reply pace, is unmapped, because replies are no longer
+paced.
 
 4.3 Timed Commands and Updates
 ------------------------------
@@ -830,7 +820,7 @@ The fields of the domain registers are given in the table below.
      - [7:4]
      - ``WEIGHT``
      - 1
-     - Reply share weight, 1 to 15
+     - Share weight of upstream replies and of shared link tags, 1 to 15
    * - ``DOM_CTRL``
      - [25:16]
      - ``MIN_CELLS``
@@ -1019,7 +1009,10 @@ The fields of the port registers are given in the table below.
      - [20:16]
      - ``QUOTA``
      - 4
-     - Outstanding slow-control requests, 1 to 16. Other values are reserved
+     - Link tags of the port, 1 to 16, which limit its outstanding
+       slow-control requests. One tag is reserved for each domain in
+       ``DMASK``, and the rest are shared by weight. The value must be at
+       least the number of domains in ``DMASK``. Other values are reserved
    * - ``PORT_CTRL``
      - [24]
      - ``CAP_FORCE``

@@ -51,7 +51,6 @@ GLOBAL = [
     ("EQ_FRAME_HI", 0x088, "Equalization update frame, bits 47 to 32", [("VALUE", 15, 0)]),
     ("EQ_SETTING", 0x08C, "Equalization update setting",
      [("DEPTH", 5, 0), ("PARITY", 8, 8), ("FINE", 23, 16), ("PUSH", 31, 31)]),
-    ("REPLY_PACE", 0x090, "Upstream reply pacing", [("FRAMES", 5, 0)]),
     ("POOL_CELLS", 0x094, "Shared reply pool", [("CELLS", 11, 0)]),
     ("SC_TIMEOUT", 0x098, "Slow-control timeout", [("CYCLES", 19, 0)]),
     ("SC_STATUS", 0x09C, "Slow-control status", [("POOL_FREE", 11, 0)]),

@@ -211,11 +211,6 @@
 #define NSK_EQ_SETTING_PUSH_SHIFT                    31u
 #define NSK_EQ_SETTING_PUSH_MASK                     0x80000000u
 
-/* Upstream reply pacing */
-#define NSK_REPLY_PACE                               0x090u
-#define NSK_REPLY_PACE_FRAMES_SHIFT                  0u
-#define NSK_REPLY_PACE_FRAMES_MASK                   0x0000003Fu
-
 /* Shared reply pool */
 #define NSK_POOL_CELLS                               0x094u
 #define NSK_POOL_CELLS_CELLS_SHIFT                   0u
