@@ -98,13 +98,13 @@ kind).
 ==========  ============  ===============================================
 Frame       Bits          Field
 ==========  ============  ===============================================
-REPLY_HEAD  Kind          2
+REPLY_HEAD  Kind [2:0]    Code 2
 REPLY_HEAD  [21:18]       Link tag of the request
 REPLY_HEAD  [17:16]       Generation of the request
 REPLY_HEAD  [15:11]       Sequence number of the reply on this link
 REPLY_HEAD  [10:8]        Status
 REPLY_HEAD  [7:0]         Data [31:24]
-REPLY_BODY  Kind [2]      1
+REPLY_BODY  Kind [2]      Set
 REPLY_BODY  Kind [1:0]    Data [23:22]
 REPLY_BODY  [21:0]        Data [21:0]
 ==========  ============  ===============================================
@@ -247,15 +247,21 @@ quota of requests outstanding.
 
 The shared tags are granted by deficit round robin over the domains, with the
 rules of Section 8.1 applied to admission. A request that takes a shared tag
-costs 16. A head that needs a shared tag and finds one free on its port is
-eligible, and it is admitted on its round robin turn when its domain's
-admission deficit is at least 16. When eligible heads exist and none of them
-has enough deficit, every domain with an eligible head gains four times its
-weight (``dom.weight``, 0 counts as 1) in one cycle. A domain without an
-eligible head has its admission deficit cleared. A head that takes the
-reserved tag is admitted on its turn and leaves the deficit alone. Over a
-busy period the shared tags of a port are therefore granted in proportion to
-the weights of the domains that contend for them.
+costs 16. A head that needs a shared tag, finds one free on its port and
+meets every other condition of admission is eligible. It is admitted on its
+round robin turn when its domain's admission deficit is at least 16. When
+eligible heads exist and none of them has enough deficit, every domain with
+an eligible head gains four times its weight (``dom.weight``, 0 counts as 1)
+in one cycle. A domain keeps its deficit while its head waits for a shared
+tag, and the deficit is cleared when its head needs none. A head that takes
+the reserved tag is admitted on its turn and leaves the deficit alone. The
+deficit therefore stays below 76 and fits in 7 bits. Over a busy period the
+shared tags of a port are granted in proportion to the weights of the
+domains that contend for them.
+
+Note that the deficit must not be cleared while the head waits for a tag of
+a full port. Every contender would then meet the next free tag with a
+deficit of 0, and the heaviest domain would take every shared tag.
 
 The state below is kept for this, all in flip-flops:
 
@@ -396,9 +402,11 @@ and a credit reset starts (Section 7).
 5.2 Credits and sequence numbers
 --------------------------------
 
-Each port keeps a grant count modulo 64, the number of entries freed since
-the last credit reset plus the window, and places it in the credit field of
-every frame sent on the port. The transmit lane inserts the count as the
+Each port keeps a grant count modulo 64, the number of replies the far end
+may have started in all, which is the replies received and counted lost plus
+the free staging entries. It steps by one for every entry freed and every
+reply counted lost, is set on the ack of a credit reset (Section 6) and
+goes into the credit field of every frame sent on the port. The transmit lane inserts the count as the
 frame leaves the equalization buffer, so the buffer's delay of up to 64
 frames stays out of the credit loop. The far end keeps its own count of
 replies sent (S) and takes the grant count (G) only from frames that pass
@@ -414,7 +422,7 @@ changes.
 The far end numbers its replies modulo 32. The hub expects the next number.
 A head whose number is k ahead (k from 1 to 31) shows that k replies were
 lost to CRC errors, and the grant count steps by k to return their credits.
-A discarded head counts as one lost reply.
+A discarded head counts as one lost reply and returns its credit at once.
 
 A lost reply fails the port as a link loss does (Section 7). Without it, the
 words of a block read that follow a lost word would take the wrong places, and
@@ -503,7 +511,7 @@ are to be entered below.
 =============================  ====================  ====================
 Large build, ``nsk_sc_merge``  Shape A               Shape B
 =============================  ====================  ====================
-Unit area                      not yet measured      not yet measured
+Unit area with its macros      not yet measured      not yet measured
 Chosen shape                   open                  open
 =============================  ====================  ====================
 
@@ -898,8 +906,29 @@ flood           One domain flooding block reads, 99th-percentile latency of
                 the others within 8 frames of the run without the flood
 ==============  ==============================================================
 
-Every test passed in both builds on its seed. The measured figures are given
-below (seed 1, 20,000 frames for fairness, 6,000 frames per flood run).
+On the former format (window 8, sequence modulo 8, upstream pace) every
+test passed in both builds on its seed. The figures are given below (seed 1,
+20,000 frames for fairness, 6,000 frames per flood run). The last four rows
+belong to this revision and are not yet measured. The flood rise is expected
+to be at most 7 frames at every length (Section 8.3), and a backlogged uplink
+is expected to carry 0.5 replies per frame.
+
+=======================================  ======================  ======================
+Figure                                   Small build             Large build
+=======================================  ======================  ======================
+Replies upstream in 20,000 frames        9,954                   9,965
+Largest share error over domains         under 0.1 %             0.2 %
+Reply latency p99, alone                 19 frames               19 frames
+Reply latency p99, with a flood          25 frames               23 frames
+Flood rise of domain 1 p99, 1 m          not yet measured        not yet measured
+Flood rise of domain 1 p99, 100 m        not yet measured        not yet measured
+Upstream replies per frame, 100 m        not yet measured        not yet measured
+Shared-tag share error, reserve_weights  not yet measured        not yet measured
+=======================================  ======================  ======================
+
+The fairness and flood tests use a parent that returns credits at once, so the
+credit loop of a long uplink is not covered by them. The flood test at uplink
+lengths below covers it.
 
 The tests below are new with this revision and are not yet written. The
 endpoint and parent models follow the grant count of Section 5.2, and the
@@ -936,8 +965,9 @@ from 1 to the window plus one, then k bodies in a row. Every word is at its
 place or the request ends with ST_LINK_DOWN or ST_TIMEOUT, a burst of a whole
 window ends in ST_TIMEOUT, and clean traffic then completes (model
 counterexample 4). Each burst starts at the first word of the block read on
-an idle port. With a window of 32 a burst needs two block reads, so the test
-issues the second at once. Its top-level form is ``top_sc_lost_burst``.
+an idle port. A burst longer than 16 replies spans several block reads, so
+the test keeps three block reads outstanding on the port. Its top-level form
+is ``top_sc_lost_burst``.
 
 The flood figure is measured by the top-level flood test at uplinks of 1, 20,
 50, 73.5 and 100 m (``top_sc_flood`` with ``+uplink_m``). Its latency counts
@@ -945,22 +975,7 @@ from the request head at the hub's upstream pins to the reply body at the
 same pins, so the parent's request queue and the uplink fiber are outside
 it. The test sets no pace.
 
-The figures of this revision are listed below. None is measured yet.
-
-=======================================  ==================  ==================
-Figure                                   Small build         Large build
-=======================================  ==================  ==================
-Flood rise of domain 1 p99, 1 m          not yet measured    not yet measured
-Flood rise of domain 1 p99, 100 m        not yet measured    not yet measured
-Upstream replies per frame, 100 m        not yet measured    not yet measured
-Shared-tag share error, reserve_weights  not yet measured    not yet measured
-=======================================  ==================  ==================
-
-The expected values are a rise of at most 7 frames at every length (Section
-8.3) and 0.5 replies per frame on a backlogged uplink.
-
-On the former format (window 8, sequence modulo 8) every test of the first
-table passed in both builds, and the runs below were made on the small build
+The top-level runs below were made on the former format, on the small build
 with seed 1. The flood rise measured on it was 2 frames at 1 m, 8 frames at
 73.5 m and 11 frames at 100 m with late binding.
 
