@@ -238,8 +238,8 @@ reply per word. An access error ends the request with ST_ADDR_ERROR.
 ------------------------
 
 A port has ``port.quota`` link tags (1 to 16). Every domain named in the
-port's ``port.dmask`` has one reserved tag of the port, and the remaining
-quota less the number of those domains are shared, or none when the quota
+port's ``port.dmask`` has one reserved tag of the port. The number of shared
+tags is the quota less the number of those domains, or zero when the quota
 is smaller. A domain outside the mask has no reserved tag and draws only on
 the shared tags. A request takes the reserved tag of its domain when that
 tag is free and a shared tag otherwise. The port never has more than its
@@ -253,7 +253,7 @@ round robin turn when its domain's admission deficit is at least 16. When
 eligible heads exist and none of them has enough deficit, every domain with
 an eligible head gains four times its weight (``dom.weight``, 0 counts as 1)
 in one cycle. A domain keeps its deficit while its head waits for a shared
-tag, and the deficit is cleared when its head needs none. A head that takes
+tag, and the deficit is cleared when its FIFO is empty. A head that takes
 the reserved tag is admitted on its turn and leaves the deficit alone. The
 deficit therefore stays below 76 and fits in 7 bits. Over a busy period the
 shared tags of a port are granted in proportion to the weights of the
