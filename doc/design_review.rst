@@ -611,3 +611,73 @@ window and the steps are not built yet, so their tests do not exist, and
        built
      - Calibration and equalization-change tests with the slipping CDR
        model (not yet written)
+
+The review of the slow-control specification for the reply window of 32,
+made on the specification before any of its RTL, gave the findings below.
+None of the fixes is built, and none of the tests named exists yet.
+
+.. list-table:: Review of the slow-control specification
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SC-1
+     - The hub freed a reserved pool entry when the final reply was written
+       while the parent still held the request, so the two ends marked later
+       requests of the domain differently, and a legal flood of another
+       domain was then dropped at the hub
+     - High
+     - Both ends count instead of marking. A domain holds its reserved entry
+       or tag while it has a request outstanding, and the shared use is the
+       requests less the domains with one. The hub derives the counts from
+       the 16 pool entries
+     - ``reserve_drift`` (not yet run)
+   * - SC-2
+     - A victim reply that found its domain's list empty started with a
+       deficit of 0 and waited about 12 flood replies at weights 15 to 1
+     - High
+     - A list or admission FIFO that goes from empty to non-empty starts
+       with a deficit of 16
+     - ``flood_weighted`` at 15 to 1 and at equal weights (not yet run)
+   * - SC-3
+     - After a credit reset from the parent, orphans sent downstream still
+       held every pool entry when the hub acknowledged, so the parent's next
+       request was dropped
+     - Medium
+     - CREDIT_ACK is sent only once no orphan holds a pool entry, within
+       ``glb.sc_timeout`` + 40 cycles
+     - ``parent_orphans`` with 16 orphans and a new request (not yet run)
+   * - SC-4
+     - The time message period was given as count bits [10:0] in one place
+       and [12:0] in another
+     - Medium
+     - Every 8,192 frames, in frames whose bits [12:0] are zero, carrying
+       bits [47:13]
+     - Time lock and endpoint time tests on the new format (not yet
+       written)
+   * - SC-5
+     - When a flood starts on nine ports, the staging fills faster than the
+       select stage drains it, and a victim reply waited for the round robin
+       over up to 8 other groups, about 11 frames
+     - Low
+     - The select stage prefers a group whose reply belongs to a domain with
+       an empty list
+     - ``flood_start`` and ``top_sc_flood`` with the flood starting inside
+       the window (not yet run)
+   * - SC-6
+     - The shared-tag fairness test used a quota of 16, so no head ever
+       waited for a shared tag
+     - Low
+     - The test uses a quota of the domains in the mask plus 2, with all 16
+       pool requests to that port
+     - ``reserve_weights`` (not yet run)
+   * - SC-7
+     - The former sequence modulus and window were stated differently in
+       two sections
+     - Low
+     - One history line, a window of 8 with a sequence modulo 8
+     - none

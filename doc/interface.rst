@@ -723,10 +723,10 @@ no command. So every port of a domain carries that domain's command in the
 same frame. A port whose positions 1 and 2 are empty after masking uses its
 shared slot for, in this order of priority, the time message, an echo
 request, then slow control (requests and ``CREDIT_RESET``). The time message
-is sent only in frames whose count bits [10:0] are zero and is skipped, not
-delayed, when the slot is taken by commands. All decisions above slow control
-are made for the whole hub, so a port's slow-control load never changes the
-frame in which a command leaves.
+is sent every 8,192 frames, only in frames whose count bits [12:0] are zero,
+and is skipped, not delayed, when the slot is taken by commands. All
+decisions above slow control are made for the whole hub, so a port's
+slow-control load never changes the frame in which a command leaves.
 
 7 Time
 ======
@@ -937,10 +937,10 @@ that concern every port are summarised here.
 
 - A request takes three downstream frames and a reply two upstream frames.
 - The credit count in downstream frames is a grant count, the running count
-  modulo 64 of replies the receiver allows, which is its freed entries plus
-  its window. The reply sender may start a reply only while the latest grant
-  count minus its own count of replies sent, modulo 64, lies between 1 and
-  32.
+  modulo 64 of replies the receiver allows, which is the replies it has
+  received or counted lost plus its free staging entries. The reply sender
+  may start a reply only while the latest grant count minus its own count of
+  replies sent, modulo 64, lies between 1 and 32.
 - Every port stages 32 replies, and a hub needs a grant of 32 from its
   parent. Replies carry a sequence number modulo 32.
 - ``CREDIT_RESET`` and ``CREDIT_ACK`` resynchronise the counts after a relock
@@ -950,8 +950,12 @@ that concern every port are summarised here.
 - Upstream replies are not paced. The former ``REPLY_PACE`` register is
   removed.
 - Each domain has one reserved pool entry of the hub and one reserved link
-  tag on each port whose domain mask names it. The parent of a hub must
-  grant its tags toward the hub by the same rule.
+  tag on each port whose domain mask names it. A domain holds its reserved
+  share exactly while it has a request outstanding, and every further request
+  takes a shared entry or tag. The parent of a hub must count its tags toward
+  the hub by the same rule.
+- A hub acknowledges a ``CREDIT_RESET`` from its parent only once every
+  request it held at the reset has left its pool.
 
 11 Order of Events that Meet
 ============================

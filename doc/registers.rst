@@ -635,7 +635,8 @@ are not repeated here.
      - ``CYCLES``
      - 8000
      - Core cycles before an outstanding request completes with a timeout
-       (100 us)
+       (100 us), and the repeat interval of ``CREDIT_RESET``. 0 stops the
+       timeouts, and ``CREDIT_RESET`` then repeats every 4,096 cycles
    * - ``SC_STATUS``
      - [11:0]
      - ``POOL_FREE``

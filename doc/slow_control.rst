@@ -154,13 +154,22 @@ CREDIT_ACK    Upstream    3      [20:0]   Zero
 
 A complete request takes a free entry of the 16-entry pool and its index is
 placed in the FIFO of its domain. Each domain has one reserved pool entry,
-and the other 16 - NUM_DOMAINS entries are shared. A request takes the
-reserved entry of its domain when that entry is free and a shared entry
-otherwise. A request that finds neither, or names a domain at or above
-NUM_DOMAINS, is dropped and counted (``sc_reject``). A parent that follows
-Section 10 never causes a drop, because it grants its own link tags toward
-the hub by the same rule, so the shared pool entries are handed out by the
-parent and the hub only checks them.
+and the other 16 - NUM_DOMAINS entries are shared. The hub does not mark an
+entry as reserved or shared. It counts instead. A domain holds its reserved
+entry exactly while it has at least one request in the pool, so the shared
+entries in use are the entries in use less the number of domains with an
+entry. A request is taken when its domain has no entry yet, or when the
+shared entries in use are fewer than 16 - NUM_DOMAINS. A request that is not
+taken, or that names a domain at or above NUM_DOMAINS, is dropped and
+counted (``sc_reject``). A free entry always exists for a request that
+passes this check.
+
+The parent counts its link tags toward the hub by the same rule (Section
+3.6), and it frees a tag only when the final reply reaches it, after the hub
+has freed the entry. The requests in the hub's pool are therefore a subset of
+those the parent holds toward the hub whenever a request arrives, so a parent
+that follows Section 10 never causes a drop. Section 8.4 keeps this true
+across a credit reset from the parent.
 
 Admission takes at most one request per cycle, from the heads of the domain
 FIFOs in round robin order. A head is admitted when all of the following
@@ -238,12 +247,17 @@ reply per word. An access error ends the request with ST_ADDR_ERROR.
 ------------------------
 
 A port has ``port.quota`` link tags (1 to 16). Every domain named in the
-port's ``port.dmask`` has one reserved tag of the port. The number of shared
-tags is the quota less the number of those domains, or zero when the quota
-is smaller. A domain outside the mask has no reserved tag and draws only on
-the shared tags. A request takes the reserved tag of its domain when that
-tag is free and a shared tag otherwise. The port never has more than its
-quota of requests outstanding.
+port's ``port.dmask`` has one reserved tag of the port, and the shared tags
+are the quota less the number of those domains, or zero when the quota is
+smaller. As for the pool, nothing is marked per request. A domain of the mask
+holds its reserved tag exactly while it has at least one request outstanding
+on the port. The shared tags in use are the sum over the domains of the mask
+of their outstanding requests less one (none when a domain has none), plus
+every outstanding request of a domain outside the mask. A head of a domain
+in the mask with nothing outstanding on the port takes the reserved share.
+Every other head needs a shared tag, which is free when the shared tags in
+use are below the limit. The port never has more than its quota of requests
+outstanding.
 
 The shared tags are granted by deficit round robin over the domains, with the
 rules of Section 8.1 applied to admission. A request that takes a shared tag
@@ -252,33 +266,47 @@ meets every other condition of admission is eligible. It is admitted on its
 round robin turn when its domain's admission deficit is at least 16. When
 eligible heads exist and none of them has enough deficit, every domain with
 an eligible head gains four times its weight (``dom.weight``, 0 counts as 1)
-in one cycle. A domain keeps its deficit while its head waits for a shared
-tag, and the deficit is cleared when its FIFO is empty. A head that takes
-the reserved tag is admitted on its turn and leaves the deficit alone. The
-deficit therefore stays below 76 and fits in 7 bits. Over a busy period the
-shared tags of a port are granted in proportion to the weights of the
-domains that contend for them.
+in one cycle. A domain FIFO that goes from empty to non-empty starts with a
+deficit of 16, so an isolated request needs no gain round. A domain keeps its
+deficit while its head waits for a shared tag. A head that takes the reserved
+share is admitted on its turn and leaves the deficit alone. The deficit
+therefore stays below 76 and fits in 7 bits. Over a busy period the shared
+tags of a port are granted in proportion to the weights of the domains that
+contend for them.
 
-Note that the deficit must not be cleared while the head waits for a tag of
-a full port. Every contender would then meet the next free tag with a
-deficit of 0, and the heaviest domain would take every shared tag.
+Note that the deficit must not be reset while the head waits for a tag of a
+full port. Every contender would then meet the next free tag with the same
+deficit, and the heaviest domain would take every shared tag.
 
-The state below is kept for this, all in flip-flops:
+The counts are derived from the 16 pool entries, which record the port, the
+domain and whether the request is outstanding downstream, so no count per
+port and domain is kept. For the port of each domain head, the admission
+stage forms two values over the entries:
 
-* per port and domain, one bit that marks the reserved tag in use;
-* per port, the count of shared tags in use, and its limit, the quota less
-  the number of domains in the mask, which is registered when
-  ``PORT_CTRL`` is written;
-* per domain, the admission deficit and one bit that marks the reserved pool
-  entry in use, and one count of shared pool entries in use;
-* per pool entry, one bit that records whether the request holds a reserved
-  or a shared tag, and one bit that records the same for the entry itself.
+* the domains outstanding on the port, an 8-bit OR over the 16 entries of
+  the one-hot domain of every entry outstanding on that port;
+* the requests outstanding on the port, a count of those entries.
 
-A final reply, a completion by the hub or a discarded request gives back the
-tag and the pool entry of the kinds recorded in its entry. A release is seen
-by admission in the next cycle. A write of ``port.quota`` or ``port.dmask``
+The shared tags in use are the requests outstanding less the number of
+domains of the mask in the first value. The pool count of the previous
+section is formed in the same way over all valid entries. The values may be
+registered, so that admission sees a change one or two cycles late, and a
+new head is then eligible only once the values for its own port are formed.
+The lag is safe, because a port's serializer stays busy for at least six cycles (three
+frames) after an admission to it, requests arrive from the parent at most one
+per three frames, and a release only lowers a count.
+
+The state kept for this in flip-flops is the admission deficit per domain and
+the shared-tag limit per port, which is registered when ``PORT_CTRL`` is
+written. A final reply, a completion by the hub or a discarded request frees
+the pool entry, and with it the tag. A release is seen by admission in the
+next cycle at the earliest. A write of ``port.quota`` or ``port.dmask``
 applies to later admissions only. When the shared tags in use exceed a new
 limit, no shared tag of the port is granted until enough are released.
+
+The hub counts its link tags toward a child hub by this rule, and the child
+counts its pool by the rule of Section 3.1. The child frees an entry before
+the hub frees the tag, so the child never drops a request of the hub.
 
 4 Reply Buffer
 ==============
@@ -436,9 +464,9 @@ shows. A burst of a whole window leaves the far end without credit, so no
 reply follows it and the port timer completes every outstanding request with
 ST_TIMEOUT (Section 7). A longer burst cannot occur without a credit reset,
 which restarts the numbering. The window of a link must never exceed the
-modulus of 32. An earlier layout numbered replies modulo 4 with a window of 8,
-and four replies lost in a row then put the following words of a block read
-in the wrong places (Section 11).
+modulus of 32. The former format used a window of 8 with a sequence modulo 8,
+chosen after a modulus of 4 had let four lost replies put the following words
+of a block read in the wrong places (Section 11).
 
 5.3 Staging memory
 ------------------
@@ -524,7 +552,8 @@ admitted for the port.
 
 The hub freezes the grant count it sends at its value at the start (the
 base), toggles the reset identifier and sends CREDIT_RESET. It repeats the
-message every sc_timeout cycles until the matching CREDIT_ACK arrives. A new
+message on the reset timer of Section 7.1 until the matching CREDIT_ACK
+arrives. A new
 cause during a reset joins the reset in progress and keeps its identifier.
 
 The far end, on a CREDIT_RESET with a new identifier, discards every request
@@ -573,6 +602,8 @@ value is 0, so a request older than a new nonzero value expires at once.
 
 During a credit reset the port runs a separate timer of ``glb.sc_timeout``
 cycles, started with the reset, and sends CREDIT_RESET again on each expiry.
+While the value is 0 the timer runs for 4,096 cycles instead, so a lost ack
+never leaves the port in its credit reset.
 
 7.2 Link loss
 -------------
@@ -614,9 +645,17 @@ The reader picks the next domain by deficit round robin. A reply costs 16. A
 domain with replies in its list may send one reply per visit when its deficit
 is at least 16. When no domain with replies has enough deficit, every domain
 with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
-one cycle. A domain without replies has its deficit cleared. Over a long busy
-period every domain gets a share of replies in proportion to its weight, and
-one domain can delay another by at most one reply per round.
+one cycle. A domain whose list goes from empty to non-empty starts with a
+deficit of 16, so its first reply goes on its next visit without a gain
+round. A backlogged list never empties, so the shares are not changed by
+this, and the deficit stays below 76. Over a long busy period every domain
+gets a share of replies in proportion to its weight, and one domain can delay
+another by at most one reply per round.
+
+The start value matters when the weights differ. A victim of weight 1
+starting from 0 would need four gain rounds, while a flooder of weight 15
+sends about four replies per round, and the victim's reply would wait behind
+about 12 of them at the 99th percentile.
 
 8.2 Upstream credits
 --------------------
@@ -667,12 +706,35 @@ With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
 register and at most one more that the round robin takes before it. This
 adds at most 3 replies (6 frames), and one more frame when the head is held
-for an echo reply, to its latency. The expected rise of the 99th-percentile
-latency is therefore at most 7 frames at every length, within the limit of
-8 frames. The bound is not yet measured (Section 12).
+for an echo reply, to its latency.
 
-With a window of 8 the uplink was credit-bound beyond about 17 m, and pacing
-with late binding still left a rise of 11 frames at 100 m.
+When a flood starts, its ports deliver replies faster than the staging drain
+takes them. Nine ports at line rate deliver 2.25 replies per cycle, and the
+select stage takes at least 0.75 per cycle. For 50 to 100 frames, until the
+flooder's reply cells limit its requests, the output registers of up to 8
+other groups can hold flood replies. A victim reply in its group's output
+register would then wait for the round robin over those groups, about 22
+cycles (11 frames). To avoid this, the select stage prefers a group whose
+output register holds a reply of a domain whose reply list is empty. When
+the output register is loaded, it also takes the domain of the pool entry
+named by the link tag. In the select cycle each group raises a priority bit
+when its register is full and the count of that domain's list is zero. The
+round robin over the groups takes the next group with the bit set, or the
+next full group when no bit is set. The domain of a stale reply can be
+wrong, which affects only its priority. A victim reply at its group's output
+register is then taken ahead of every flood reply. A victim reply behind flood
+replies of other ports of its own group still waits for one turn of the
+group per such reply, which is at most one reply in shape A and five in
+shape B (Section 5.3).
+
+The expected rise of the 99th-percentile latency is therefore at most 7
+frames at every length, within the limit of 8 frames. The bound assumes that
+the victim's domain shares no downstream port, and no trunk to a child hub,
+with the flooding domain, because a far end answers its requests in order.
+It also assumes that the victim's port shares no staging group with a
+flooding port. The bound is not yet measured (Section 12). With the former
+window of 8 the uplink was credit-bound beyond about 17 m, and pacing with
+late binding still left a rise of 11 frames at 100 m.
 
 8.4 Credit reset from the parent
 --------------------------------
@@ -685,19 +747,34 @@ buffer are skipped by the reader without being sent. A reply in the reply
 register or the send register whose head has not left is discarded in the
 same way. Its cell and reservation need no release, because both were
 released when the reply was loaded (Section 4.4). A reply whose head has left
-is completed with its body, and then CREDIT_ACK is sent. The reset sets the
-sent count to the base and clears the sequence number, so that no credit is
-free until the parent has seen the ack and the first reply after it carries
-sequence number 0.
+is completed with its body. The reset sets the sent count to the base and
+clears the sequence number, so that no credit is free until the parent has
+seen the ack and the first reply after it carries sequence number 0.
+
+CREDIT_ACK is sent only once no orphan holds a pool entry. An orphan already
+sent downstream keeps its entry until its final reply arrives and is
+discarded, or its port completes it, which Section 7.3 bounds by ``glb.sc_timeout`` + 40 cycles
+after its admission. A repeated CREDIT_RESET that arrives earlier is not
+answered on its own. The hub sends one ack, with the identifier of the last
+CREDIT_RESET taken, as soon as the last orphan leaves, and a repeat after
+that is answered at once. The parent therefore sees its repeats go
+unanswered until the orphans are gone, and it admits nothing toward the hub
+in that time. The pool is empty at the ack, because every request the parent
+sent before its CREDIT_RESET is then an orphan that has left. Without this
+rule the parent's first new request could find its reserved entry and every
+shared entry still held by orphans and be dropped.
+
+While ``glb.sc_timeout`` is 0 an orphan whose far end never answers keeps its
+entry, and the ack never comes (Section 10).
 
 8.5 Reset
 ---------
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
 domain FIFOs, the staging and the lists, and clears every count, timer,
-deficit, reservation bit and generation. The reset identifier of every port
-is set to 1, so that its next reset uses 0 (Section 6). Requests in flight
-are lost and are completed by the parent's own timer. While the reset is
+deficit and generation. The reset identifier of every port is set to 1, so
+that its next reset uses 0 (Section 6). Requests in flight are lost and are
+completed by the parent's own timer. While the reset is
 asserted no frame is offered downstream or upstream and no in-band access is
 made. The lanes relock after the reset, and each relock starts a credit
 reset, so both ends of every link agree again.
@@ -720,7 +797,7 @@ credit count is given below.
    * - Case
      - Outcome
    * - Reply and expiry for one request in one cycle
-     - The reply is accepted and the port still fails. The expiry completes only the requests still outstanding after it.
+     - The lookup cycle decides. A reply looked up in or before the cycle of the expiry is accepted, and the port still fails. A reply staged before the expiry but looked up after it is stale. The expiry completes only the requests still outstanding after the lookup.
    * - Far end drops one request and answers later ones
      - The dropped request expires by its own age, and every request still outstanding on the port ends with ST_TIMEOUT.
    * - Expiry on two ports in one cycle
@@ -749,13 +826,21 @@ credit count is given below.
      - The body follows, then CREDIT_ACK.
    * - CREDIT_RESET from the parent with a reply loaded but its head not sent
      - The reply is discarded as an orphan's. Its cell was released at the load.
+   * - CREDIT_RESET from the parent with orphans sent downstream
+     - CREDIT_ACK waits until the last orphan leaves the pool, at most ``glb.sc_timeout`` + 40 cycles after its admission. Repeats before that are not answered. The pool is empty at the ack, so the parent's next request finds its reserved entry free.
    * - Reply on a port whose staging is full
      - Discarded and handled as a lost reply, so the port fails and a credit reset starts.
 
    * - Head that needs a shared link tag while every shared tag of its port is in use
-     - The head waits and blocks only its own domain. Every other domain of the port is still admitted on its reserved tag, and no deficit is spent.
-   * - Request from the parent beyond its domain's reserved pool entry while every shared entry is in use
+     - The head waits and blocks only its own domain. Every other domain of the mask with nothing outstanding on the port is still admitted on its reserved share, and no deficit is spent.
+   * - Head that waits for a shared tag when the last request of its domain on the port ends
+     - The head takes the reserved share once admission sees the release, without spending deficit.
+   * - Final reply written at the hub while the parent still holds the request, then a new request of the same domain
+     - Both ends count requests, and the hub holds a subset of the parent's. The new request fits the hub's pool whenever it fits the parent's tags, so reserved and shared use cannot drift apart.
+   * - Request from the parent beyond its domain's first request while every shared entry is in use
      - Dropped and counted in ``sc_reject``. The parent broke the rule of Section 10, and its own timer completes the request.
+   * - Flood replies in the output registers of several staging groups and a victim reply in another
+     - The select stage takes the group whose reply belongs to a domain with an empty list first (Section 8.3).
    * - Release of a tag or pool entry and admission of the same domain in one cycle
      - The admission sees the release in the next cycle.
    * - Replies of several ports of one staging group in one cycle
@@ -789,9 +874,13 @@ The settings below must hold for the guarantees of this chapter.
   so that every domain of the port keeps its reserved link tag.
 * The parent of a hub must never hold more than 16 requests toward the hub,
   and no more than 16 - NUM_DOMAINS of them beyond the first request of each
-  domain. A parent hub built to this chapter meets this with a quota of 16
-  and a domain mask that names every domain of the child, on the port that
-  faces it.
+  domain, counted as in Section 3.1. A request is held from its sending until
+  its final reply reaches the parent. A parent hub built to this chapter meets
+  this with a quota of 16 and a domain mask that names every domain of the
+  child, on the port that faces it.
+* ``glb.sc_timeout`` must not be 0 on a hub below a parent hub, because the
+  hub acknowledges a credit reset from its parent only after every orphan has
+  left the pool (Section 8.4).
 * The parent of a hub must grant a window of 32 on the port that faces the
   hub, which a hub built to this chapter does on every port.
 * A far end must follow the grant count of Section 5.2 and number its
@@ -924,6 +1013,7 @@ Flood rise of domain 1 p99, 1 m          not yet measured        not yet measure
 Flood rise of domain 1 p99, 100 m        not yet measured        not yet measured
 Upstream replies per frame, 100 m        not yet measured        not yet measured
 Shared-tag share error, reserve_weights  not yet measured        not yet measured
+Flood rise of domain 1 p99, 15 to 1      not yet measured        not yet measured
 =======================================  ======================  ======================
 
 The fairness and flood tests use a parent that returns credits at once, so the
@@ -932,19 +1022,48 @@ lengths below covers it.
 
 The tests below are new with this revision and are not yet written. The
 endpoint and parent models follow the grant count of Section 5.2, and the
-parent model grants its link tags toward the hub by the rule of Section 3.6.
+parent model counts its link tags toward the hub by the rule of Section 3.6.
 
 =================  ===========================================================
 Test               Checks
 =================  ===========================================================
 reserve            One domain floods block reads on every port with no cap on
                    its outstanding requests. Every other domain of each port
-                   keeps one request admitted on its reserved tag, no request
-                   is dropped from the pool, and the shared tags in use never
-                   exceed quota less the domains of the mask.
-reserve_weights    Weights 1, 3, 5 and 7, every domain backlogged on one port
-                   with a quota of 16. Shared tags granted in proportion to
-                   the weights within 3 % over 20,000 frames.
+                   keeps one request admitted on its reserved share, no
+                   request is dropped from the pool, and the shared tags in
+                   use never exceed quota less the domains of the mask.
+reserve_drift      Large build, quota 16 and every domain in the mask at the
+                   parent model. Domain 1 sends V, then W once V's final
+                   reply is written at the hub but before the parent has it,
+                   then Z after V reaches the parent. After W completes,
+                   domain 2 sends one request and then eight more, filling
+                   the parent's shared tags. No request is dropped
+                   (``sc_reject`` stays 0). A random phase then varies the
+                   delay between the hub's write and the parent's receipt of
+                   every final reply, with the same check.
+reserve_weights    Four domains in the mask of one port with weights 1, 3, 5
+                   and 7 and a quota of 6, so 2 tags are shared. The parent
+                   model keeps all 16 pool entries filled with requests to
+                   that port. Shared tags granted in proportion to the
+                   weights within 3 % over 20,000 frames.
+flood_weighted     The flood test with the flooder at weight 15 and the
+                   victim at weight 1, and again at equal weights. The
+                   victim's p99 rises by at most 8 frames.
+flood_start        The flood starts on nine ports at once inside the
+                   measurement window, with the victim on a port of another
+                   staging group. The victim's p99 rises by at most 8 frames.
+parent_orphans     The parent model sends 16 requests to slow endpoints, then
+                   relocks, completes them with ST_LINK_DOWN and sends
+                   CREDIT_RESET with repeats. No CREDIT_ACK comes before the
+                   last orphan leaves the pool, one comes within
+                   ``glb.sc_timeout`` + 40 cycles plus the round trip, and a
+                   new request of domain 0 after it is admitted.
+reset_no_timeout   Credit reset with ``glb.sc_timeout`` at 0 and the first
+                   CREDIT_ACK lost. CREDIT_RESET repeats after 4,096 cycles
+                   and the port comes up.
+expiry_lookup      A reply staged in the cycle before its request expires
+                   and looked up after the expiry. The reply is stale and
+                   counted in ``sc_stale_reply``.
 staging_group      Every port of one staging group replies at line rate with
                    all 32 credits. No write waits beyond its slot, no reply
                    finds the staging full and the group drains to the uplink.
@@ -973,7 +1092,8 @@ The flood figure is measured by the top-level flood test at uplinks of 1, 20,
 50, 73.5 and 100 m (``top_sc_flood`` with ``+uplink_m``). Its latency counts
 from the request head at the hub's upstream pins to the reply body at the
 same pins, so the parent's request queue and the uplink fiber are outside
-it. The test sets no pace.
+it. The test sets no pace. The flood starts inside the measurement window, so
+the filling of the staging at its start is measured (Section 8.3).
 
 The top-level runs below were made on the former format, on the small build
 with seed 1. The flood rise measured on it was 2 frames at 1 m, 8 frames at
@@ -1049,6 +1169,10 @@ not in the formal harness. The properties are listed below.
   32.
 * No reply head is offered in the cycle of a reset from the parent, and the
   reply register is empty in the cycle after it.
-* No port has more requests outstanding than its quota, no domain holds more
-  than one reserved tag per port or one reserved pool entry, and the shared
-  tags and entries in use never exceed their limits.
+* No port has more requests outstanding than its quota. On every port, the
+  requests outstanding less the domains of the mask with a request
+  outstanding never exceed the shared-tag limit. In the pool, the entries in
+  use less the domains with an entry never exceed 16 - NUM_DOMAINS.
+* CREDIT_ACK is sent upstream only while no orphan holds a pool entry.
+* When the select stage takes a group while a full group has its priority
+  bit set, the group taken has its bit set.
