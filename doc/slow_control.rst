@@ -201,8 +201,9 @@ state of each port are held in three copies with a majority vote
 (``nsk_tmr_reg``). A disagreement between the copies is repaired at the next
 edge and reported on ``sc_fwd_upset`` of that port.
 
-A reply is accepted only when its tag names an entry that is outstanding on
-the port it arrived on, and its generation equals the port's generation. Any
+A reply is accepted only when, in its lookup cycle (Section 4.4), its tag
+names an entry that is outstanding on the port it arrived on and its
+generation equals the port's generation. Any
 other reply is stale. It is discarded and counted (``sc_stale_reply``), and
 its staging entry is freed.
 
@@ -289,18 +290,20 @@ stage forms two values over the entries:
 
 The shared tags in use are the requests outstanding less the number of
 domains of the mask in the first value. The pool count of the previous
-section is formed in the same way over all valid entries. The values may be
-registered, so that admission sees a change one or two cycles late, and a
-new head is then eligible only once the values for its own port are formed.
-The lag is safe, because a port's serializer stays busy for at least six cycles (three
+section is formed in the same way over all valid entries. The values are
+formed in one pipeline stage from the registered entries, so admission and
+the pool check see an admission or a release two cycles after it, and a new
+head is eligible from the second cycle after it reaches the head of its
+FIFO. The lag is safe, because a port's serializer stays busy for at least six cycles (three
 frames) after an admission to it, requests arrive from the parent at most one
-per three frames, and a release only lowers a count.
+per three frames, and a release only lowers a count. The parent learns of a
+release only after the final reply has crossed the uplink, so the hub always
+sees it first.
 
 The state kept for this in flip-flops is the admission deficit per domain and
 the shared-tag limit per port, which is registered when ``PORT_CTRL`` is
 written. A final reply, a completion by the hub or a discarded request frees
-the pool entry, and with it the tag. A release is seen by admission in the
-next cycle at the earliest. A write of ``port.quota`` or ``port.dmask``
+the pool entry, and with it the tag. A write of ``port.quota`` or ``port.dmask``
 applies to later admissions only. When the shared tags in use exceed a new
 limit, no shared tag of the port is granted until enough are released.
 
@@ -823,14 +826,13 @@ credit count is given below.
    * - Request and credit reset for one port
      - The reset is sent first. No request is admitted until the ack.
    * - CREDIT_RESET from the parent during a reply
-     - The body follows, then CREDIT_ACK.
+     - The body follows. CREDIT_ACK is sent once no orphan holds a pool entry.
    * - CREDIT_RESET from the parent with a reply loaded but its head not sent
      - The reply is discarded as an orphan's. Its cell was released at the load.
    * - CREDIT_RESET from the parent with orphans sent downstream
      - CREDIT_ACK waits until the last orphan leaves the pool, at most ``glb.sc_timeout`` + 40 cycles after its admission. Repeats before that are not answered. The pool is empty at the ack, so the parent's next request finds its reserved entry free.
    * - Reply on a port whose staging is full
      - Discarded and handled as a lost reply, so the port fails and a credit reset starts.
-
    * - Head that needs a shared link tag while every shared tag of its port is in use
      - The head waits and blocks only its own domain. Every other domain of the mask with nothing outstanding on the port is still admitted on its reserved share, and no deficit is spent.
    * - Head that waits for a shared tag when the last request of its domain on the port ends
@@ -842,7 +844,7 @@ credit count is given below.
    * - Flood replies in the output registers of several staging groups and a victim reply in another
      - The select stage takes the group whose reply belongs to a domain with an empty list first (Section 8.3).
    * - Release of a tag or pool entry and admission of the same domain in one cycle
-     - The admission sees the release in the next cycle.
+     - The admission uses the counts before the release, which it sees two cycles later (Section 3.6).
    * - Replies of several ports of one staging group in one cycle
      - Each is written in its own port's write slot. None waits longer than its slot.
    * - Read slot and write of the same port in one cycle
@@ -997,7 +999,7 @@ flood           One domain flooding block reads, 99th-percentile latency of
 
 On the former format (window 8, sequence modulo 8, upstream pace) every
 test passed in both builds on its seed. The figures are given below (seed 1,
-20,000 frames for fairness, 6,000 frames per flood run). The last four rows
+20,000 frames for fairness, 6,000 frames per flood run). The last five rows
 belong to this revision and are not yet measured. The flood rise is expected
 to be at most 7 frames at every length (Section 8.3), and a backlogged uplink
 is expected to carry 0.5 replies per frame.
