@@ -47,6 +47,7 @@ rtl/units/nsk_sc_fwd_pool.sv
 rtl/units/nsk_sc_fwd_port.sv
 rtl/units/nsk_sc_fwd.sv
 rtl/units/nsk_sc_merge_rx.sv
+rtl/units/nsk_sc_merge_stage.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
 rtl/units/nsk_sc_merge_free.sv

@@ -378,8 +378,8 @@ module nsk_top
     .cfg       (cfg),
     .up_rx     (up_rx),
     .dn_rx     (dn_rx),
-    .ftime     (ftime),
     .alloc     (alloc),
+    .scdn      (scdn),
     .upreply   (upreply),
     .credit    (credit),
     .stat      (stat)

@@ -40,7 +40,9 @@ export ABC_AREA                = 1
 
 NSK_MACROS                     = RM_IHPSG13_1P_64x64_c2_bm_bist \
                                  RM_IHPSG13_1P_1024x32_c2_bm_bist \
-                                 RM_IHPSG13_2P_512x32_c2_bm_bist
+                                 RM_IHPSG13_2P_512x32_c2_bm_bist \
+                                 RM_IHPSG13_2P_256x32_c2_bm_bist \
+                                 RM_IHPSG13_2P_256x16_c2_bm_bist
 
 export ADDITIONAL_LEFS         = $(foreach m,$(NSK_MACROS),$(NSK_SRAM)/lef/$(m).lef)
 export ADDITIONAL_GDS          = $(foreach m,$(NSK_MACROS),$(NSK_SRAM)/gds/$(m).gds)

@@ -41,7 +41,7 @@ module nsk_cov_sc_merge
   sc_status_e status;
   logic       reply_head;
 
-  assign status     = sc_status_e'(up_frame.payload[13:10]);
+  assign status     = sc_status_e'(up_frame.payload[10:8]);
   assign reply_head = up_valid && up_taken && up_frame.kind == UP_KIND_REPLY_HEAD;
 
   covergroup cg_sc_merge_status @(posedge clk_core iff (rst_core_n && reply_head));

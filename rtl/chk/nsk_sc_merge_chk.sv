@@ -14,42 +14,59 @@ module nsk_sc_merge_chk
     parameter int QUEUE_DEPTH  = 4,
     parameter int COUNT_W      = $clog2(QUEUE_DEPTH + 1),
     parameter int GROUP_W      = (CELL_W + 1) / 2,
-    parameter int INDEX_W      = CELL_W - GROUP_W
+    parameter int INDEX_W      = CELL_W - GROUP_W,
+    parameter int NUM_GROUPS   = 8
 ) (
-    input logic                       clk_core,
-    input logic                       rst_core_n,
-    input logic       [NUM_PORTS-1:0] stage_overflow,
-    input logic       [    OCC_W-1:0] stage_occ     [  NUM_PORTS],
-    input logic       [NUM_PORTS-1:0] resetting,
-    input logic       [NUM_PORTS-1:0] reply_lost,
-    input logic       [NUM_PORTS-1:0] dn_eof,
-    input logic       [NUM_PORTS-1:0] dn_crc_ok,
-    input up_frame_t                  dn_frame      [  NUM_PORTS],
-    input logic                       write_now,
-    input logic                       rd_issue,
-    input logic                       rd_pend,
-    input logic       [   CELL_W-1:0] rd_cell,
-    input logic       [NUM_CELLS-1:0] free_map,
-    input logic       [   CELL_W-1:0] free_cell,
-    input logic       [   CELL_W-1:0] free_queue    [QUEUE_DEPTH],
-    input logic       [  COUNT_W-1:0] queue_count,
-    input logic                       search_valid,
-    input logic       [  INDEX_W-1:0] search_group,
-    input logic       [         11:0] list_count    [NUM_DOMAINS],
-    input logic       [         11:0] min_used      [NUM_DOMAINS],
-    input logic       [         11:0] pool_used     [NUM_DOMAINS],
-    input logic       [         11:0] pool_total,
-    input dom_cfg_t                   dom_cfg       [NUM_DOMAINS],
-    input logic       [         11:0] pool_cells,
-    input logic       [          3:0] up_sent,
-    input logic       [          3:0] up_seen,
-    input logic                       head_taken,
-    input logic                       body_offer,
-    input logic                       up_valid,
-    input up_shared_t                 up_frame,
-    input logic                       up_taken,
-    input logic                       parent_reset,
-    input logic                       nxt_valid
+    input logic                        clk_core,
+    input logic                        rst_core_n,
+    input logic       [ NUM_PORTS-1:0] stage_overflow,
+    input logic       [     OCC_W-1:0] stage_occ     [  NUM_PORTS],
+    input logic       [ NUM_PORTS-1:0] stage_pop,
+    input logic       [ NUM_PORTS-1:0] push,
+    input logic       [  CREDIT_W-1:0] lost_count    [  NUM_PORTS],
+    input logic       [  CREDIT_W-1:0] credit_count  [  NUM_PORTS],
+    input logic       [ NUM_PORTS-1:0] hold_valid,
+    input logic       [ NUM_PORTS-1:0] hold_write,
+    input logic       [NUM_GROUPS-1:0] read_issue,
+    input logic       [           7:0] read_row      [ NUM_GROUPS],
+    input logic       [           7:0] write_row_a   [ NUM_GROUPS],
+    input logic       [NUM_GROUPS-1:0] write_a,
+    input logic       [NUM_GROUPS-1:0] write_b,
+    input logic       [NUM_GROUPS-1:0] group_valid,
+    input logic       [NUM_GROUPS-1:0] group_first,
+    input logic       [NUM_GROUPS-1:0] group_take,
+    input logic       [ NUM_PORTS-1:0] resetting,
+    input logic       [ NUM_PORTS-1:0] reply_lost,
+    input logic       [ NUM_PORTS-1:0] dn_eof,
+    input logic       [ NUM_PORTS-1:0] dn_crc_ok,
+    input up_frame_t                   dn_frame      [  NUM_PORTS],
+    input logic                        write_now,
+    input logic                        rd_issue,
+    input logic                        rd_pend,
+    input logic       [    CELL_W-1:0] rd_cell,
+    input logic       [ NUM_CELLS-1:0] free_map,
+    input logic       [    CELL_W-1:0] free_cell,
+    input logic       [    CELL_W-1:0] free_queue    [QUEUE_DEPTH],
+    input logic       [   COUNT_W-1:0] queue_count,
+    input logic                        search_valid,
+    input logic       [   INDEX_W-1:0] search_group,
+    input logic       [          11:0] list_count    [NUM_DOMAINS],
+    input logic       [          11:0] min_used      [NUM_DOMAINS],
+    input logic       [          11:0] pool_used     [NUM_DOMAINS],
+    input logic       [          11:0] pool_total,
+    input dom_cfg_t                    dom_cfg       [NUM_DOMAINS],
+    input logic       [          11:0] pool_cells,
+    input logic       [  CREDIT_W-1:0] up_sent,
+    input logic       [  CREDIT_W-1:0] up_seen,
+    input logic                        head_taken,
+    input logic                        body_offer,
+    input logic                        ack_offer,
+    input logic                        orphans_held,
+    input logic                        up_valid,
+    input up_shared_t                  up_frame,
+    input logic                        up_taken,
+    input logic                        parent_reset,
+    input logic                        nxt_valid
 );
 
   default clocking cb @(posedge clk_core);
@@ -67,7 +84,7 @@ module nsk_sc_merge_chk
     logic [SEQ_W-1:0] head_seq;
 
     assign is_head  = dn_eof[p] && dn_crc_ok[p] && dn_frame[p].kind == UP_KIND_REPLY_HEAD;
-    assign head_seq = dn_frame[p].payload[15:13];
+    assign head_seq = dn_frame[p].payload[15:11];
 
     // Own count of the sequence, cleared while the port is in a credit reset
     always_ff @(posedge clk_core) begin
@@ -88,10 +105,63 @@ module nsk_sc_merge_chk
     // The far ends of the testbenches keep to the window
     a_no_overflow :
     assert property (!stage_overflow[p]);
+
+    // A holding register is written out before the port's next reply
+    a_hold_empty :
+    assert property (push[p] |-> !hold_valid[p] || hold_write[p]);
+    a_pop_taken :
+    assert property (stage_pop[p] |-> stage_occ[p] != '0);
+
+    // Replies the far end has sent since the ack, started from the base
+    logic [CREDIT_W-1:0] far_sent;
+    logic                synced;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        far_sent <= '0;
+        synced   <= 1'b0;
+      end else if (resetting[p]) begin
+        far_sent <= credit_count[p];
+      end else begin
+        far_sent <= far_sent + CREDIT_W'(push[p]) + lost_count[p];
+        synced   <= synced || $past(resetting[p]);
+      end
+    end
+
+    a_credits_free :
+    assert property (synced && !resetting[p] |->
+                     CREDIT_W'(credit_count[p] - far_sent) == CREDIT_W'(REPLY_WINDOW - 32'(stage_occ[p])));
   end
 
+  // ===========================================================================
+  // Staging groups and select stage
+  // ===========================================================================
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    a_row_apart :
+    assert property (read_issue[g] && write_a[g] |-> read_row[g] != write_row_a[g]);
+    a_port_b_once :
+    assert property (!(read_issue[g] && write_b[g]));
+    a_take_full :
+    assert property (group_take[g] |-> group_valid[g]);
+    a_first_taken :
+    assert property (group_take[g] && group_first != '0 |-> group_first[g]);
+  end
+
+  a_one_group :
+  assert property ($onehot0(group_take));
+
+  // ===========================================================================
+  // Upstream sender
+  // ===========================================================================
+
+  logic [CREDIT_W-1:0] up_credit;
+  assign up_credit = up_seen - up_sent;
+
   a_up_credit :
-  assert property (head_taken |-> 4'(up_sent - up_seen) < 4'd8);
+  assert property (head_taken |-> up_credit != '0 && up_credit <= CREDIT_W'(32));
+  a_ack_no_orphans :
+  assert property (up_taken && ack_offer |-> !orphans_held);
   a_up_taken_valid :
   assert property (up_taken |-> up_valid);
   a_body_offered :
@@ -109,7 +179,7 @@ module nsk_sc_merge_chk
   end
 
   a_up_seq :
-  assert property (head_taken |-> up_frame.payload[15:13] == up_expect_seq);
+  assert property (head_taken |-> up_frame.payload[15:11] == up_expect_seq);
   a_up_no_head_at_reset :
   assert property (parent_reset |-> !(up_valid && up_frame.kind == UP_KIND_REPLY_HEAD));
   a_up_register_dropped :
@@ -224,12 +294,27 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .NUM_DOMAINS (NUM_DOMAINS),
     .NUM_CELLS   (NUM_CELLS),
     .CELL_W      (CELL_W),
-    .REPLY_WINDOW(REPLY_WINDOW)
+    .REPLY_WINDOW(REPLY_WINDOW),
+    .NUM_GROUPS  (NUM_GROUPS)
 ) u_chk (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
     .stage_overflow(stage_overflow),
     .stage_occ     (stage_occ),
+    .stage_pop     (stage_pop),
+    .push          (push),
+    .lost_count    (lost_count),
+    .credit_count  (credit.count),
+    .hold_valid    (hold_valid),
+    .hold_write    (hold_write),
+    .read_issue    (read_issue),
+    .read_row      (read_row),
+    .write_row_a   (write_row_a),
+    .write_a       (write_a),
+    .write_b       (write_b),
+    .group_valid   (group_valid),
+    .group_first   (group_first),
+    .group_take    (group_take),
     .resetting     (resetting),
     .reply_lost    (alloc.reply_lost),
     .dn_eof        (dn_rx.eof),
@@ -255,6 +340,8 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .up_seen       (up_seen),
     .head_taken    (head_taken),
     .body_offer    (body_offer),
+    .ack_offer     (ack_offer),
+    .orphans_held  (alloc.orphans_held),
     .up_valid      (upreply.valid),
     .up_frame      (upreply.frame),
     .up_taken      (upreply.taken),

@@ -16,8 +16,8 @@ module nsk_sc_merge
           nsk_cfg_if.unit       cfg,
           nsk_lane_rx_if.core   up_rx,
           nsk_dn_rx_if.user     dn_rx,
-          nsk_time_if.user      ftime,
           nsk_sc_alloc_if.merge alloc,
+          nsk_scdn_if           scdn,
           nsk_upreply_if.merge  upreply,
           nsk_credit_if.merge   credit,
           nsk_stat_if.sc_merge  stat
@@ -26,36 +26,34 @@ module nsk_sc_merge
   localparam int NUM_CELLS = REPLY_WORDS / 2;
   localparam int WORDS_W = 5;
   localparam int DOM_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
-  localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int PORT_SLOTS = 1 << PORT_W;
   localparam int OCC_W = $clog2(REPLY_WINDOW) + 1;
   localparam int CELLS_W = 12;
   localparam int DEFICIT_W = 7;
+  localparam int GROUP_PORTS = 6;
+  localparam int MEMBER_W = 3;
+  localparam int NUM_GROUPS = (NUM_PORTS + GROUP_PORTS - 1) / GROUP_PORTS;
+  localparam int STAGE_GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
 
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
 
-  if (PORT_SLOTS > LOWEST_SET_SLOTS) begin : g_port_check
-    $error("nsk_sc_merge: more port slots than the lowest-set search covers");
-  end
-
-  typedef struct packed {
-    logic [TAG_W-1:0]     tag;
-    logic [GEN_W-1:0]     gen;
-    sc_status_e           status;
-    logic [SC_DATA_W-1:0] data;
-  } staged_t;
-
   // ===========================================================================
-  // Receive staging, credits and sequence numbers per port
+  // Receive protocol, credits and sequence numbers per port
   // ===========================================================================
 
-  logic    [    OCC_W-1:0] stage_occ      [NUM_PORTS];
-  logic    [NUM_PORTS-1:0] stage_pop;
-  staged_t                 stage_head     [NUM_PORTS];
-  logic    [NUM_PORTS-1:0] resetting;
-  logic    [NUM_PORTS-1:0] reset_id;
-  logic    [NUM_PORTS-1:0] stage_overflow;
+  logic       [NUM_PORTS-1:0] stage_pop;
+  logic       [NUM_PORTS-1:0] push;
+  sc_staged_t                 push_entry     [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] resetting;
+  logic       [NUM_PORTS-1:0] reset_id;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [    OCC_W-1:0] stage_occ      [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] stage_overflow;
+  logic       [ CREDIT_W-1:0] lost_count     [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] ack_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
     nsk_sc_merge_rx #(
@@ -69,13 +67,13 @@ module nsk_sc_merge
         .lost          (dn_rx.lost[p]),
         .reset_start   (alloc.reset_start[p]),
         .stage_pop     (stage_pop[p]),
-        .head_tag      (stage_head[p].tag),
-        .head_gen      (stage_head[p].gen),
-        .head_status   (stage_head[p].status),
-        .head_data     (stage_head[p].data),
+        .push          (push[p]),
+        .push_entry    (push_entry[p]),
         .stage_occ     (stage_occ[p]),
         .stage_overflow(stage_overflow[p]),
         .reply_lost    (alloc.reply_lost[p]),
+        .lost_count    (lost_count[p]),
+        .ack_taken     (ack_taken[p]),
         .resetting     (resetting[p]),
         .reset_id      (reset_id[p]),
         .credit_count  (credit.count[p]),
@@ -88,54 +86,160 @@ module nsk_sc_merge
   assign alloc.reset_id   = reset_id;
 
   // ===========================================================================
-  // Select stage, a completion by the hub or else one staged reply
+  // Domain of each link tag, taken from the request heads sent downstream
   // ===========================================================================
 
-  logic               wr_valid;  // write stage register
-  logic               wr_drop;
-  logic [  DOM_W-1:0] wr_dom;
-  logic [WORDS_W-1:0] wr_release;
-  logic [       31:0] wr_word0;
-  logic [        9:0] wr_meta;  // tag, generation and status
+  logic [DOM_IDX_W-1:0] tag_domain[REQ_POOL];
 
-  logic               rd_want;
-  logic               select_hold;
-  logic [ PORT_W-1:0] rr_port;
-  logic               port_found;
-  logic [ PORT_W-1:0] port_pick;
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      tag_domain <= '{default: '0};
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (scdn.valid[p] && scdn.taken[p] && scdn.frame[p].kind == DN_KIND_SC_HEAD) begin
+          tag_domain[scdn.frame[p].payload[19:16]] <= scdn.frame[p].payload[22:20];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Staging groups
+  // ===========================================================================
+
+  logic       [           1:0] slot;
+  logic       [NUM_GROUPS-1:0] group_valid;
+  logic       [  MEMBER_W-1:0] group_member[NUM_GROUPS];
+  sc_staged_t                  group_entry [NUM_GROUPS];
+  logic       [ DOM_IDX_W-1:0] group_domain[NUM_GROUPS];
+  logic       [NUM_GROUPS-1:0] group_take;
+
+  // Read only by the bound checker and the stage testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [ NUM_PORTS-1:0] hold_valid;
+  logic       [ NUM_PORTS-1:0] hold_write;
+  logic       [NUM_GROUPS-1:0] read_issue;
+  logic       [           7:0] read_row    [NUM_GROUPS];
+  logic       [           7:0] write_row_a [NUM_GROUPS];
+  logic       [           7:0] write_row_b [NUM_GROUPS];
+  logic       [NUM_GROUPS-1:0] write_a;
+  logic       [NUM_GROUPS-1:0] write_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      slot <= '0;
+    end else begin
+      slot <= slot + 1'b1;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int FIRST = g * GROUP_PORTS;
+    localparam int MEMBERS = (NUM_PORTS - FIRST < GROUP_PORTS) ? NUM_PORTS - FIRST : GROUP_PORTS;
+
+    sc_staged_t member_entry[MEMBERS];
+
+    for (genvar m = 0; m < MEMBERS; m++) begin : g_member
+      assign member_entry[m]    = push_entry[FIRST+m];
+      assign stage_pop[FIRST+m] = group_take[g] && group_member[g] == MEMBER_W'(m);
+    end
+
+    nsk_sc_merge_stage #(
+        .NUM_MEMBERS (MEMBERS),
+        .REPLY_WINDOW(REPLY_WINDOW),
+        .MEMBER_W    (MEMBER_W)
+    ) u_stage (
+        .clk_core   (clk_core),
+        .rst_core_n (rst_core_n),
+        .slot       (slot),
+        .tag_domain (tag_domain),
+        .push       (push[FIRST+:MEMBERS]),
+        .push_entry (member_entry),
+        .take       (group_take[g]),
+        .out_valid  (group_valid[g]),
+        .out_member (group_member[g]),
+        .out_entry  (group_entry[g]),
+        .out_domain (group_domain[g]),
+        .hold_valid (hold_valid[FIRST+:MEMBERS]),
+        .hold_write (hold_write[FIRST+:MEMBERS]),
+        .read_issue (read_issue[g]),
+        .read_row   (read_row[g]),
+        .write_row_a(write_row_a[g]),
+        .write_row_b(write_row_b[g]),
+        .write_a    (write_a[g]),
+        .write_b    (write_b[g])
+    );
+  end
+
+  // ===========================================================================
+  // Select stage, a completion by the hub or else one staging group
+  // ===========================================================================
+
+  logic                     wr_valid;  // write stage register
+  logic                     wr_drop;
+  logic [        DOM_W-1:0] wr_dom;
+  logic [      WORDS_W-1:0] wr_release;
+  logic [             31:0] wr_word0;
+  logic [              9:0] wr_meta;  // tag, generation and status
+
+  logic                     rd_want;
+  logic                     select_hold;
+  logic [STAGE_GROUP_W-1:0] rr_group;
+  logic                     group_found;
+  logic [STAGE_GROUP_W-1:0] group_pick;
+
+  logic [      CELLS_W-1:0] list_count                             [NUM_DOMAINS];
 
   // The select stage gives up one cycle to a read that waits for the RAM
   assign select_hold = rd_want && wr_valid;
 
-  // Rotating choice as two tree searches, the ports above the last one
-  // first and then all of them
-  logic [PORT_SLOTS-1:0] port_ready;
-  logic [PORT_SLOTS-1:0] port_above;
+  // A group whose reply belongs to a domain with an empty list goes first
+  logic [NUM_GROUPS-1:0] group_first;
+  logic [NUM_GROUPS-1:0] group_want;
 
-  always_comb begin
-    port_ready = '0;
-    port_above = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_ready[p] = stage_occ[p] != '0;
-      port_above[p] = port_ready[p] && PORT_W'(p) > rr_port;
-    end
-    port_found = |port_ready;
-    port_pick = |port_above ? PORT_W'(lowest_set(LOWEST_SET_SLOTS'(port_above))) :
-        PORT_W'(lowest_set(LOWEST_SET_SLOTS'(port_ready)));
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_first
+    assign group_first[g] = group_valid[g] && 32'(group_domain[g]) < NUM_DOMAINS
+                            && list_count[DOM_W'(group_domain[g])] == '0;
   end
 
-  staged_t picked;
-  assign picked               = stage_head[port_pick];
+  assign group_want  = (group_first != '0) ? group_first : group_valid;
+  assign group_found = group_valid != '0;
+
+  always_comb begin
+    group_pick = '0;
+    for (int k = NUM_GROUPS; k >= 1; k--) begin
+      int g;
+      g = int'(rr_group) + k;
+      if (g >= NUM_GROUPS) begin
+        g = g - NUM_GROUPS;
+      end
+      if (group_want[g]) begin
+        group_pick = STAGE_GROUP_W'(g);
+      end
+    end
+  end
+
+  // Port number of each group member
+  localparam int PORT_BASE_W = PORT_IDX_W;
+
+  logic [PORT_BASE_W-1:0] group_base[NUM_GROUPS];
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_base
+    assign group_base[g] = PORT_BASE_W'(g * GROUP_PORTS);
+  end
+
+  sc_staged_t picked;
+  assign picked               = group_entry[group_pick];
 
   assign alloc.complete_ready = alloc.complete_valid && !select_hold;
-  assign alloc.lookup_valid   = port_found && !select_hold && !alloc.complete_valid;
-  assign alloc.lookup_port    = PORT_IDX_W'(port_pick);
+  assign alloc.lookup_valid   = group_found && !select_hold && !alloc.complete_valid;
+  assign alloc.lookup_port    = group_base[group_pick] + PORT_IDX_W'(group_member[group_pick]);
   assign alloc.lookup_tag     = picked.tag;
   assign alloc.lookup_gen     = picked.gen;
   assign alloc.lookup_status  = picked.status;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pop
-    assign stage_pop[p] = alloc.lookup_valid && 32'(port_pick) == p;
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_take
+    assign group_take[g] = alloc.lookup_valid && group_pick == STAGE_GROUP_W'(g);
   end
 
   // Next write
@@ -184,7 +288,6 @@ module nsk_sc_merge
 
   logic [ CELL_W-1:0] list_head     [NUM_DOMAINS];
   logic [ CELL_W-1:0] list_tail     [NUM_DOMAINS];
-  logic [CELLS_W-1:0] list_count    [NUM_DOMAINS];
   logic [CELLS_W-1:0] stale         [NUM_DOMAINS];
   logic [ CELL_W-1:0] free_cell;
 
@@ -335,9 +438,8 @@ module nsk_sc_merge
   logic refill_now;
   logic nxt_take;
   logic nxt_free;
-  logic send_soon;
   assign nxt_free   = !nxt_valid || nxt_take;
-  assign pick_now   = !nxt_valid && send_soon && !rd_want && !rd_pend && dom_found;
+  assign pick_now   = !nxt_valid && !rd_want && !rd_pend && dom_found;
   assign refill_now = nxt_free && !rd_want && !rd_pend && !dom_found && |backlog;
   assign rd_issue   = rd_want && !wr_valid;
 
@@ -352,6 +454,7 @@ module nsk_sc_merge
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                body_offer;
+  logic                ack_offer;
   logic [CREDIT_W-1:0] up_sent;
   logic [CREDIT_W-1:0] up_seen;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -364,20 +467,19 @@ module nsk_sc_merge
       .up_eof      (up_rx.eof),
       .up_crc_ok   (up_rx.crc_ok),
       .up_dn       (up_rx.dn),
-      .frame_sel   (ftime.sel),
-      .reply_pace  (cfg.glb.reply_pace),
+      .orphans_held(alloc.orphans_held),
       .nxt_valid   (nxt_valid),
       .nxt_dom     (nxt_dom),
       .nxt_word0   (nxt_word0),
       .nxt_word1   (nxt_word1),
       .nxt_take    (nxt_take),
-      .send_soon   (send_soon),
       .parent_reset(parent_reset),
       .up_valid    (upreply.valid),
       .up_frame    (upreply.frame),
       .up_taken    (upreply.taken),
       .head_taken  (head_taken),
       .body_offer  (body_offer),
+      .ack_offer   (ack_offer),
       .cur_dom     (cur_dom),
       .up_sent     (up_sent),
       .up_seen     (up_seen)
@@ -407,7 +509,7 @@ module nsk_sc_merge
         list_tail[d]  <= CELL_W'(d);
         list_count[d] <= '0;
         stale[d]      <= '0;
-        deficit[d]    <= '0;
+        deficit[d]    <= REPLY_COST;
       end else begin
         list_count[d] <= count_next;
         if (dom_write[d]) begin
@@ -424,9 +526,9 @@ module nsk_sc_merge
           stale[d] <= stale[d] - 1'b1;
         end
 
-        // Deficit
+        // A list that goes from empty to non-empty starts with one reply's worth
         if (list_count[d] == '0 && !(rd_want && 32'(rd_dom) == d)) begin
-          deficit[d] <= '0;
+          deficit[d] <= REPLY_COST;
         end else if (pick_now && dom_pick == DOM_W'(d)) begin
           deficit[d] <= deficit[d] - REPLY_COST;
         end else if (refill_now && backlog[d]) begin
@@ -526,16 +628,16 @@ module nsk_sc_merge
       wr_release <= '0;
       wr_word0   <= '0;
       wr_meta    <= '0;
-      rr_port    <= PORT_W'(NUM_PORTS - 1);
+      rr_group   <= STAGE_GROUP_W'(NUM_GROUPS - 1);
     end else begin
       wr_valid   <= nw_valid;
       wr_drop    <= nw_drop;
       wr_dom     <= nw_dom;
       wr_release <= nw_release;
       wr_word0   <= nw_word0;
-      wr_meta    <= {nw_tag, nw_gen, nw_status};
+      wr_meta    <= {nw_tag, nw_gen, 1'b0, nw_status};
       if (alloc.lookup_valid) begin
-        rr_port <= port_pick;
+        rr_group <= group_pick;
       end
     end
   end
@@ -561,6 +663,6 @@ module nsk_sc_merge
 
   logic unused;
   assign unused = ^{alloc.complete_domain, alloc.lookup_domain, up_rx.sof, dn_rx.sof, dn_rx.up,
-                    dn_rx.relock, stage_overflow, ram_rdata1[11:0], ram_rdata1[31:22]};
+                    dn_rx.relock, ram_rdata1[11:0], ram_rdata1[31:22]};
 
 endmodule

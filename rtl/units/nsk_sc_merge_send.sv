@@ -13,27 +13,29 @@ module nsk_sc_merge_send
     input  logic                      up_eof,
     input  logic                      up_crc_ok,
     input  dn_frame_t                 up_dn,
-    input  logic                      frame_sel,
-    input  logic       [         5:0] reply_pace,
+    input  logic                      orphans_held,
     input  logic                      nxt_valid,
     input  logic       [   DOM_W-1:0] nxt_dom,
     input  logic       [        31:0] nxt_word0,
     input  logic       [        31:0] nxt_word1,
     output logic                      nxt_take,
-    output logic                      send_soon,
     output logic                      parent_reset,
     output logic                      up_valid,
     output up_shared_t                up_frame,
     input  logic                      up_taken,
     output logic                      head_taken,
     output logic                      body_offer,
+    output logic                      ack_offer,
     output logic       [   DOM_W-1:0] cur_dom,
     output logic       [CREDIT_W-1:0] up_sent,
     output logic       [CREDIT_W-1:0] up_seen
 );
 
-  localparam int UP_WINDOW = 8;
-  localparam int READ_LEAD = 3;  // frames from a pick to the send register
+  localparam int UP_WINDOW = 32;
+
+  // Cycles from a new reset to the first look at orphans_held, which the
+  // forwarder raises one or two cycles after parent_reset
+  localparam int ACK_SETTLE = 4;
 
   typedef enum logic [1:0] {
     SEND_IDLE = 2'd0,
@@ -41,25 +43,24 @@ module nsk_sc_merge_send
     SEND_BODY = 2'd2
   } send_state_e;
 
-  send_state_e             send_state;
-  logic        [     31:0] cur_word0;
-  logic        [     31:0] cur_word1;
-  logic        [SEQ_W-1:0] up_seq;
-  logic                    up_last_id;
-  logic                    up_fresh;  // no reset from the parent since the core reset
-  logic                    ack_due;
-  logic                    ack_id;
-  logic        [      5:0] pace_count;
+  send_state_e                send_state;
+  logic        [        31:0] cur_word0;
+  logic        [        31:0] cur_word1;
+  logic        [   SEQ_W-1:0] up_seq;
+  logic                       up_last_id;
+  logic                       up_fresh;  // no reset from the parent since the core reset
+  logic                       ack_due;
+  logic                       ack_id;
+  logic        [         2:0] ack_settle;
 
-  logic                    up_frame_ok;
-  logic                    up_reset_frame;
-  logic                    new_reset;
-  logic                    credit_ok;
-  logic                    pace_ok;
-  logic                    head_offer;
-  logic                    ack_offer;
-  logic                    body_taken;
-  logic                    ack_taken;
+  logic                       up_frame_ok;
+  logic                       up_reset_frame;
+  logic                       new_reset;
+  logic        [CREDIT_W-1:0] up_credit;
+  logic                       credit_ok;
+  logic                       head_offer;
+  logic                       body_taken;
+  logic                       ack_taken;
 
   // ===========================================================================
   // Offers
@@ -67,19 +68,19 @@ module nsk_sc_merge_send
 
   assign up_frame_ok    = up_eof && up_crc_ok;
   assign up_reset_frame = up_frame_ok && up_dn.kind == DN_KIND_CREDIT_RESET;
-  assign new_reset      = up_reset_frame && (up_dn.payload[36] != up_last_id || up_fresh);
-  assign credit_ok      = (up_sent - up_seen) < CREDIT_W'(UP_WINDOW);
-  assign pace_ok        = pace_count >= reply_pace;
+  assign new_reset      = up_reset_frame && (up_dn.payload[34] != up_last_id || up_fresh);
+  assign up_credit      = up_seen - up_sent;
+  assign credit_ok      = up_credit != '0 && up_credit <= CREDIT_W'(UP_WINDOW);
   assign body_offer     = send_state == SEND_BODY;
-  assign ack_offer      = ack_due && !body_offer;
-  assign head_offer     = send_state == SEND_HEAD && !ack_due && credit_ok && pace_ok;
+  assign ack_offer      = ack_due && !body_offer && !orphans_held && ack_settle == '0;
+  assign head_offer     = send_state == SEND_HEAD && !ack_due && credit_ok;
 
   always_comb begin
     up_valid         = body_offer || ack_offer || head_offer;
     up_frame.kind    = UP_KIND_IDLE;
     up_frame.payload = '0;
     if (body_offer) begin
-      up_frame.kind    = UP_KIND_REPLY_BODY;
+      up_frame.kind    = up_kind_e'({1'b1, cur_word0[23:22]});
       up_frame.payload = cur_word0[21:0];
     end else if (ack_offer) begin
       up_frame.kind    = UP_KIND_CREDIT_ACK;
@@ -87,36 +88,10 @@ module nsk_sc_merge_send
     end else if (head_offer) begin
       up_frame.kind = UP_KIND_REPLY_HEAD;
       up_frame.payload = {
-        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[24:22], cur_word0[31:22]
+        cur_word1[31:28], cur_word1[27:26], up_seq, cur_word1[24:22], cur_word0[31:24]
       };
     end
   end
-
-  // ===========================================================================
-  // Late binding of the next reply
-  // ===========================================================================
-
-  // The reader picks a reply only when its send slot is due within the read
-  // latency. Replies picked earlier would sit in front of a later pick of
-  // another domain for a whole pace slot each.
-  logic                cur_waits;
-  logic [CREDIT_W-1:0] sent_ahead;
-  logic                credit_soon;
-  logic                pace_soon;
-
-  assign cur_waits   = send_state == SEND_HEAD;
-  assign sent_ahead  = up_sent + CREDIT_W'(cur_waits);
-  assign credit_soon = (sent_ahead - up_seen) < CREDIT_W'(UP_WINDOW);
-
-  always_comb begin
-    if (cur_waits) begin
-      pace_soon = head_offer && 7'(reply_pace) <= 7'(READ_LEAD);
-    end else begin
-      pace_soon = 7'(pace_count) + 7'(READ_LEAD) >= 7'(reply_pace);
-    end
-  end
-
-  assign send_soon  = credit_soon && pace_soon && !ack_due;
 
   assign body_taken = up_taken && body_offer;
   assign ack_taken  = up_taken && ack_offer;
@@ -139,7 +114,7 @@ module nsk_sc_merge_send
       up_fresh     <= 1'b1;
       ack_due      <= 1'b0;
       ack_id       <= 1'b0;
-      pace_count   <= '1;
+      ack_settle   <= '0;
       parent_reset <= 1'b0;
     end else begin
       parent_reset <= 1'b0;
@@ -150,23 +125,20 @@ module nsk_sc_merge_send
       end
       if (up_reset_frame) begin
         ack_due <= 1'b1;
-        ack_id  <= up_dn.payload[36];
+        ack_id  <= up_dn.payload[34];
         if (new_reset) begin
           up_fresh     <= 1'b0;
-          up_last_id   <= up_dn.payload[36];
-          up_sent      <= up_dn.credit + CREDIT_W'(UP_WINDOW);
+          up_last_id   <= up_dn.payload[34];
+          up_sent      <= up_dn.credit;
           up_seq       <= '0;
           parent_reset <= 1'b1;
+          ack_settle   <= 3'(ACK_SETTLE);
         end
       end else if (ack_taken) begin
         ack_due <= 1'b0;
       end
-
-      // Pacing in frames between reply starts
-      if (head_taken) begin
-        pace_count <= '0;
-      end else if (frame_sel && pace_count != '1) begin
-        pace_count <= pace_count + 1'b1;
+      if (ack_settle != '0 && !new_reset) begin
+        ack_settle <= ack_settle - 1'b1;
       end
 
       // Reply frames
@@ -198,6 +170,6 @@ module nsk_sc_merge_send
   assign nxt_take = (send_state == SEND_IDLE || body_taken) && nxt_valid && !parent_reset;
 
   logic unused;
-  assign unused = ^{cur_word1[25], cur_word1[21:0], up_dn.fc};
+  assign unused = ^{cur_word1[25], cur_word1[21:0], up_dn.fc, up_dn.payload[33:0]};
 
 endmodule
