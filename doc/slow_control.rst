@@ -490,9 +490,11 @@ Bits     Field
 =======  ==============
 
 Port i of a group owns the rows from 32 x i to 32 x i + 31. Each port keeps
-a 5-bit write pointer, a 5-bit read pointer and a 6-bit count of taken
-entries in flip-flops, with its head register and one 41-bit holding
-register. A reply that takes an entry is loaded into the holding register
+a 6-bit write pointer and a 6-bit read pointer, whose low five bits address
+the row, and a 6-bit count of taken entries in flip-flops, with its head
+register and one 41-bit holding register. The pointers carry a sixth bit
+because a port with 32 written entries and an empty port would otherwise
+look the same. A reply that takes an entry is loaded into the holding register
 and written into the macro in the port's own write slot. A free-running
 2-bit cycle count, common to all groups, gives every port one write slot in
 every four cycles. A port completes at most one reply in four cycles, so its
@@ -518,8 +520,8 @@ slots are read slots.
 Item                           Shape A                     Shape B
 =============================  ==========================  ==========================
 Ports per group                2                           6
-Macros per group               2 x RM_IHPSG13_2P_64x22_c2  RM_IHPSG13_2P_256x32_c2,
-                                                           RM_IHPSG13_2P_256x16_c2
+Macros per group               2 x RM_IHPSG13_2P_64x22_c2  RM_IHPSG13_2P_256x32_c2_bm_bist,
+                                                           RM_IHPSG13_2P_256x16_c2_bm_bist
 Macro width, rows used         44 bits, 64 of 64           48 bits, 192 of 256
 Writes per cycle per group     0.5                         1.5
 Reads per cycle per group      1                           0.5
@@ -720,7 +722,9 @@ register would then wait for the round robin over those groups, about 22
 cycles (11 frames). To avoid this, the select stage prefers a group whose
 output register holds a reply of a domain whose reply list is empty. When
 the output register is loaded, it also takes the domain of the pool entry
-named by the link tag. In the select cycle each group raises a priority bit
+named by the link tag. ``nsk_sc_merge`` keeps this domain per link tag,
+taken from every SC_HEAD frame when the arbiter takes it, so the table is
+right for every reply that is not stale. In the select cycle each group raises a priority bit
 when its register is full and the count of that domain's list is zero. The
 round robin over the groups takes the next group with the bit set, or the
 next full group when no bit is set. The domain of a stale reply can be
@@ -754,7 +758,10 @@ is completed with its body. The reset sets the sent count to the base and
 clears the sequence number, so that no credit is free until the parent has
 seen the ack and the first reply after it carries sequence number 0.
 
-CREDIT_ACK is sent only once no orphan holds a pool entry. An orphan already
+CREDIT_ACK is sent only once no orphan holds a pool entry. The sender looks
+at ``orphans_held`` only from the fourth cycle after ``parent_reset``, so
+the forwarder must raise it within three cycles of that pulse.
+An orphan already
 sent downstream keeps its entry until its final reply arrives and is
 discarded, or its port completes it, which Section 7.3 bounds by ``glb.sc_timeout`` + 40 cycles
 after its admission. A repeated CREDIT_RESET that arrives earlier is not

@@ -21,7 +21,6 @@ module nsk_sc_formal
     input up_frame_t                 dn_frame        [NUM_PORTS],
     input logic      [NUM_PORTS-1:0] dn_lost,
     input logic                      up_take,
-    input logic                      sel,
     // Forwarder side of the allocation interface
     input logic                      rsv_valid,
     input logic                      rsv_domain,
@@ -34,7 +33,8 @@ module nsk_sc_formal
     input logic                      lookup_domain,
     input logic                      lookup_release,
     input logic                      lookup_drop,
-    input logic      [NUM_PORTS-1:0] reset_start
+    input logic      [NUM_PORTS-1:0] reset_start,
+    input logic                      orphans_held
 );
 
   localparam int CELLS = REPLY_WORDS / 2;
@@ -45,7 +45,7 @@ module nsk_sc_formal
   ) cfg ();
   nsk_lane_rx_if up_rx ();
   nsk_dn_rx_if #(.NUM_PORTS(NUM_PORTS)) dn_rx ();
-  nsk_time_if ftime ();
+  nsk_scdn_if #(.NUM_PORTS(NUM_PORTS)) scdn ();
   nsk_sc_alloc_if #(.NUM_PORTS(NUM_PORTS)) alloc ();
   nsk_upreply_if upreply ();
   nsk_credit_if #(.NUM_PORTS(NUM_PORTS)) credit ();
@@ -75,7 +75,12 @@ module nsk_sc_formal
   assign dn_rx.relock  = '0;
   assign dn_rx.lost    = dn_lost;
   assign upreply.taken = up_take && upreply.valid;
-  assign ftime.sel     = sel;
+  assign scdn.valid    = '0;
+  assign scdn.taken    = '0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scdn
+    assign scdn.frame[p] = '0;
+  end
 
   // ===========================================================================
   // Configuration: free initial values, held, within the cells
@@ -135,14 +140,15 @@ module nsk_sc_formal
   assign alloc.lookup_release   = 5'(lookup_release);
   assign alloc.lookup_drop      = lookup_drop;
   assign alloc.reset_start      = reset_start;
+  assign alloc.orphans_held     = orphans_held;
 
   // Payload bits that carry only data are held at zero to keep the proof small
   always_comb begin
-    assume (up_dn.payload[35:0] == '0);
+    assume (up_dn.payload[33:0] == '0);
     assume (up_dn.fc == '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       assume (dn_frame[p].payload[21:16] == '0);
-      assume (dn_frame[p].payload[13:0] == '0);
+      assume (dn_frame[p].payload[10:0] == '0);
       assume (dn_frame[p].throttled == '0 && dn_frame[p].fill == '0);
       assume (dn_frame[p].fill_dom == '0 && dn_frame[p].almost_full == '0);
       assume (dn_frame[p].error == '0);
@@ -243,8 +249,8 @@ module nsk_sc_formal
       .cfg       (cfg),
       .up_rx     (up_rx),
       .dn_rx     (dn_rx),
-      .ftime     (ftime),
       .alloc     (alloc),
+      .scdn      (scdn),
       .upreply   (upreply),
       .credit    (credit),
       .stat      (stat)

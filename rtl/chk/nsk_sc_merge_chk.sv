@@ -15,7 +15,8 @@ module nsk_sc_merge_chk
     parameter int COUNT_W      = $clog2(QUEUE_DEPTH + 1),
     parameter int GROUP_W      = (CELL_W + 1) / 2,
     parameter int INDEX_W      = CELL_W - GROUP_W,
-    parameter int NUM_GROUPS   = 8
+    parameter int NUM_GROUPS   = 8,
+    parameter int ROW_W        = 8
 ) (
     input logic                        clk_core,
     input logic                        rst_core_n,
@@ -28,8 +29,8 @@ module nsk_sc_merge_chk
     input logic       [ NUM_PORTS-1:0] hold_valid,
     input logic       [ NUM_PORTS-1:0] hold_write,
     input logic       [NUM_GROUPS-1:0] read_issue,
-    input logic       [           7:0] read_row      [ NUM_GROUPS],
-    input logic       [           7:0] write_row_a   [ NUM_GROUPS],
+    input logic       [     ROW_W-1:0] read_row      [ NUM_GROUPS],
+    input logic       [     ROW_W-1:0] write_row_a   [ NUM_GROUPS],
     input logic       [NUM_GROUPS-1:0] write_a,
     input logic       [NUM_GROUPS-1:0] write_b,
     input logic       [NUM_GROUPS-1:0] group_valid,
@@ -295,7 +296,8 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .NUM_CELLS   (NUM_CELLS),
     .CELL_W      (CELL_W),
     .REPLY_WINDOW(REPLY_WINDOW),
-    .NUM_GROUPS  (NUM_GROUPS)
+    .NUM_GROUPS  (NUM_GROUPS),
+    .ROW_W       (STAGE_ROW_W)
 ) u_chk (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),

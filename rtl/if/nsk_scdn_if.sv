@@ -14,5 +14,6 @@ interface nsk_scdn_if #(
 
   modport fwd (output valid, frame, input  taken);
   modport arb (input  valid, frame, output taken);
+  modport mon (input  valid, frame, taken);
 
 endinterface

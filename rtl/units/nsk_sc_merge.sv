@@ -17,7 +17,7 @@ module nsk_sc_merge
           nsk_lane_rx_if.core   up_rx,
           nsk_dn_rx_if.user     dn_rx,
           nsk_sc_alloc_if.merge alloc,
-          nsk_scdn_if           scdn,
+          nsk_scdn_if.mon       scdn,
           nsk_upreply_if.merge  upreply,
           nsk_credit_if.merge   credit,
           nsk_stat_if.sc_merge  stat
@@ -33,6 +33,7 @@ module nsk_sc_merge
   localparam int MEMBER_W = 3;
   localparam int NUM_GROUPS = (NUM_PORTS + GROUP_PORTS - 1) / GROUP_PORTS;
   localparam int STAGE_GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int STAGE_ROW_W = $clog2(REPLY_WINDOW) + MEMBER_W;
 
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
@@ -91,13 +92,32 @@ module nsk_sc_merge
 
   logic [DOM_IDX_W-1:0] tag_domain[REQ_POOL];
 
+  // A tag is sent on one port at a time, so the heads of one cycle are
+  // merged by OR rather than by a priority chain over the ports
+  logic [REQ_POOL-1:0] tag_sent;
+  logic [DOM_IDX_W-1:0] tag_sent_domain[REQ_POOL];
+
+  always_comb begin
+    tag_sent = '0;
+    tag_sent_domain = '{default: '0};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int t = 0; t < REQ_POOL; t++) begin
+        if (scdn.valid[p] && scdn.taken[p] && scdn.frame[p].kind == DN_KIND_SC_HEAD
+            && scdn.frame[p].payload[19:16] == TAG_W'(t)) begin
+          tag_sent[t] = 1'b1;
+          tag_sent_domain[t] = tag_sent_domain[t] | scdn.frame[p].payload[22:20];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       tag_domain <= '{default: '0};
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (scdn.valid[p] && scdn.taken[p] && scdn.frame[p].kind == DN_KIND_SC_HEAD) begin
-          tag_domain[scdn.frame[p].payload[19:16]] <= scdn.frame[p].payload[22:20];
+      for (int t = 0; t < REQ_POOL; t++) begin
+        if (tag_sent[t]) begin
+          tag_domain[t] <= tag_sent_domain[t];
         end
       end
     end
@@ -107,23 +127,23 @@ module nsk_sc_merge
   // Staging groups
   // ===========================================================================
 
-  logic       [           1:0] slot;
-  logic       [NUM_GROUPS-1:0] group_valid;
-  logic       [  MEMBER_W-1:0] group_member[NUM_GROUPS];
-  sc_staged_t                  group_entry [NUM_GROUPS];
-  logic       [ DOM_IDX_W-1:0] group_domain[NUM_GROUPS];
-  logic       [NUM_GROUPS-1:0] group_take;
+  logic       [            1:0] slot;
+  logic       [ NUM_GROUPS-1:0] group_valid;
+  logic       [   MEMBER_W-1:0] group_member[NUM_GROUPS];
+  sc_staged_t                   group_entry [NUM_GROUPS];
+  logic       [  DOM_IDX_W-1:0] group_domain[NUM_GROUPS];
+  logic       [ NUM_GROUPS-1:0] group_take;
 
   // Read only by the bound checker and the stage testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [ NUM_PORTS-1:0] hold_valid;
-  logic       [ NUM_PORTS-1:0] hold_write;
-  logic       [NUM_GROUPS-1:0] read_issue;
-  logic       [           7:0] read_row    [NUM_GROUPS];
-  logic       [           7:0] write_row_a [NUM_GROUPS];
-  logic       [           7:0] write_row_b [NUM_GROUPS];
-  logic       [NUM_GROUPS-1:0] write_a;
-  logic       [NUM_GROUPS-1:0] write_b;
+  logic       [  NUM_PORTS-1:0] hold_valid;
+  logic       [  NUM_PORTS-1:0] hold_write;
+  logic       [ NUM_GROUPS-1:0] read_issue;
+  logic       [STAGE_ROW_W-1:0] read_row    [NUM_GROUPS];
+  logic       [STAGE_ROW_W-1:0] write_row_a [NUM_GROUPS];
+  logic       [STAGE_ROW_W-1:0] write_row_b [NUM_GROUPS];
+  logic       [ NUM_GROUPS-1:0] write_a;
+  logic       [ NUM_GROUPS-1:0] write_b;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_core) begin
@@ -221,11 +241,10 @@ module nsk_sc_merge
   end
 
   // Port number of each group member
-  localparam int PORT_BASE_W = PORT_IDX_W;
+  logic [PORT_IDX_W-1:0] group_base[NUM_GROUPS];
 
-  logic [PORT_BASE_W-1:0] group_base[NUM_GROUPS];
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_base
-    assign group_base[g] = PORT_BASE_W'(g * GROUP_PORTS);
+    assign group_base[g] = PORT_IDX_W'(g * GROUP_PORTS);
   end
 
   sc_staged_t picked;

@@ -37,8 +37,8 @@ module nsk_sc_merge_stage
   localparam int WIDTH = 48;
   localparam int PTR_W = ROW_W + 1;
 
-  if (NUM_MEMBERS > GROUP_PORTS || REPLY_WINDOW != 32) begin : g_shape_check
-    $error("nsk_sc_merge_stage: a group holds up to six ports with a window of 32");
+  if (NUM_MEMBERS > GROUP_PORTS || REPLY_WINDOW > 32) begin : g_shape_check
+    $error("nsk_sc_merge_stage: a group holds up to six ports with a window of up to 32");
   end
 
   // ===========================================================================
