@@ -270,8 +270,11 @@ an eligible head gains four times its weight (``dom.weight``, 0 counts as 1)
 in one cycle. A domain FIFO that goes from empty to non-empty starts with a
 deficit of 16, so an isolated request needs no gain round. A domain keeps its
 deficit while its head waits for a shared tag. A head that takes the reserved
-share is admitted on its turn and leaves the deficit alone. The deficit
-therefore stays below 76 and fits in 7 bits. Over a busy period the shared
+share is admitted on its turn and leaves the deficit alone. The reply cells
+of a head are known only on its turn. A head refused its cells on its last
+turn does not hold back the gain of the others, and it takes no gain while
+its deficit is at least 16. The deficit therefore stays below 76 and fits in
+7 bits. Over a busy period the shared
 tags of a port are granted in proportion to the weights of the domains that
 contend for them.
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// nsk_cov_sc_fwd.sv : request quota cover points
+// nsk_cov_sc_fwd.sv : request quota and reservation cover points
 // =============================================================================
 
 module nsk_cov_sc_fwd
@@ -9,8 +9,12 @@ module nsk_cov_sc_fwd
 ) (
     input logic            clk_core,
     input logic            rst_core_n,
-    input port_cfg_t       port_cfg  [NUM_PORTS],
-    input logic      [4:0] port_out  [NUM_PORTS]
+    input port_cfg_t       port_cfg    [NUM_PORTS],
+    input logic      [4:0] port_out    [NUM_PORTS],
+    input logic            admit_any,
+    input logic            admit_shared,
+    input logic            new_valid,
+    input logic            accept
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -42,13 +46,32 @@ module nsk_cov_sc_fwd
 
   cg_sc_fwd_quota cov_quota = new();
 
+  // ===========================================================================
+  // Reserved and shared admissions, pool drops
+  // ===========================================================================
+
+  covergroup cg_sc_fwd_share @(posedge clk_core iff (rst_core_n && admit_any));
+    cp_shared: coverpoint admit_shared {bins reserved = {1'b0}; bins shared = {1'b1};}
+  endgroup
+
+  covergroup cg_sc_fwd_pool @(posedge clk_core iff (rst_core_n && new_valid));
+    cp_accept: coverpoint accept {bins dropped = {1'b0}; bins taken = {1'b1};}
+  endgroup
+
+  cg_sc_fwd_share cov_share = new();
+  cg_sc_fwd_pool  cov_pool = new();
+
 endmodule
 
 bind nsk_sc_fwd nsk_cov_sc_fwd #(
     .NUM_PORTS(NUM_PORTS)
 ) u_cov (
-    .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
-    .port_cfg  (cfg.port),
-    .port_out  (port_out)
+    .clk_core    (clk_core),
+    .rst_core_n  (rst_core_n),
+    .port_cfg    (cfg.port),
+    .port_out    (port_out),
+    .admit_any   (admit != '0),
+    .admit_shared(admit_shared),
+    .new_valid   (new_valid),
+    .accept      (accept)
 );

@@ -5,34 +5,90 @@
 module nsk_sc_fwd_chk
   import nsk_pkg::*;
 #(
-    parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-    input logic                     clk_core,
-    input logic                     rst_core_n,
-    input logic     [NUM_PORTS-1:0] scdn_valid,
-    input logic     [NUM_PORTS-1:0] scdn_taken,
-    input logic     [NUM_PORTS-1:0] port_fail,
-    input logic     [NUM_PORTS-1:0] reset_busy,
-    input logic     [NUM_PORTS-1:0] ser_busy,
-    input logic     [          4:0] port_out      [NUM_PORTS],
-    input logic                     inband_valid,
-    input logic                     inband_ready,
-    input reg_req_t                 inband_req,
-    input logic                     complete_valid,
-    input logic                     complete_ready,
-    input logic                     lookup_valid,
-    input logic                     lookup_hit,
-    input logic     [NUM_PORTS-1:0] admit,
-    input logic     [NUM_PORTS-1:0] lane_lost,
-    input logic     [NUM_PORTS-1:0] lane_relock,
-    input logic     [NUM_PORTS-1:0] reply_lost,
-    input logic     [NUM_PORTS-1:0] expired
+    input logic                         clk_core,
+    input logic                         rst_core_n,
+    input logic       [  NUM_PORTS-1:0] scdn_valid,
+    input dn_shared_t                   scdn_frame    [  NUM_PORTS],
+    input logic       [  NUM_PORTS-1:0] scdn_taken,
+    input logic       [  NUM_PORTS-1:0] port_fail,
+    input logic       [  NUM_PORTS-1:0] reset_busy,
+    input logic       [  NUM_PORTS-1:0] ser_busy,
+    input logic       [            4:0] port_out      [  NUM_PORTS],
+    input logic                         inband_valid,
+    input logic                         inband_ready,
+    input reg_req_t                     inband_req,
+    input logic                         complete_valid,
+    input logic                         complete_ready,
+    input logic                         lookup_valid,
+    input logic                         lookup_hit,
+    input logic       [  NUM_PORTS-1:0] admit,
+    input logic       [  NUM_PORTS-1:0] lane_lost,
+    input logic       [  NUM_PORTS-1:0] lane_relock,
+    input logic       [  NUM_PORTS-1:0] reply_lost,
+    input logic       [  NUM_PORTS-1:0] expired,
+    input port_cfg_t                    port_cfg      [  NUM_PORTS],
+    input logic                         new_valid,
+    input logic                         accept,
+    input logic                         admit_shared,
+    input logic       [   REQ_POOL-1:0] pool_busy,
+    input logic       [   REQ_POOL-1:0] pool_sent,
+    input logic       [   REQ_POOL-1:0] pool_orphan,
+    input logic       [ROUTE_HOP_W-1:0] pool_hop0     [   REQ_POOL],
+    input logic       [  DOM_IDX_W-1:0] pool_dom      [   REQ_POOL],
+    input logic       [            6:0] deficit       [NUM_DOMAINS],
+    input logic       [            4:0] shared_limit  [  NUM_PORTS],
+    input logic                         parent_reset,
+    input logic                         orphans_held,
+    input logic       [  DOM_IDX_W-1:0] admit_dom
 );
 
   default clocking cb @(posedge clk_core);
   endclocking
 
   default disable iff (!rst_core_n);
+
+  // ===========================================================================
+  // Reservation by counting
+  // ===========================================================================
+
+  localparam int SHARED_ENTRIES = REQ_POOL - NUM_DOMAINS;
+
+  logic [            4:0] quota_used   [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] port_domains [NUM_PORTS];
+  logic [            4:0] shared_used  [NUM_PORTS];
+  logic [NUM_DOMAINS-1:0] pool_domains;
+  logic [            4:0] pool_used;
+  logic [            4:0] pool_holders;
+
+  always_comb begin
+    pool_domains = '0;
+    pool_used    = '0;
+    pool_holders = '0;
+    for (int e = 0; e < REQ_POOL; e++) begin
+      if (pool_busy[e]) begin
+        pool_used = pool_used + 1'b1;
+        pool_domains[pool_dom[e]] = 1'b1;
+      end
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) pool_holders = pool_holders + 5'(pool_domains[d]);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [4:0] members;
+      quota_used[p]   = (port_cfg[p].quota == '0) ? 5'd1 : port_cfg[p].quota;
+      port_domains[p] = '0;
+      members         = '0;
+      for (int e = 0; e < REQ_POOL; e++) begin
+        if (pool_sent[e] && 32'(pool_hop0[e]) == p) port_domains[p][pool_dom[e]] = 1'b1;
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        members = members + 5'(port_domains[p][d] && port_cfg[p].dmask[d]);
+      end
+      shared_used[p] = port_out[p] - members;
+    end
+  end
 
   // ===========================================================================
   // Handshakes
@@ -47,6 +103,18 @@ module nsk_sc_fwd_chk
     assert property (port_out[p] <= 5'd16);
     a_admit_port_idle :
     assert property (admit[p] |-> !reset_busy[p] && !ser_busy[p]);
+    a_admit_quota :
+    assert property (admit[p] |-> port_out[p] < quota_used[p]);
+    a_admit_shared_free :
+    assert property (admit[p] && admit_shared |-> shared_used[p] < shared_limit[p]);
+    a_admit_reserved :
+    assert property (admit[p] && !admit_shared |-> port_cfg[p].dmask[admit_dom] && !port_domains[p][admit_dom]);
+    a_reset_payload :
+    assert property (scdn_valid[p] && scdn_frame[p].kind == DN_KIND_CREDIT_RESET
+                     |-> scdn_frame[p].payload[33:0] == '0);
+    a_body_padding :
+    assert property (scdn_valid[p] && scdn_frame[p].kind == DN_KIND_SC_BODY && scdn_frame[p].payload[34]
+                     |-> scdn_frame[p].payload[13:0] == '0);
   end
 
   a_admit_one :
@@ -58,6 +126,28 @@ module nsk_sc_fwd_chk
   assert property (complete_valid && !complete_ready |=> complete_valid);
   a_hit_valid :
   assert property (lookup_hit |-> lookup_valid);
+
+  // Pool and deficit bounds
+  a_pool_shared :
+  assert property (pool_used - pool_holders <= 5'(SHARED_ENTRIES));
+  a_accept_free :
+  assert property (accept |-> pool_used < 5'(REQ_POOL));
+  a_accept_valid :
+  assert property (accept |-> new_valid);
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_deficit
+    a_deficit_range :
+    assert property (deficit[d] < 7'd76);
+  end
+
+  // ===========================================================================
+  // Orphans
+  // ===========================================================================
+
+  a_orphans_marked :
+  assert property (parent_reset |=> orphans_held || pool_busy == '0);
+  a_orphans_released :
+  assert property (!orphans_held |-> pool_orphan == '0);
 
   // ===========================================================================
   // Port failure trace
@@ -83,11 +173,13 @@ module nsk_sc_fwd_chk
 endmodule
 
 bind nsk_sc_fwd nsk_sc_fwd_chk #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_DOMAINS(NUM_DOMAINS)
 ) u_chk (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
     .scdn_valid    (scdn.valid),
+    .scdn_frame    (scdn.frame),
     .scdn_taken    (scdn.taken),
     .port_fail     (port_fail),
     .reset_busy    (alloc.reset_busy),
@@ -104,5 +196,19 @@ bind nsk_sc_fwd nsk_sc_fwd_chk #(
     .lane_lost     (dn_rx.lost),
     .lane_relock   (dn_rx.relock),
     .reply_lost    (alloc.reply_lost),
-    .expired       (expired)
+    .expired       (expired),
+    .port_cfg      (cfg.port),
+    .new_valid     (new_valid),
+    .accept        (accept),
+    .admit_shared  (admit_shared),
+    .pool_busy     (pool_busy),
+    .pool_sent     (pool_sent),
+    .pool_orphan   (pool_orphan),
+    .pool_hop0     (pool_hop0),
+    .pool_dom      (pool_dom),
+    .deficit       (deficit),
+    .shared_limit  (shared_limit),
+    .parent_reset  (alloc.parent_reset),
+    .orphans_held  (alloc.orphans_held),
+    .admit_dom     (admit_req.domain)
 );

@@ -28,8 +28,8 @@ module nsk_sc_fwd
   localparam int POOL = REQ_POOL;
   localparam int IDX_W = $clog2(POOL);
   localparam int WORDS_W = 5;
-  localparam int COUNT_W = 5;
   localparam int TIMER_W = 20;
+  localparam int DEFICIT_W = 7;
 
   typedef enum logic [1:0] {
     ASM_IDLE = 2'd0,
@@ -62,23 +62,23 @@ module nsk_sc_fwd
         asm_state <= ASM_IDLE;
       end else if (up_frame_ok && up_rx.dn.kind == DN_KIND_SC_HEAD) begin
         asm_state           <= ASM_HEAD;
-        asm_req.hop0        <= up_rx.dn.payload[36:31];
-        asm_req.hop1        <= up_rx.dn.payload[30:25];
-        asm_req.domain      <= up_rx.dn.payload[24:22];
-        asm_req.tag         <= up_rx.dn.payload[21:18];
-        asm_req.gen         <= up_rx.dn.payload[17:16];
-        asm_req.op          <= sc_op_e'(up_rx.dn.payload[15:12]);
-        asm_req.addr[31:20] <= up_rx.dn.payload[11:0];
+        asm_req.hop0        <= up_rx.dn.payload[34:29];
+        asm_req.hop1        <= up_rx.dn.payload[28:23];
+        asm_req.domain      <= up_rx.dn.payload[22:20];
+        asm_req.tag         <= up_rx.dn.payload[19:16];
+        asm_req.gen         <= up_rx.dn.payload[15:14];
+        asm_req.op          <= sc_op_e'(up_rx.dn.payload[13:10]);
+        asm_req.addr[31:22] <= up_rx.dn.payload[9:0];
       end else if (up_frame_ok && up_rx.dn.kind == DN_KIND_SC_BODY) begin
-        if (asm_state == ASM_HEAD && !up_rx.dn.payload[36]) begin
+        if (asm_state == ASM_HEAD && !up_rx.dn.payload[34]) begin
           asm_state           <= ASM_BODY;
-          asm_req.addr[19:0]  <= up_rx.dn.payload[35:16];
-          asm_req.data[31:16] <= up_rx.dn.payload[15:0];
-        end else if (asm_state == ASM_BODY && up_rx.dn.payload[36]) begin
+          asm_req.addr[21:0]  <= up_rx.dn.payload[33:12];
+          asm_req.data[31:20] <= up_rx.dn.payload[11:0];
+        end else if (asm_state == ASM_BODY && up_rx.dn.payload[34]) begin
           asm_state          <= ASM_IDLE;
           new_valid          <= 1'b1;
           new_req            <= asm_req;
-          new_req.data[15:0] <= up_rx.dn.payload[35:20];
+          new_req.data[19:0] <= up_rx.dn.payload[33:14];
         end else begin
           asm_state <= ASM_IDLE;
         end
@@ -90,39 +90,65 @@ module nsk_sc_fwd
   // Pool and admission
   // ===========================================================================
 
-  logic    [NUM_PORTS-1:0] port_ready;
-  logic    [NUM_PORTS-1:0] port_fail;
-  logic    [NUM_PORTS-1:0] fail_timeout;
-  logic    [    GEN_W-1:0] port_gen       [NUM_PORTS];
-  logic    [NUM_PORTS-1:0] reset_start;
-  logic    [NUM_PORTS-1:0] admit;
-  logic    [    IDX_W-1:0] admit_idx;
-  sc_req_t                 admit_req;
-  logic    [NUM_PORTS-1:0] reply_last;
-  logic                    reject;
-  logic    [NUM_PORTS-1:0] expired;
-  logic                    done_timeout;
-  logic                    done_link_down;
+  logic    [  NUM_PORTS-1:0] port_ready;
+  logic    [  NUM_PORTS-1:0] port_fail;
+  logic    [  NUM_PORTS-1:0] fail_timeout;
+  logic    [      GEN_W-1:0] port_gen       [  NUM_PORTS];
+  logic    [  NUM_PORTS-1:0] reset_start;
+  logic    [  NUM_PORTS-1:0] admit;
+  logic    [      IDX_W-1:0] admit_idx;
+  sc_req_t                   admit_req;
+  logic                      reject;
+  logic    [  NUM_PORTS-1:0] expired;
+  logic                      done_timeout;
+  logic                      done_link_down;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only
-  logic    [  COUNT_W-1:0] port_out       [NUM_PORTS];
-  logic    [NUM_PORTS-1:0] ser_busy;
+  // Read by the bound checker and cover points only
+  logic    [  NUM_PORTS-1:0] ser_busy;
+  logic                      accept;
+  logic                      admit_shared;
+  logic    [   REQ_POOL-1:0] pool_busy;
+  logic    [   REQ_POOL-1:0] pool_sent;
+  logic    [   REQ_POOL-1:0] pool_orphan;
+  logic    [ROUTE_HOP_W-1:0] pool_hop0      [   REQ_POOL];
+  logic    [  DOM_IDX_W-1:0] pool_dom       [   REQ_POOL];
+  logic    [  DEFICIT_W-1:0] deficit        [NUM_DOMAINS];
+  logic    [            4:0] shared_limit   [  NUM_PORTS];
+  logic    [            4:0] port_out       [  NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_out[p] = '0;
+      for (int e = 0; e < REQ_POOL; e++) begin
+        port_out[p] = port_out[p] + 5'(pool_sent[e] && 32'(pool_hop0[e]) == p);
+      end
+    end
+  end
+
+  logic [3:0] dom_weight[NUM_DOMAINS];
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_weight
+    assign dom_weight[d] = cfg.dom[d].weight;
+  end
 
   nsk_sc_fwd_pool #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_DOMAINS(NUM_DOMAINS),
       .IDX_W      (IDX_W),
       .WORDS_W    (WORDS_W),
-      .COUNT_W    (COUNT_W),
-      .TIMER_W    (TIMER_W)
+      .COUNT_W    (5),
+      .TIMER_W    (TIMER_W),
+      .DEFICIT_W  (DEFICIT_W)
   ) u_pool (
       .clk_core      (clk_core),
       .rst_core_n    (rst_core_n),
       .new_valid     (new_valid),
       .new_req       (new_req),
       .sc_timeout    (cfg.glb.sc_timeout),
+      .port_cfg      (cfg.port),
+      .dom_weight    (dom_weight),
       .lane_up       (dn_rx.up),
       .port_active   (member.active),
       .port_ready    (port_ready),
@@ -133,11 +159,19 @@ module nsk_sc_fwd
       .admit         (admit),
       .admit_idx     (admit_idx),
       .admit_req     (admit_req),
-      .reply_last    (reply_last),
       .expired       (expired),
       .done_timeout  (done_timeout),
       .done_link_down(done_link_down),
       .reject        (reject),
+      .accept        (accept),
+      .admit_shared  (admit_shared),
+      .pool_busy     (pool_busy),
+      .pool_sent     (pool_sent),
+      .pool_orphan   (pool_orphan),
+      .pool_hop0     (pool_hop0),
+      .pool_dom      (pool_dom),
+      .deficit       (deficit),
+      .shared_limit  (shared_limit),
       .alloc         (alloc),
       .inband        (inband)
   );
@@ -149,13 +183,11 @@ module nsk_sc_fwd
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     nsk_sc_fwd_port #(
         .IDX_W  (IDX_W),
-        .COUNT_W(COUNT_W),
         .TIMER_W(TIMER_W)
     ) u_port (
         .clk_core    (clk_core),
         .rst_core_n  (rst_core_n),
         .sc_timeout  (cfg.glb.sc_timeout),
-        .quota       (cfg.port[p].quota),
         .lane_up     (dn_rx.up[p]),
         .lane_lost   (dn_rx.lost[p]),
         .lane_relock (dn_rx.relock[p]),
@@ -165,12 +197,10 @@ module nsk_sc_fwd
         .admit       (admit[p]),
         .admit_idx   (admit_idx),
         .admit_req   (admit_req),
-        .reply_last  (reply_last[p]),
         .expired     (expired[p]),
         .taken       (scdn.taken[p]),
         .ser_busy    (ser_busy[p]),
         .gen         (port_gen[p]),
-        .outstanding (port_out[p]),
         .ready       (port_ready[p]),
         .fail        (port_fail[p]),
         .fail_timeout(fail_timeout[p]),

@@ -10,30 +10,41 @@ module nsk_sc_fwd_pool
     parameter int IDX_W       = 4,
     parameter int WORDS_W     = 5,
     parameter int COUNT_W     = 5,
-    parameter int TIMER_W     = 20
+    parameter int TIMER_W     = 20,
+    parameter int DEFICIT_W   = 7
 ) (
-    input  logic                               clk_core,
-    input  logic                               rst_core_n,
-    input  logic                               new_valid,
-    input  sc_req_t                            new_req,
-    input  logic               [  TIMER_W-1:0] sc_timeout,
-    input  logic               [NUM_PORTS-1:0] lane_up,
-    input  logic               [NUM_PORTS-1:0] port_active,
-    input  logic               [NUM_PORTS-1:0] port_ready,
-    input  logic               [NUM_PORTS-1:0] port_fail,
-    input  logic               [NUM_PORTS-1:0] fail_timeout,
-    input  logic               [    GEN_W-1:0] port_gen      [NUM_PORTS],
-    input  logic               [NUM_PORTS-1:0] reset_start,
-    output logic               [NUM_PORTS-1:0] admit,
-    output logic               [    IDX_W-1:0] admit_idx,
-    output sc_req_t                            admit_req,
-    output logic               [NUM_PORTS-1:0] reply_last,
-    output logic               [NUM_PORTS-1:0] expired,
-    output logic                               done_timeout,
-    output logic                               done_link_down,
-    output logic                               reject,
-           nsk_sc_alloc_if.fwd                 alloc,
-           nsk_inband_if.sc                    inband
+    input  logic                                 clk_core,
+    input  logic                                 rst_core_n,
+    input  logic                                 new_valid,
+    input  sc_req_t                              new_req,
+    input  logic               [    TIMER_W-1:0] sc_timeout,
+    input  port_cfg_t                            port_cfg      [  NUM_PORTS],
+    input  logic               [            3:0] dom_weight    [NUM_DOMAINS],
+    input  logic               [  NUM_PORTS-1:0] lane_up,
+    input  logic               [  NUM_PORTS-1:0] port_active,
+    input  logic               [  NUM_PORTS-1:0] port_ready,
+    input  logic               [  NUM_PORTS-1:0] port_fail,
+    input  logic               [  NUM_PORTS-1:0] fail_timeout,
+    input  logic               [      GEN_W-1:0] port_gen      [  NUM_PORTS],
+    input  logic               [  NUM_PORTS-1:0] reset_start,
+    output logic               [  NUM_PORTS-1:0] admit,
+    output logic               [      IDX_W-1:0] admit_idx,
+    output sc_req_t                              admit_req,
+    output logic               [  NUM_PORTS-1:0] expired,
+    output logic                                 done_timeout,
+    output logic                                 done_link_down,
+    output logic                                 reject,
+    output logic                                 accept,
+    output logic                                 admit_shared,
+    output logic               [   REQ_POOL-1:0] pool_busy,
+    output logic               [   REQ_POOL-1:0] pool_sent,
+    output logic               [   REQ_POOL-1:0] pool_orphan,
+    output logic               [ROUTE_HOP_W-1:0] pool_hop0     [   REQ_POOL],
+    output logic               [  DOM_IDX_W-1:0] pool_dom      [   REQ_POOL],
+    output logic               [  DEFICIT_W-1:0] deficit       [NUM_DOMAINS],
+    output logic               [            4:0] shared_limit  [  NUM_PORTS],
+           nsk_sc_alloc_if.fwd                   alloc,
+           nsk_inband_if.sc                      inband
 );
 
   localparam int POOL = REQ_POOL;
@@ -90,8 +101,12 @@ module nsk_sc_fwd_pool
     end
   end
 
-  logic new_accept;
-  assign new_accept = new_valid && free_found && (32'(new_req.domain) < NUM_DOMAINS);
+  logic [NUM_DOMAINS-1:0] pool_take;
+  logic                   new_domain_ok;
+  logic                   new_accept;
+
+  assign new_domain_ok = 32'(new_req.domain) < NUM_DOMAINS;
+  assign new_accept = new_valid && new_domain_ok && pool_take[DOM_W'(new_req.domain)] && free_found;
 
   // ===========================================================================
   // Domain queues of pool indices
@@ -100,13 +115,16 @@ module nsk_sc_fwd_pool
   // Each domain queue is a list linked through the pool entries. An entry
   // waits in at most one queue, so one link per entry is enough for every
   // domain.
-  logic [  IDX_W-1:0] ent_next  [       POOL];
-  logic [  IDX_W-1:0] fifo_head [NUM_DOMAINS];
-  logic [  IDX_W-1:0] fifo_tail [NUM_DOMAINS];
-  logic [COUNT_W-1:0] fifo_count[NUM_DOMAINS];
-  logic               fifo_pop;
-  logic [  DOM_W-1:0] pop_dom;
-  logic [  IDX_W-1:0] pop_next;
+  logic [      IDX_W-1:0] ent_next     [       POOL];
+  logic [      IDX_W-1:0] fifo_head    [NUM_DOMAINS];
+  logic [      IDX_W-1:0] fifo_tail    [NUM_DOMAINS];
+  logic [    COUNT_W-1:0] fifo_count   [NUM_DOMAINS];
+  logic                   fifo_pop;
+  logic [      DOM_W-1:0] pop_dom;
+  logic [      IDX_W-1:0] pop_next;
+  logic [NUM_DOMAINS-1:0] head_present;
+  logic [NUM_DOMAINS-1:0] head_change;
+  logic [NUM_DOMAINS-1:0] fifo_start;
 
   assign pop_next = ent_next[fifo_head[pop_dom]];
 
@@ -115,7 +133,11 @@ module nsk_sc_fwd_pool
     logic pop;
 
     assign push = new_accept && 32'(new_req.domain) == d;
-    assign pop  = fifo_pop && 32'(pop_dom) == d;
+    assign pop = fifo_pop && 32'(pop_dom) == d;
+
+    assign head_present[d] = fifo_count[d] != '0;
+    assign fifo_start[d] = push && fifo_count[d] == '0;
+    assign head_change[d] = pop || fifo_start[d];
 
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
@@ -171,6 +193,10 @@ module nsk_sc_fwd_pool
       end
     end
   end
+
+  logic       [NUM_DOMAINS-1:0] tag_grant;
+  logic       [NUM_DOMAINS-1:0] tag_shared;
+  logic                         cand_refused;
 
   // Decision for the candidate's head entry
   logic       [      IDX_W-1:0] head_idx;
@@ -228,7 +254,7 @@ module nsk_sc_fwd_pool
         action          = ACT_COMPLETE;
         action_status   = ST_PORT_DOWN;
         alloc.rsv_valid = 1'b1;
-      end else if (port_ready[PORT_W'(head_port)]) begin
+      end else if (port_ready[PORT_W'(head_port)] && tag_grant[cand_dom]) begin
         action          = ACT_FORWARD;
         alloc.rsv_valid = 1'b1;
         alloc.rsv_cells = head_words;
@@ -241,7 +267,58 @@ module nsk_sc_fwd_pool
   end
 
   assign fifo_pop = action_go;
-  assign pop_dom  = cand_dom;
+  assign pop_dom = cand_dom;
+
+  // ===========================================================================
+  // Reservation of pool entries and link tags
+  // ===========================================================================
+
+  assign admit_shared = action_go && !head_orphan && action == ACT_FORWARD && tag_shared[cand_dom];
+  assign cand_refused = alloc.rsv_valid && !alloc.rsv_ready;
+
+  for (genvar e = 0; e < POOL; e++) begin : g_entry
+    assign pool_busy[e] = ent_state[e] != ENT_FREE;
+    assign pool_sent[e] = ent_state[e] == ENT_SENT;
+    assign pool_hop0[e] = ent_hop0[e];
+    assign pool_dom[e]  = ent_dom[e];
+  end
+
+  assign pool_orphan = ent_orphan & pool_busy;
+
+  nsk_sc_fwd_reserve #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .IDX_W      (IDX_W),
+      .DEFICIT_W  (DEFICIT_W)
+  ) u_reserve (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .port_cfg    (port_cfg),
+      .dom_weight  (dom_weight),
+      .ent_busy    (pool_busy),
+      .ent_sent    (pool_sent),
+      .ent_hop0    (pool_hop0),
+      .ent_dom     (pool_dom),
+      .head_idx    (fifo_head),
+      .head_present(head_present),
+      .head_change (head_change),
+      .fifo_start  (fifo_start),
+      .port_ready  (port_ready),
+      .port_active (port_active),
+      .cand_valid  (cand_valid),
+      .cand_dom    (cand_dom),
+      .cand_spend  (admit_shared),
+      .cand_refused(cand_refused),
+      .pool_take   (pool_take),
+      .tag_grant   (tag_grant),
+      .tag_shared  (tag_shared),
+      .deficit     (deficit),
+      .shared_limit(shared_limit)
+  );
+
+  // An orphan keeps the CREDIT_ACK to the parent back while it holds an entry.
+  // The reset cycle itself counts, because the orphan flags land one edge later.
+  assign alloc.orphans_held = (pool_orphan != '0) || (alloc.parent_reset && pool_busy != '0);
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
@@ -520,6 +597,7 @@ module nsk_sc_fwd_pool
   // ===========================================================================
 
   assign admit_idx = head_idx;
+  assign accept = new_accept;
   assign reject = (new_valid && !new_accept)
                   || (action_go && !head_orphan && action == ACT_COMPLETE);
   assign alloc.reset_start = reset_start;
@@ -540,7 +618,6 @@ module nsk_sc_fwd_pool
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign admit[p] = action_go && !head_orphan && action == ACT_FORWARD && 32'(head_port) == p;
-    assign reply_last[p] = alloc.lookup_hit && lookup_last && 32'(alloc.lookup_port) == p;
   end
 
 endmodule

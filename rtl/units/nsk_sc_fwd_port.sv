@@ -6,13 +6,11 @@ module nsk_sc_fwd_port
   import nsk_pkg::*;
 #(
     parameter int IDX_W   = 4,
-    parameter int COUNT_W = 5,
     parameter int TIMER_W = 20
 ) (
     input  logic                     clk_core,
     input  logic                     rst_core_n,
     input  logic       [TIMER_W-1:0] sc_timeout,
-    input  logic       [COUNT_W-1:0] quota,
     input  logic                     lane_up,
     input  logic                     lane_lost,
     input  logic                     lane_relock,
@@ -22,12 +20,10 @@ module nsk_sc_fwd_port
     input  logic                     admit,
     input  logic       [  IDX_W-1:0] admit_idx,
     input  sc_req_t                  admit_req,
-    input  logic                     reply_last,
     input  logic                     expired,
     input  logic                     taken,
     output logic                     ser_busy,
     output logic       [  GEN_W-1:0] gen,
-    output logic       [COUNT_W-1:0] outstanding,
     output logic                     ready,
     output logic                     fail,
     output logic                     fail_timeout,
@@ -49,23 +45,27 @@ module nsk_sc_fwd_port
   logic                  sent_id_next;
   logic                  timer_run;
   logic                  timer_expired;
-  logic    [COUNT_W-1:0] quota_used;
+  logic    [TIMER_W-1:0] repeat_interval;
   logic                  timeout;
+
+  // CREDIT_RESET repeat while glb.sc_timeout is 0, so a lost ack cannot hold
+  // the port in its credit reset
+  localparam logic [TIMER_W-1:0] REPEAT_NO_TIMEOUT = TIMER_W'(4096);
 
   // ===========================================================================
   // Failure and readiness
   // ===========================================================================
 
-  assign quota_used = (quota == '0) ? COUNT_W'(1) : quota;
-  assign timer_run = (sc_timeout != '0) && reset_busy;
-  assign timer_expired = timer_run && (timer >= sc_timeout);
+  assign repeat_interval = (sc_timeout == '0) ? REPEAT_NO_TIMEOUT : sc_timeout;
+  assign timer_run = reset_busy;
+  assign timer_expired = timer_run && (timer >= repeat_interval);
 
   // A lost reply fails the port like a link loss, because the words of a
   // block read that follow it would take the wrong places. A relock fails it
   // too, because the credit reset makes the far end drop its requests.
   assign fail = lane_lost || lane_relock || reply_lost || expired;
   assign fail_timeout = !lane_lost && !lane_relock && !reply_lost;
-  assign ready = lane_up && !reset_busy && !ser_busy && !fail && (outstanding < quota_used);
+  assign ready = lane_up && !reset_busy && !ser_busy && !fail;
   assign timeout = expired && fail_timeout;
   assign reset_start = lane_relock || reply_lost || timeout;
 
@@ -101,19 +101,11 @@ module nsk_sc_fwd_port
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      outstanding <= '0;
-      timer       <= '0;
-      ser_busy    <= 1'b0;
-      ser_idx     <= '0;
-      ser_frame   <= '0;
+      timer     <= '0;
+      ser_busy  <= 1'b0;
+      ser_idx   <= '0;
+      ser_frame <= '0;
     end else begin
-
-      // Outstanding requests
-      if (fail) begin
-        outstanding <= '0;
-      end else begin
-        outstanding <= outstanding + COUNT_W'(admit) - COUNT_W'(reply_last);
-      end
 
       // Credit reset timer
       if (!timer_run || timer_expired || reset_start) begin
@@ -159,23 +151,23 @@ module nsk_sc_fwd_port
     if (rst_send) begin
       offer_valid         = 1'b1;
       offer_frame.kind    = DN_KIND_CREDIT_RESET;
-      offer_frame.payload = {reset_id, 36'd0};
+      offer_frame.payload = {reset_id, 34'd0};
     end else if (ser_busy) begin
       offer_valid = 1'b1;
       case (ser_frame)
         2'd0: begin
           offer_frame.kind = DN_KIND_SC_HEAD;
           offer_frame.payload = {
-            ser_req.hop1, ROUTE_SELF, ser_req.domain, ser_idx, gen, ser_req.op, ser_req.addr[31:20]
+            ser_req.hop1, ROUTE_SELF, ser_req.domain, ser_idx, gen, ser_req.op, ser_req.addr[31:22]
           };
         end
         2'd1: begin
           offer_frame.kind    = DN_KIND_SC_BODY;
-          offer_frame.payload = {1'b0, ser_req.addr[19:0], ser_req.data[31:16]};
+          offer_frame.payload = {1'b0, ser_req.addr[21:0], ser_req.data[31:20]};
         end
         default: begin
           offer_frame.kind    = DN_KIND_SC_BODY;
-          offer_frame.payload = {1'b1, ser_req.data[15:0], 20'd0};
+          offer_frame.payload = {1'b1, ser_req.data[19:0], 14'd0};
         end
       endcase
     end
