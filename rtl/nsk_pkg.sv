@@ -317,7 +317,7 @@ package nsk_pkg;
     logic                         enable;
     logic                         fence;          // software fence
     dmask_t                       dmask;          // domains served by the port
-    logic [4:0]                   quota;          // outstanding requests, 1 to 16
+    logic [4:0]                   quota;          // link tags, 1 to 16
     logic signed [15:0]           asym;           // one-way asymmetry, T/4096 units
     logic                         cap_force;      // capture path forced by software
     logic                         cap_force_fall; // forced path: 1 = falling edge
@@ -329,7 +329,7 @@ package nsk_pkg;
     logic [7:0]                   throttle_off;   // fill threshold for release
     logic [7:0]                   clear_level;    // fill threshold for a FIFO clear
     logic [15:0]                  clear_holdoff;  // frames after a FIFO clear
-    logic [3:0]                   weight;         // reply share weight, 1 to 15
+    logic [3:0]                   weight;         // reply and shared tag weight, 1 to 15
     logic [9:0]                   min_cells;      // reserved reply cells
   } dom_cfg_t;
 
@@ -343,7 +343,6 @@ package nsk_pkg;
     logic [PHASE_W-1:0]           ddmtd_offset;   // global phase offset
     logic [RTT_W-1:0]             cal_target;     // equalization target, T/256 units
     logic [19:0]                  sc_timeout;     // core cycles per outstanding request
-    logic [5:0]                   reply_pace;     // frames between upstream replies
     logic [11:0]                  pool_cells;     // shared reply pool
   } glb_cfg_t;
 

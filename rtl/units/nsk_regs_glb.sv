@@ -88,7 +88,6 @@ module nsk_regs_glb
   logic [   PORT_IDX_W-1:0] eq_port_q;
   logic [FRAME_COUNT_W-1:0] eq_frame_q;
   logic [ EQ_SETTING_W-1:0] eq_setting_q;
-  logic [              5:0] reply_pace_q;
   logic [             11:0] pool_cells_q;
   logic [             19:0] sc_timeout_q;
   logic [             31:0] eq_setting_word;
@@ -115,7 +114,6 @@ module nsk_regs_glb
       .eq_port     (eq_port_q),
       .eq_frame    (eq_frame_q),
       .eq_setting  (eq_setting_q),
-      .reply_pace  (reply_pace_q),
       .pool_cells  (pool_cells_q),
       .sc_timeout  (sc_timeout_q),
       .upset       (glb_upset),
@@ -138,7 +136,6 @@ module nsk_regs_glb
   assign glb_cfg.ddmtd_offset     = ddmtd_offset_q;
   assign glb_cfg.cal_target       = cal_target_q;
   assign glb_cfg.sc_timeout       = sc_timeout_q;
-  assign glb_cfg.reply_pace       = reply_pace_q;
   assign glb_cfg.pool_cells       = pool_cells_q;
 
   assign cal_ports           = cal_ports_q[NUM_PORTS-1:0];
@@ -415,7 +412,6 @@ module nsk_regs_glb
       R_EQ_FRAME_LO:     rdata = eq_frame_q[31:0];
       R_EQ_FRAME_HI:     rdata = 32'(eq_frame_q[47:32]);
       R_EQ_SETTING:      rdata = eq_setting_word;
-      R_REPLY_PACE:      rdata = 32'(reply_pace_q);
       R_POOL_CELLS:      rdata = 32'(pool_cells_q);
       R_SC_TIMEOUT:      rdata = 32'(sc_timeout_q);
       R_SC_STATUS:       rdata = 32'(stat.sc_pool_free);

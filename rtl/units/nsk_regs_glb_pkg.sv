@@ -40,7 +40,6 @@ package nsk_regs_glb_pkg;
   localparam logic [5:0] R_EQ_FRAME_LO = 6'd33;
   localparam logic [5:0] R_EQ_FRAME_HI = 6'd34;
   localparam logic [5:0] R_EQ_SETTING = 6'd35;
-  localparam logic [5:0] R_REPLY_PACE = 6'd36;
   localparam logic [5:0] R_POOL_CELLS = 6'd37;
   localparam logic [5:0] R_SC_TIMEOUT = 6'd38;
   localparam logic [5:0] R_SC_STATUS = 6'd39;

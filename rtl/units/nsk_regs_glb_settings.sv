@@ -31,7 +31,6 @@ module nsk_regs_glb_settings
     output logic [   PORT_IDX_W-1:0] eq_port,
     output logic [FRAME_COUNT_W-1:0] eq_frame,
     output logic [ EQ_SETTING_W-1:0] eq_setting,
-    output logic [              5:0] reply_pace,
     output logic [             11:0] pool_cells,
     output logic [             19:0] sc_timeout,
 
@@ -51,7 +50,6 @@ module nsk_regs_glb_settings
   localparam logic [15:0] FENCE_RESET = 16'd0;
   localparam logic [RTT_W-1:0] CAL_TARGET_RESET = RTT_W'(16384);
   localparam logic [19:0] SC_TIMEOUT_RESET = 20'd8000;
-  localparam logic [5:0] REPLY_PACE_RESET = 6'd2;
   localparam logic [63:0] PORTS_VALID = 64'((65'd1 << NUM_PORTS) - 1);
 
   // ===========================================================================
@@ -71,10 +69,9 @@ module nsk_regs_glb_settings
   localparam int V_EQ_PORT = 10;
   localparam int V_EQ_FRAME = 11;
   localparam int V_EQ_SETTING = 12;
-  localparam int V_REPLY_PACE = 13;
-  localparam int V_POOL_CELLS = 14;
-  localparam int V_SC_TIMEOUT = 15;
-  localparam int NUM_VOTED = 16;
+  localparam int V_POOL_CELLS = 13;
+  localparam int V_SC_TIMEOUT = 14;
+  localparam int NUM_VOTED = 15;
 
   logic [    NUM_VOTED-1:0] voted_mismatch;
   logic [    NUM_VOTED-1:0] voted_fatal;
@@ -268,19 +265,6 @@ module nsk_regs_glb_settings
       .q            (eq_setting),
       .mismatch     (voted_mismatch[V_EQ_SETTING]),
       .uncorrectable(voted_fatal[V_EQ_SETTING])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (6),
-      .RESET_VALUE(REPLY_PACE_RESET)
-  ) u_reply_pace (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (wr && index == R_REPLY_PACE),
-      .d            (wr_value[5:0]),
-      .q            (reply_pace),
-      .mismatch     (voted_mismatch[V_REPLY_PACE]),
-      .uncorrectable(voted_fatal[V_REPLY_PACE])
   );
 
   nsk_tmr_reg #(

@@ -56,7 +56,6 @@ module nsk_regs_tb;
   localparam int A_EQ_FRAME_LO = 'h084;
   localparam int A_EQ_FRAME_HI = 'h088;
   localparam int A_EQ_SETTING = 'h08C;
-  localparam int A_REPLY_PACE = 'h090;
   localparam int A_POOL_CELLS = 'h094;
   localparam int A_SC_TIMEOUT = 'h098;
   localparam int A_SC_STATUS = 'h09C;
@@ -243,7 +242,6 @@ module nsk_regs_tb;
     add(A_EQ_FRAME_LO, '0, 32'hFFFF_FFFF);
     add(A_EQ_FRAME_HI, '0, 32'h0000_FFFF);
     add(A_EQ_SETTING, '0, 32'h00FF_013F);
-    add(A_REPLY_PACE, 32'd2, 32'h0000_003F);
     add(A_POOL_CELLS, 32'(POOL_RESET), 32'h0000_0FFF);
     add(A_SC_TIMEOUT, 32'd8000, 32'h000F_FFFF);
     add(A_SC_STATUS, '0, '0);
@@ -811,7 +809,6 @@ module nsk_regs_tb;
     if (cfg.glb.ddmtd_offset !== exp_val[A_DDMTD_OFFSET][15:0]) error("ddmtd_offset");
     if (cfg.glb.cal_target !== exp_val[A_CAL_TARGET][23:0]) error("cal_target");
     if (cfg.glb.sc_timeout !== exp_val[A_SC_TIMEOUT][19:0]) error("sc_timeout");
-    if (cfg.glb.reply_pace !== exp_val[A_REPLY_PACE][5:0]) error("reply_pace");
     if (cfg.glb.pool_cells !== exp_val[A_POOL_CELLS][11:0]) error("pool_cells");
     ports = {exp_val[A_CAL_PORTS_HI], exp_val[A_CAL_PORTS_LO]};
     if (cfg.cal_ports !== ports[NUM_PORTS-1:0]) error("cal_ports");
@@ -864,7 +861,6 @@ module nsk_regs_tb;
     if (cfg.glb.pos_limit !== 2'd1) error("pos_limit");
     if (cfg.glb.lock_good !== 8'd8 || cfg.glb.loss_bad !== 8'd4) error("lock thresholds");
     if (cfg.glb.time_auto_sync !== 1'b1) error("auto sync");
-    if (cfg.glb.reply_pace !== 6'd2) error("reply pace");
     if (cfg.glb.sc_timeout !== 20'd8000) error("sc timeout");
     if (cfg.glb.cal_target !== 24'd16384) error("cal target");
     end_test();
@@ -1174,8 +1170,8 @@ module nsk_regs_tb;
   // ===========================================================================
 
   // Voted registers of the block, from the field table of the register map:
-  // 16 global, 4 per port, 1 upstream, 3 per domain
-  localparam int NUM_VOTED = 16 + 4 * NUM_PORTS + 1 + 3 * NUM_DOMAINS;
+  // 15 global, 4 per port, 1 upstream, 3 per domain
+  localparam int NUM_VOTED = 15 + 4 * NUM_PORTS + 1 + 3 * NUM_DOMAINS;
 
   function automatic bit has_text(input string path, input string text);
     for (int start = 0; start + text.len() <= path.len(); start++) begin
