@@ -33,8 +33,8 @@ module nsk_sc_merge_send
 
   localparam int UP_WINDOW = 32;
 
-  // Cycles from a new reset to the first look at orphans_held, which the
-  // forwarder raises one or two cycles after parent_reset
+  // The forwarder may raise orphans_held up to three cycles after
+  // parent_reset, so the ack does not look at it before then
   localparam int ACK_SETTLE = 4;
 
   typedef enum logic [1:0] {
