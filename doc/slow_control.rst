@@ -1163,8 +1163,9 @@ overflow check (``a_no_overflow``) is not in it, because the harness has no
 far-end credit model, and it is checked in simulation. An earlier version of
 the harness, with the forwarder included, found the fault in the release
 count of a block read completed at once by the hub (Section 3.1), which is
-fixed and covered by the ``errors`` test. The proof is on the former staging
-in flip-flops and must be run again on the staging memory of Section 5.3.
+fixed and covered by the ``errors`` test. The harness runs the staging
+groups of Section 5.3 with one group of four ports and a window of 2, and
+``prove`` and ``cover`` pass on them.
 
 The sequence numbers and grant counts of Section 5.2 and the link tag
 reservation of Section 3.6 hold no cell, so the properties above do not
