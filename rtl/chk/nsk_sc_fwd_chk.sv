@@ -55,6 +55,7 @@ module nsk_sc_fwd_chk
   // ===========================================================================
 
   localparam int SHARED_ENTRIES = REQ_POOL - NUM_DOMAINS;
+  localparam int DOM_W = $clog2(NUM_DOMAINS);
 
   logic [            4:0] quota_used   [NUM_PORTS];
   logic [NUM_DOMAINS-1:0] port_domains [NUM_PORTS];
@@ -70,7 +71,7 @@ module nsk_sc_fwd_chk
     for (int e = 0; e < REQ_POOL; e++) begin
       if (pool_busy[e]) begin
         pool_used = pool_used + 1'b1;
-        pool_domains[pool_dom[e]] = 1'b1;
+        pool_domains[DOM_W'(pool_dom[e])] = 1'b1;
       end
     end
     for (int d = 0; d < NUM_DOMAINS; d++) pool_holders = pool_holders + 5'(pool_domains[d]);
@@ -81,7 +82,7 @@ module nsk_sc_fwd_chk
       port_domains[p] = '0;
       members         = '0;
       for (int e = 0; e < REQ_POOL; e++) begin
-        if (pool_sent[e] && 32'(pool_hop0[e]) == p) port_domains[p][pool_dom[e]] = 1'b1;
+        if (pool_sent[e] && 32'(pool_hop0[e]) == p) port_domains[p][DOM_W'(pool_dom[e])] = 1'b1;
       end
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         members = members + 5'(port_domains[p][d] && port_cfg[p].dmask[d]);
@@ -91,7 +92,7 @@ module nsk_sc_fwd_chk
   end
 
   // ===========================================================================
-  // Handshakes
+  // Handshakes and admissions
   // ===========================================================================
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -108,7 +109,7 @@ module nsk_sc_fwd_chk
     a_admit_shared_free :
     assert property (admit[p] && admit_shared |-> shared_used[p] < shared_limit[p]);
     a_admit_reserved :
-    assert property (admit[p] && !admit_shared |-> port_cfg[p].dmask[admit_dom] && !port_domains[p][admit_dom]);
+    assert property (admit[p] && !admit_shared |-> port_cfg[p].dmask[admit_dom] && !port_domains[p][DOM_W'(admit_dom)]);
     a_reset_payload :
     assert property (scdn_valid[p] && scdn_frame[p].kind == DN_KIND_CREDIT_RESET
                      |-> scdn_frame[p].payload[33:0] == '0);

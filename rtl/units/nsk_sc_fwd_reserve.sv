@@ -197,8 +197,8 @@ module nsk_sc_fwd_reserve
 
         if (head_change[d]) begin
           refused[d] <= 1'b0;
-        end else if (is_cand) begin
-          refused[d] <= cand_refused;
+        end else if (is_cand && cand_refused) begin
+          refused[d] <= 1'b1;
         end
 
         if (fifo_start[d]) begin
