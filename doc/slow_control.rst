@@ -1010,9 +1010,15 @@ flood           One domain flooding block reads, 99th-percentile latency of
 On the former format (window 8, sequence modulo 8, upstream pace) every
 test passed in both builds on its seed. The figures are given below (seed 1,
 20,000 frames for fairness, 6,000 frames per flood run). The last five rows
-belong to this revision and are not yet measured. The flood rise is expected
-to be at most 7 frames at every length (Section 8.3), and a backlogged uplink
-is expected to carry 0.5 replies per frame.
+belong to this revision. Their last two were measured by
+``dv/unit/sc/run.sh`` on seed 1, and the others are not yet measured. The
+shared-tag share fails in the large build, whose pool holds at most 12
+requests of four domains, too few to keep every domain FIFO backlogged. The
+flood rise at weights 15 to 1 fails, while the victims reach their endpoints
+within 4 frames at the 99th percentile, so the added latency lies on the
+reply side. The flood rise is expected to be at most 7 frames at every
+length (Section 8.3), and a backlogged uplink is expected to carry 0.5
+replies per frame.
 
 =======================================  ======================  ======================
 Figure                                   Small build             Large build
@@ -1024,17 +1030,17 @@ Reply latency p99, with a flood          25 frames               23 frames
 Flood rise of domain 1 p99, 1 m          not yet measured        not yet measured
 Flood rise of domain 1 p99, 100 m        not yet measured        not yet measured
 Upstream replies per frame, 100 m        not yet measured        not yet measured
-Shared-tag share error, reserve_weights  not yet measured        not yet measured
-Flood rise of domain 1 p99, 15 to 1      not yet measured        not yet measured
+Shared-tag share error, reserve_weights  2.6 %                   45 % (fails)
+Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not yet measured
 =======================================  ======================  ======================
 
 The fairness and flood tests use a parent that returns credits at once, so the
 credit loop of a long uplink is not covered by them. The flood test at uplink
 lengths below covers it.
 
-The tests below are new with this revision and are not yet written. The
-endpoint and parent models follow the grant count of Section 5.2, and the
-parent model counts its link tags toward the hub by the rule of Section 3.6.
+The tests below are new with this revision. The endpoint and parent models
+follow the grant count of Section 5.2, and the parent model counts its link
+tags toward the hub by the rule of Section 3.6.
 
 =================  ===========================================================
 Test               Checks
@@ -1055,8 +1061,10 @@ reserve_drift      Large build, quota 16 and every domain in the mask at the
                    every final reply, with the same check.
 reserve_weights    Four domains in the mask of one port with weights 1, 3, 5
                    and 7 and a quota of 6, so 2 tags are shared. The parent
-                   model keeps all 16 pool entries filled with requests to
-                   that port. Shared tags granted in proportion to the
+                   model keeps the pool as full as its rule allows (16
+                   entries in the small build, 12 in the large) with
+                   requests to that port. Shared tags, counted at the
+                   forwarder's admission, granted in proportion to the
                    weights within 3 % over 20,000 frames.
 flood_weighted     The flood test with the flooder at weight 15 and the
                    victim at weight 1, and again at equal weights. The
@@ -1089,6 +1097,11 @@ reply_burst_up     The parent model loses k upstream reply frames in a row
                    parent model completes or fails each request as a hub
                    does, and no word is out of place.
 =================  ===========================================================
+
+The tests ``flood_start``, ``expiry_lookup`` and ``staging_group`` are not
+yet written. The others are cases of the unit testbench
+(``dv/unit/sc/run.sh``), where ``flood_weighted`` runs the flooder at weight
+15 and the equal weights are the ``flood`` test.
 
 The test ``reply_burst`` is a case of the unit testbench in both builds. On
 one port during a 16-word block read, k reply heads in a row are lost, for k

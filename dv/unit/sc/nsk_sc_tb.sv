@@ -20,7 +20,7 @@ module nsk_sc_tb;
 `endif
 
   localparam int CELL_W = $clog2(REPLY_WORDS / 2);
-  localparam int UP_WINDOW = 8;
+  localparam int UP_WINDOW = 32;
   localparam int NUM_TAGS = 16;
 
   // ===========================================================================
@@ -98,8 +98,8 @@ module nsk_sc_tb;
       .cfg       (cfg),
       .up_rx     (up_rx),
       .dn_rx     (dn_rx),
-      .ftime     (ftime),
       .alloc     (alloc),
+      .scdn      (scdn),
       .upreply   (upreply),
       .credit    (credit),
       .stat      (stat)
@@ -128,6 +128,14 @@ module nsk_sc_tb;
   int ep_drop                                                             [NUM_PORTS];
   int ep_lose_heads                                                       [NUM_PORTS];
   int ep_lose_bodies                                                      [NUM_PORTS];
+  int ep_lose_acks                                                        [NUM_PORTS];
+  int ep_credit_cap                                                       [NUM_PORTS];
+  int ep_wire_delay                                                       [NUM_PORTS];
+  int parent_lose_frames = 0;  // upstream reply frames lost in a row
+  bit parent_loss_expected = 1'b0;  // a lost reply or parent timeout is allowed
+  int parent_repeat_frames = 600;  // CREDIT_RESET repeat of the parent
+  int parent_timeout_frames = 12000;  // the parent's own request timer
+  bit parent_orphans_left = 1'b0;  // the last parent reset gave up requests
 
   function automatic bit chance_ppm(int ppm);
     return ppm > 0 && ($urandom % 1_000_000) < ppm;
@@ -192,93 +200,160 @@ module nsk_sc_tb;
   // ===========================================================================
 
   typedef struct {
-    logic [TAG_W-1:0] tag;
-    logic [GEN_W-1:0] gen;
-    sc_op_e           op;
-    logic [31:0]      addr;
-    logic [31:0]      data;
-    int               words;
-    int               next_word;
-    longint unsigned  ready_frame;
+    logic [TAG_W-1:0]     tag;
+    logic [GEN_W-1:0]     gen;
+    logic [DOM_IDX_W-1:0] domain;
+    sc_op_e               op;
+    logic [31:0]          addr;
+    logic [31:0]          data;
+    int                   words;
+    int                   next_word;
+    longint unsigned      ready_frame;
   } ep_req_t;
 
   typedef struct {
-    up_kind_e    kind;
-    logic [21:0] payload;
+    up_kind_e        kind;
+    logic [21:0]     payload;
+    longint unsigned due_frame;
   } up_out_t;
 
-  ep_req_t       ep_pend    [NUM_PORTS] [$];
-  up_out_t       ep_out     [NUM_PORTS] [$];
-  logic    [3:0] ep_sent    [NUM_PORTS];
-  logic    [3:0] ep_seen    [NUM_PORTS];
-  logic    [2:0] ep_seq     [NUM_PORTS];
-  logic          ep_last_id [NUM_PORTS];
-  int            ep_asm     [NUM_PORTS];
-  sc_req_t       ep_asm_req [NUM_PORTS];
-  int            ep_replies [NUM_PORTS];
-  bit            lane_up    [NUM_PORTS];
+  ep_req_t                  ep_pend            [NUM_PORTS] [$];
+  up_out_t                  ep_out             [NUM_PORTS] [$];
+  up_out_t                  ep_wire            [NUM_PORTS] [$];
+  logic    [CREDIT_W-1:0]   ep_sent            [NUM_PORTS];
+  logic    [CREDIT_W-1:0]   ep_seen            [NUM_PORTS];
+  logic    [   SEQ_W-1:0]   ep_seq             [NUM_PORTS];
+  logic                     ep_last_id         [NUM_PORTS];
+  bit                       ep_synced          [NUM_PORTS];
+  int                       ep_asm             [NUM_PORTS];
+  sc_req_t                  ep_asm_req         [NUM_PORTS];
+  int                       ep_replies         [NUM_PORTS];
+  int                       ep_resets_seen     [NUM_PORTS];
+  longint unsigned          ep_reset_cycle     [NUM_PORTS] [$];
+  longint unsigned          ep_head_cycle      [NUM_PORTS];
+  longint unsigned          ep_first_head      [NUM_PORTS];
+  bit                       lane_up            [NUM_PORTS];
+  longint unsigned          arrival            [logic [31:0]];
 
-  // Arbiter: one downstream frame per port per frame
-  int            accept_roll[NUM_PORTS];
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_take
-    assign scdn.taken[p] = phase && scdn.valid[p] && accept_roll[p] < take_pct;
+  // Arbiter: one downstream frame per port per frame. The take decisions are
+  // made at the falling edge, so a test that changes a take rate at a rising
+  // edge never races the units.
+  int                       accept_roll        [NUM_PORTS];
+  bit                       accept_now         [NUM_PORTS];
+
+  always @(negedge clk_core) begin
+    for (int p = 0; p < NUM_PORTS; p++) accept_now[p] <= accept_roll[p] < take_pct;
   end
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_take
+    assign scdn.taken[p] = phase && scdn.valid[p] && accept_now[p];
+  end
+
+  // A far end holds no credit after its own reset until it takes a CREDIT_RESET
   task automatic ep_reset(int p);
     ep_pend[p].delete();
     ep_out[p].delete();
+    ep_wire[p].delete();
     ep_sent[p]    = '0;
     ep_seen[p]    = '0;
     ep_seq[p]     = '0;
     ep_last_id[p] = 1'b0;
+    ep_synced[p]  = 1'b0;
     ep_asm[p]     = 0;
   endtask
 
-  // A downstream frame reaches the endpoint
-  task automatic ep_receive(int p, dn_kind_e kind, logic [36:0] payload, logic [3:0] count);
+  function automatic int ep_credits(int p);
+    return int'(CREDIT_W'(ep_seen[p] - ep_sent[p]));
+  endfunction
+
+  // Shared link tags in use at the far end: its requests less the domains of
+  // the mask with one. The far end sees every request later and every release
+  // earlier than the hub, so this never exceeds the hub's own count.
+  function automatic int ep_shared_use(int p);
+    bit held[NUM_DOMAINS];
+    int n;
+    n = ep_pend[p].size();
+    foreach (held[d]) held[d] = 1'b0;
+    foreach (ep_pend[p][k]) held[int'(ep_pend[p][k].domain)] = 1'b1;
+    foreach (held[d]) if (held[d] && cfg.port[p].dmask[d]) n--;
+    return n;
+  endfunction
+
+  function automatic int shared_limit_of(int p);
+    int quota;
+    int members;
+    quota   = (cfg.port[p].quota == 0) ? 1 : int'(cfg.port[p].quota);
+    members = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) members += cfg.port[p].dmask[d];
+    return (quota > members) ? quota - members : 0;
+  endfunction
+
+  // A downstream frame that passed CRC reaches the endpoint
+  task automatic ep_receive(int p, dn_kind_e kind, logic [DN_PAYLOAD_W-1:0] payload,
+                            logic [CREDIT_W-1:0] count);
     ep_seen[p] = count;
     case (kind)
       DN_KIND_CREDIT_RESET: begin
-        if (payload[36] != ep_last_id[p]) begin
-          ep_last_id[p] = payload[36];
+        ep_resets_seen[p]++;
+        ep_reset_cycle[p].push_back(cycle);
+        if (payload[33:0] != '0) fail($sformatf("port %0d: CREDIT_RESET payload %h", p, payload));
+        if (!ep_synced[p] || payload[34] != ep_last_id[p]) begin
+          ep_last_id[p] = payload[34];
+          ep_synced[p]  = 1'b1;
           if (!ep_no_flush[p]) ep_pend[p].delete();
-          ep_sent[p] = count + 4'(REPLY_WINDOW);
+          ep_sent[p] = count;
           ep_seq[p]  = '0;
         end
-        ep_out[p].push_back('{kind: UP_KIND_CREDIT_ACK, payload: {payload[36], 21'd0}});
+        if (ep_lose_acks[p] > 0) begin
+          ep_lose_acks[p]--;
+        end else begin
+          ep_out[p].push_back('{kind: UP_KIND_CREDIT_ACK, payload: {payload[34], 21'd0},
+                              due_frame: 0});
+        end
       end
       DN_KIND_SC_HEAD: begin
-        ep_asm[p] = 1;
-        ep_asm_req[p].tag = payload[21:18];
-        ep_asm_req[p].gen = payload[17:16];
-        ep_asm_req[p].op = sc_op_e'(payload[15:12]);
-        ep_asm_req[p].addr[31:20] = payload[11:0];
-        if (payload[36:31] != 6'd63 || payload[30:25] != 6'd63) begin
-          // Route (hop1, 63) with hop1 = 63 in these tests
-          fail($sformatf("port %0d: forwarded route %0d,%0d", p, payload[36:31], payload[30:25]));
+        ep_asm[p]                 = 1;
+        ep_head_cycle[p]          = cycle;
+        if (ep_first_head[p] == 0) ep_first_head[p] = cycle;
+        ep_asm_req[p].domain      = payload[22:20];
+        ep_asm_req[p].tag         = payload[19:16];
+        ep_asm_req[p].gen         = payload[15:14];
+        ep_asm_req[p].op          = sc_op_e'(payload[13:10]);
+        ep_asm_req[p].addr[31:22] = payload[9:0];
+        // Route (hop1, 63) with hop1 = 63 in these tests
+        if (payload[34:29] != 6'd63 || payload[28:23] != 6'd63) begin
+          fail($sformatf("port %0d: forwarded route %0d,%0d", p, payload[34:29], payload[28:23]));
         end
       end
       DN_KIND_SC_BODY: begin
-        if (ep_asm[p] == 1 && !payload[36]) begin
-          ep_asm[p] = 2;
-          ep_asm_req[p].addr[19:0] = payload[35:16];
-          ep_asm_req[p].data[31:16] = payload[15:0];
-        end else if (ep_asm[p] == 2 && payload[36]) begin
+        if (ep_asm[p] == 1 && !payload[34]) begin
+          ep_asm[p]                 = 2;
+          ep_asm_req[p].addr[21:0]  = payload[33:12];
+          ep_asm_req[p].data[31:20] = payload[11:0];
+        end else if (ep_asm[p] == 2 && payload[34]) begin
           ep_req_t r;
           ep_asm[p] = 0;
-          r.tag   = ep_asm_req[p].tag;
-          r.gen   = ep_asm_req[p].gen;
-          r.op    = ep_asm_req[p].op;
-          r.addr  = ep_asm_req[p].addr;
-          r.data  = {ep_asm_req[p].data[31:16], payload[35:20]};
-          r.words = (r.op == OP_READ_BLOCK) ? int'(r.data[3:0]) + 1 : 1;
+          if (payload[13:0] != '0) fail($sformatf("port %0d: body 1 padding %h", p, payload[13:0]));
+          r.tag         = ep_asm_req[p].tag;
+          r.gen         = ep_asm_req[p].gen;
+          r.domain      = ep_asm_req[p].domain;
+          r.op          = ep_asm_req[p].op;
+          r.addr        = ep_asm_req[p].addr;
+          r.data        = {ep_asm_req[p].data[31:20], payload[33:14]};
+          r.words       = (r.op == OP_READ_BLOCK) ? int'(r.data[3:0]) + 1 : 1;
           r.next_word   = 0;
-          r.ready_frame = frame_no + 64'($urandom % (ep_delay_max + 1))
-                          + 64'(ep_extra_delay[p]);
+          r.ready_frame = frame_no + 64'($urandom % (ep_delay_max + 1)) + 64'(ep_extra_delay[p]);
+          arrival[r.addr] = frame_no;
           if (ep_drop[p] > 0) begin
             ep_drop[p]--;
           end else begin
             ep_pend[p].push_back(r);
+            // A far end that keeps requests over a credit reset holds more
+            // than the hub counts
+            if (!ep_no_flush[p] && ep_shared_use(p) > shared_limit_of(p)) begin
+              fail($sformatf("port %0d: %0d shared tags in use, limit %0d", p, ep_shared_use(p),
+                             shared_limit_of(p)));
+            end
           end
         end else begin
           ep_asm[p] = 0;
@@ -288,26 +363,28 @@ module nsk_sc_tb;
     endcase
   endtask
 
-  // The endpoint starts one reply when it holds a credit
+  // The endpoint starts one reply while (G - S) mod 64 lies between 1 and 32,
+  // and a capped endpoint keeps fewer replies unreturned
   task automatic ep_start_reply(int p);
     int i;
-    if (ep_silent[p] || ep_out[p].size() != 0) return;
-    if (4'(ep_sent[p] - ep_seen[p]) >= 4'(REPLY_WINDOW)) return;
+    if (ep_silent[p] || !ep_synced[p] || ep_out[p].size() != 0) return;
+    if (ep_credits(p) < 1 || ep_credits(p) > REPLY_WINDOW) return;
+    if (REPLY_WINDOW - ep_credits(p) >= ep_credit_cap[p]) return;
     i = -1;
     foreach (ep_pend[p][k]) begin
       if (i < 0 && ep_pend[p][k].ready_frame <= frame_no) i = k;
     end
     if (i < 0) return;
     begin
-      ep_req_t    r;
+      ep_req_t     r;
       logic [31:0] d;
-      sc_status_e st;
+      sc_status_e  st;
       r  = ep_pend[p][i];
       d  = (r.op == OP_WRITE) ? 32'd0 : ep_data(p, r.addr + 32'(4 * r.next_word));
       st = (r.next_word + 1 < r.words) ? ST_OK_MORE : ST_OK;
       ep_out[p].push_back('{kind: UP_KIND_REPLY_HEAD,
-                          payload: {r.tag, r.gen, ep_seq[p], st[2:0], d[31:22]}});
-      ep_out[p].push_back('{kind: UP_KIND_REPLY_BODY, payload: d[21:0]});
+                          payload: {r.tag, r.gen, ep_seq[p], st, d[31:24]}, due_frame: 0});
+      ep_out[p].push_back('{kind: up_kind_e'({1'b1, d[23:22]}), payload: d[21:0], due_frame: 0});
       ep_sent[p] = ep_sent[p] + 1'b1;
       ep_seq[p]  = ep_seq[p] + 1'b1;
       ep_replies[p]++;
@@ -320,7 +397,7 @@ module nsk_sc_tb;
   endtask
 
   // Port lanes: every frame each endpoint receives one downstream frame and
-  // sends one upstream frame
+  // sends one upstream frame, through a wire of ep_wire_delay frames
   always @(posedge clk_core) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       dn_rx.eof[p]    <= 1'b0;
@@ -348,13 +425,21 @@ module nsk_sc_tb;
           ep_start_reply(p);
         end else begin
           up_frame_t f;
+          up_out_t   o;
           bit        lose;
           f    = '0;
           lose = chance_ppm(up_err_ppm);
           dn_rx.sof[p] <= lane_up[p];
+          o = '{kind: UP_KIND_IDLE, payload: '0, due_frame: frame_no + 64'(ep_wire_delay[p])};
           if (ep_out[p].size() != 0) begin
-            up_out_t o;
-            o = ep_out[p].pop_front();
+            up_out_t e;
+            e           = ep_out[p].pop_front();
+            o.kind      = e.kind;
+            o.payload   = e.payload;
+          end
+          ep_wire[p].push_back(o);
+          if (ep_wire[p][0].due_frame <= frame_no) begin
+            o         = ep_wire[p].pop_front();
             f.kind    = o.kind;
             f.payload = o.payload;
             // Bursts of lost reply frames
@@ -362,7 +447,7 @@ module nsk_sc_tb;
               ep_lose_heads[p]--;
               lose = 1'b1;
             end
-            if (o.kind == UP_KIND_REPLY_BODY && ep_lose_bodies[p] > 0) begin
+            if (o.kind[UP_KIND_BODY_BIT] && ep_lose_bodies[p] > 0) begin
               ep_lose_bodies[p]--;
               lose = 1'b1;
             end
@@ -398,26 +483,55 @@ module nsk_sc_tb;
     longint unsigned  issue_frame;
   } parent_req_t;
 
-  parent_req_t                 ptag                    [   NUM_TAGS];
-  logic            [GEN_W-1:0] parent_gen = '0;
-  logic            [      3:0] parent_freed = '0;
-  logic            [      2:0] parent_expect_seq = '0;
-  bit                          parent_counting = 1'b1;
-  bit                          parent_reset_id = 1'b0;
-  logic            [      3:0] parent_base = '0;
-  bit                          parent_head_held = 1'b0;
-  logic            [     21:0] parent_head;
-  int                          parent_done = 0;
-  sc_status_e                  final_status            [   NUM_TAGS];
-  int                          hub_stale = 0;
-  int                          hub_timeouts = 0;
-  longint unsigned             first_timeout_frame = 0;
-  int                          parent_stale = 0;
-  int                          dom_replies             [NUM_DOMAINS];
-  longint unsigned             lat_hist                [          $];
-  int                          lat_domain              [          $];
-  dn_shared_t                  parent_q                [          $];
-  int                          parent_q_tag            [          $];
+  parent_req_t                    ptag                  [   NUM_TAGS];
+  logic            [   GEN_W-1:0] parent_gen = '0;
+  logic            [CREDIT_W-1:0] parent_grant = '0;
+  logic            [   SEQ_W-1:0] parent_expect_seq = '0;
+  bit                             parent_counting = 1'b0;
+  bit                             parent_reset_id = 1'b0;
+  logic            [CREDIT_W-1:0] parent_base = '0;
+  bit                             parent_head_held = 1'b0;
+  logic            [        21:0] parent_head;
+  int                             parent_done = 0;
+  int                             parent_link_fails = 0;
+  int                             parent_acks = 0;
+  longint unsigned                parent_ack_cycle = 0;
+  longint unsigned                parent_reset_frame = 0;
+  sc_status_e                     final_status          [   NUM_TAGS];
+  int                             hub_stale = 0;
+  int                             hub_timeouts = 0;
+  int                             hub_rejects = 0;
+  longint unsigned                first_timeout_frame = 0;
+  int                             parent_stale = 0;
+  int                             dom_replies           [NUM_DOMAINS];
+  longint unsigned                lat_hist              [          $];
+  int                             lat_domain            [          $];
+  longint unsigned                adm_hist              [          $];
+  dn_shared_t                     parent_q              [          $];
+  int                             parent_q_tag          [          $];
+
+  function automatic int tags_busy();
+    int n = 0;
+    for (int t = 0; t < NUM_TAGS; t++) n += ptag[t].busy;
+    return n;
+  endfunction
+
+  function automatic int domain_busy(int domain);
+    int n = 0;
+    for (int t = 0; t < NUM_TAGS; t++) n += (ptag[t].busy && ptag[t].domain == domain);
+    return n;
+  endfunction
+
+  // The parent counts its tags toward the hub as the hub counts its pool: a
+  // domain's first request takes its reserved tag, every further one a shared
+  // tag, and 16 - NUM_DOMAINS are shared
+  function automatic bit parent_may_send(int domain);
+    int holders;
+    holders = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) holders += (domain_busy(d) != 0);
+    if (domain_busy(domain) == 0) return 1'b1;
+    return tags_busy() - holders < NUM_TAGS - NUM_DOMAINS;
+  endfunction
 
   function automatic int free_tag();
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -426,17 +540,14 @@ module nsk_sc_tb;
     return -1;
   endfunction
 
-  function automatic int tags_busy();
-    int n = 0;
-    for (int t = 0; t < NUM_TAGS; t++) n += ptag[t].busy;
-    return n;
-  endfunction
-
-  // Issue one request; returns the tag or -1
+  // Issue one request; returns the tag or -1. Nothing is sent while the parent
+  // waits for CREDIT_ACK, except after a reset that left nothing outstanding.
   function automatic int issue(int domain, int hop0, sc_op_e op, logic [31:0] addr, int words = 1);
-    int t;
+    int          t;
     logic [31:0] data;
-    sc_req_t r;
+    sc_req_t     r;
+    if (!parent_counting && parent_orphans_left) return -1;
+    if (domain < NUM_DOMAINS && !parent_may_send(domain)) return -1;
     t = free_tag();
     if (t < 0) return -1;
     data = (op == OP_READ_BLOCK) ? 32'(words - 1) : $urandom;
@@ -465,9 +576,9 @@ module nsk_sc_tb;
         data: data
     };
     parent_q.push_back('{kind: DN_KIND_SC_HEAD,
-                       payload: {r.hop0, r.hop1, r.domain, r.tag, r.gen, r.op, r.addr[31:20]}});
-    parent_q.push_back('{kind: DN_KIND_SC_BODY, payload: {1'b0, r.addr[19:0], r.data[31:16]}});
-    parent_q.push_back('{kind: DN_KIND_SC_BODY, payload: {1'b1, r.data[15:0], 20'd0}});
+                       payload: {r.hop0, r.hop1, r.domain, r.tag, r.gen, r.op, r.addr[31:22]}});
+    parent_q.push_back('{kind: DN_KIND_SC_BODY, payload: {1'b0, r.addr[21:0], r.data[31:20]}});
+    parent_q.push_back('{kind: DN_KIND_SC_BODY, payload: {1'b1, r.data[19:0], 14'd0}});
     parent_q_tag.push_back(t);
     return t;
   endfunction
@@ -496,8 +607,19 @@ module nsk_sc_tb;
     end
   endfunction
 
+  function automatic void finish_tag(int tag, sc_status_e st);
+    ptag[tag].busy    = 1'b0;
+    final_status[tag] = st;
+    parent_done++;
+    lat_hist.push_back(frame_no - ptag[tag].issue_frame);
+    lat_domain.push_back(ptag[tag].domain);
+    // Frames from the parent to the endpoint, the admission part of the latency
+    adm_hist.push_back(arrival.exists(ptag[tag].addr) ?
+                       arrival[ptag[tag].addr] - ptag[tag].issue_frame : 0);
+  endfunction
+
   // One reply at the parent
-  task automatic parent_reply(logic [21:0] head, logic [21:0] body);
+  task automatic parent_reply(logic [21:0] head, logic [23:0] body);
     logic       [ 3:0] tag;
     logic       [ 1:0] gen;
     sc_status_e        st;
@@ -506,8 +628,8 @@ module nsk_sc_tb;
     int                w;
     tag  = head[21:18];
     gen  = head[17:16];
-    st   = sc_status_e'({1'b0, head[12:10]});
-    data = {head[9:0], body};
+    st   = sc_status_e'(head[10:8]);
+    data = {head[7:0], body};
     if (!ptag[tag].busy || gen != ptag[tag].gen) begin
       parent_stale++;
       if (parent_counting) fail($sformatf("reply for tag %0d gen %0d not outstanding", tag, gen));
@@ -549,15 +671,11 @@ module nsk_sc_tb;
       ptag[tag].busy = 1'b0;
     end
     if (int'(ptag[tag].domain) < NUM_DOMAINS) dom_replies[ptag[tag].domain]++;
-    if (!ptag[tag].busy) begin
-      final_status[tag] = st;
-      parent_done++;
-      lat_hist.push_back(frame_no - ptag[tag].issue_frame);
-      lat_domain.push_back(ptag[tag].domain);
-    end
+    if (!ptag[tag].busy) finish_tag(int'(tag), st);
   endtask
 
-  // Upstream lane: the parent sends one frame per frame
+  // Upstream lane: the parent sends one frame per frame, with its grant count
+  // or, during its credit reset, the base
   always @(posedge clk_core) begin
     up_rx.eof    <= 1'b0;
     up_rx.sof    <= 1'b0;
@@ -566,13 +684,17 @@ module nsk_sc_tb;
     if (rst_core_n && !phase) begin
       dn_frame_t f;
       f = '0;
-      f.credit = parent_counting ? parent_freed : parent_base;
+      f.credit = parent_counting ? parent_grant : parent_base;
+      if (!parent_counting && frame_no >= parent_reset_frame + 64'(parent_repeat_frames)) begin
+        parent_reset_frame = frame_no;
+        parent_q.push_front('{kind: DN_KIND_CREDIT_RESET, payload: {parent_reset_id, 34'd0}});
+      end
       if (parent_q.size() != 0) begin
         dn_shared_t s;
         s = parent_q.pop_front();
         f.kind    = s.kind;
         f.payload = s.payload;
-        if (s.kind == DN_KIND_SC_BODY && s.payload[36]) begin
+        if (s.kind == DN_KIND_SC_BODY && s.payload[34]) begin
           ptag[parent_q_tag.pop_front()].issue_frame = frame_no;
         end
       end
@@ -585,17 +707,50 @@ module nsk_sc_tb;
 
   always @(posedge clk_core) begin
     if (rst_core_n && stat.sc_stale_reply) hub_stale++;
+    if (rst_core_n && stat.sc_reject) hub_rejects++;
     if (rst_core_n && stat.sc_timeout) begin
       if (hub_timeouts == 0) first_timeout_frame = frame_no;
       hub_timeouts++;
     end
   end
 
+  // Parent credit reset: every outstanding request is given up
+  task automatic parent_credit_reset();
+    parent_orphans_left = tags_busy() != 0;
+    for (int t = 0; t < NUM_TAGS; t++) ptag[t].busy = 1'b0;
+    parent_gen         = parent_gen + 1'b1;
+    parent_base        = parent_grant;
+    parent_counting    = 1'b0;
+    parent_reset_id    = !parent_reset_id;
+    parent_head_held   = 1'b0;
+    parent_reset_frame = frame_no;
+    parent_q.delete();
+    parent_q_tag.delete();
+    parent_q.push_back('{kind: DN_KIND_CREDIT_RESET, payload: {parent_reset_id, 34'd0}});
+  endtask
+
+  // A lost reply fails the link as at a hub: every outstanding request ends
+  // with ST_LINK_DOWN and a credit reset starts
+  task automatic parent_link_fail(string why);
+    bit gave_up;
+    parent_link_fails++;
+    if (!parent_loss_expected) fail($sformatf("parent: %s", why));
+    gave_up = tags_busy() != 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (ptag[t].busy) finish_tag(t, ST_LINK_DOWN);
+    end
+    parent_credit_reset();
+    parent_orphans_left = gave_up;
+  endtask
+
   // Replies taken from the merger
   int   up_roll;
+  bit   up_take_now;
   // The upstream lane takes a reply body in the frame right after its head
   logic last_take_head = 1'b0;
-  assign upreply.taken = phase && upreply.valid && (up_roll < up_take_pct || last_take_head);
+  assign upreply.taken = phase && upreply.valid && (up_take_now || last_take_head);
+
+  always @(negedge clk_core) up_take_now <= up_roll < up_take_pct;
 
   always @(posedge clk_core) begin
     if (phase) last_take_head <= upreply.taken && upreply.frame.kind == UP_KIND_REPLY_HEAD;
@@ -605,51 +760,66 @@ module nsk_sc_tb;
     if (phase) up_roll <= $urandom % 100;
     if (rst_core_n && upreply.taken) begin
       logic [21:0] pl;
-      pl = upreply.frame.payload;
-      if (parent_head_held && upreply.frame.kind != UP_KIND_REPLY_BODY) begin
+      up_kind_e    kind;
+      bit          lost;
+      pl   = upreply.frame.payload;
+      kind = upreply.frame.kind;
+      lost = 1'b0;
+      if (parent_head_held && !kind[UP_KIND_BODY_BIT] && parent_lose_frames == 0) begin
         fail("reply body not in the frame after its head");
       end
-      case (upreply.frame.kind)
-        UP_KIND_REPLY_HEAD: begin
-          if (parent_head_held && parent_counting) parent_freed = parent_freed + 1'b1;
-          if (parent_counting) begin
-            parent_freed      = parent_freed + 4'(3'(pl[15:13] - parent_expect_seq));
-            parent_expect_seq = pl[15:13] + 1'b1;
+      if (parent_lose_frames > 0 && (kind == UP_KIND_REPLY_HEAD || kind[UP_KIND_BODY_BIT])) begin
+        parent_lose_frames--;
+        lost = 1'b1;
+      end
+      if (!lost) begin
+        if (kind == UP_KIND_REPLY_HEAD) begin
+          if (parent_counting && parent_head_held) begin
+            parent_link_fail("reply head without its body");
+          end else if (parent_counting && pl[15:11] != parent_expect_seq) begin
+            parent_link_fail($sformatf("sequence %0d, want %0d", pl[15:11], parent_expect_seq));
+          end else begin
+            parent_expect_seq = pl[15:11] + 1'b1;
+            parent_head_held  = 1'b1;
+            parent_head       = pl;
           end
-          parent_head_held = 1'b1;
-          parent_head      = pl;
-        end
-        UP_KIND_REPLY_BODY: begin
+        end else if (kind[UP_KIND_BODY_BIT]) begin
           if (parent_head_held) begin
             parent_head_held = 1'b0;
-            parent_reply(parent_head, pl);
-            if (parent_counting) parent_freed = parent_freed + 1'b1;
+            parent_reply(parent_head, {kind[1:0], pl});
+            // The parent frees its staging entry at once
+            if (parent_counting) parent_grant = parent_grant + 1'b1;
           end
-        end
-        UP_KIND_CREDIT_ACK: begin
+        end else if (kind == UP_KIND_CREDIT_ACK) begin
           if (!parent_counting && pl[21] == parent_reset_id) begin
-            parent_counting   = 1'b1;
-            parent_freed      = parent_base + 4'(UP_WINDOW);
-            parent_expect_seq = '0;
-            parent_head_held  = 1'b0;
+            parent_counting     = 1'b1;
+            parent_orphans_left = 1'b0;
+            parent_grant        = parent_base + CREDIT_W'(UP_WINDOW);
+            parent_expect_seq   = '0;
+            parent_head_held    = 1'b0;
+            parent_acks++;
+            parent_ack_cycle    = cycle;
           end
+        end else begin
+          fail($sformatf("unexpected upstream kind %0d", kind));
         end
-        default: fail($sformatf("unexpected upstream kind %0d", upreply.frame.kind));
-      endcase
+      end else if (parent_head_held && kind[UP_KIND_BODY_BIT]) begin
+        parent_link_fail("reply body lost");
+      end
     end
   end
 
-  // Parent credit reset: all outstanding requests are given up
-  task automatic parent_credit_reset();
-    for (int t = 0; t < NUM_TAGS; t++) ptag[t].busy = 1'b0;
-    parent_gen      = parent_gen + 1'b1;
-    parent_base     = parent_freed;
-    parent_counting = 1'b0;
-    parent_reset_id = !parent_reset_id;
-    parent_q.delete();
-    parent_q_tag.delete();
-    parent_q.push_back('{kind: DN_KIND_CREDIT_RESET, payload: {parent_reset_id, 36'd0}});
-  endtask
+  // A request the hub leaves unanswered fails the link at the parent's timer
+  always @(posedge clk_core) begin
+    if (rst_core_n && phase && parent_counting) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (ptag[t].busy && frame_no > ptag[t].issue_frame + 64'(parent_timeout_frames)) begin
+          parent_link_fail($sformatf("tag %0d timed out", t));
+          break;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Configuration and helpers
@@ -658,7 +828,6 @@ module nsk_sc_tb;
   task automatic config_default();
     cfg.glb = '0;
     cfg.glb.sc_timeout = 20'd4000;
-    cfg.glb.reply_pace = 6'd0;
     cfg.glb.pool_cells = 12'(REPLY_WORDS / 2 - NUM_DOMAINS - 8 * NUM_DOMAINS);
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p]        = '0;
@@ -671,6 +840,9 @@ module nsk_sc_tb;
       ep_drop[p]         = 0;
       ep_lose_heads[p]   = 0;
       ep_lose_bodies[p]  = 0;
+      ep_lose_acks[p]    = 0;
+      ep_credit_cap[p]   = REPLY_WINDOW;
+      ep_wire_delay[p]   = 0;
       lane_up[p]         = 1'b1;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -732,15 +904,27 @@ module nsk_sc_tb;
     repeat (4) @(posedge clk_core);
     // Endpoints keep their state over a reset of the hub
     for (int t = 0; t < NUM_TAGS; t++) ptag[t].busy = 1'b0;
-    parent_q.delete();
-    parent_q_tag.delete();
-    parent_freed = '0;
-    parent_expect_seq = '0;
-    parent_counting = 1'b1;
-    parent_reset_id = 1'b0;
-    parent_head_held = 1'b0;
     @(negedge clk_core);
     rst_core_n = 1'b1;
+    // The hub sends no reply before a CREDIT_RESET from its parent
+    parent_credit_reset();
+  endtask
+
+  // Credit reset of every port after the core reset, then the parent's
+  task automatic start_links();
+    for (int p = 0; p < NUM_PORTS; p++) relock_req[p] = 1'b1;
+    parent_credit_reset();
+  endtask
+
+  // Every port idle and out of its credit reset: the far end holds the whole
+  // window, (G - S) mod 64 = 32
+  task automatic check_windows(string what);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (lane_up[p] && ep_synced[p] && ep_credits(p) != REPLY_WINDOW) begin
+        fail($sformatf("%s: port %0d grants %0d credits when idle, want %0d", what, p,
+                       ep_credits(p), REPLY_WINDOW));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -761,10 +945,12 @@ module nsk_sc_tb;
     repeat (4) @(posedge clk_core);
     @(negedge clk_core);
     rst_core_n = 1'b1;
+    start_links();
     run_test(test);
     frames(20);
     if (errors == 0) begin
-      $display("PASS %s (%0d requests done, %0d stale)", test, parent_done, parent_stale);
+      $display("PASS %s (%0d requests done, %0d stale, %0d rejected)", test, parent_done,
+               parent_stale, hub_rejects);
     end else begin
       $display("FAIL %s (%0d errors)", test, errors);
     end

@@ -176,7 +176,6 @@ task automatic test_reset();
   random_traffic(100, 1'b1, 1'b1);
   hub_reset();
   for (int p = 0; p < NUM_PORTS; p++) relock_req[p] = 1'b1;
-  parent_credit_reset();
   frames(40);
   random_traffic(150, 1'b1, 1'b1);
   drain(8000, "reset");
@@ -184,9 +183,13 @@ endtask
 
 // First request right after reset, taken in the first frame
 task automatic test_reset_first();
+  int t;
   hub_reset();
-  void'(issue(0, 63, OP_READ, 32'h44));
-  void'(issue(1, 0, OP_READ, 32'h48));
+  for (int p = 0; p < NUM_PORTS; p++) relock_req[p] = 1'b1;
+  t = issue(0, 63, OP_READ, 32'h44);
+  if (t < 0) fail("reset_first: request to the hub not sent");
+  t = issue(1, 0, OP_READ, 32'h48);
+  if (t < 0) fail("reset_first: request to port 0 not sent");
   drain(400, "reset_first");
 endtask
 
@@ -297,9 +300,11 @@ endtask
 
 // A flooding domain raises another domain's 99th-percentile latency by at
 // most 8 frames
-function automatic longint unsigned p99(int domain_lo);
+function automatic longint unsigned p99(int domain_lo, bit admission = 1'b0);
   longint unsigned v[$];
-  foreach (lat_hist[i]) if (lat_domain[i] >= domain_lo) v.push_back(lat_hist[i]);
+  foreach (lat_hist[i]) begin
+    if (lat_domain[i] >= domain_lo) v.push_back(admission ? adm_hist[i] : lat_hist[i]);
+  end
   v.sort();
   if (v.size() == 0) return 0;
   return v[(v.size()*99)/100];
@@ -310,6 +315,7 @@ task automatic light_load(int frames_total, bit flood);
   n = 0;
   lat_hist.delete();
   lat_domain.delete();
+  adm_hist.delete();
   fork
     begin
       forever begin
@@ -354,6 +360,7 @@ task automatic test_flood();
   flood_p99 = p99(1);
   $display("flood: p99 latency %0d frames alone, %0d frames with a flooding domain", base_p99,
            flood_p99);
+  $display("flood: p99 of the frames to the endpoint %0d with the flood", p99(1, 1'b1));
   if (flood_p99 > base_p99 + 8) fail("flooding domain adds more than 8 frames at p99");
 endtask
 
@@ -374,6 +381,12 @@ task automatic test_reply_burst();
         return;
       end
       ptag[t].any_final = 1'b1;
+      // Later words of a long burst fall on the next block reads
+      for (int j = 0; j < 2; j++) begin
+        int u;
+        u = issue(2 + j % (NUM_DOMAINS - 2), 0, OP_READ_BLOCK, 32'h600 + 32'(64 * j), 16);
+        if (u >= 0) ptag[u].any_final = 1'b1;
+      end
       drain(3000, $sformatf("reply_burst %s %0d", (body != 0) ? "bodies" : "heads", k));
       want = (body == 0 && k >= REPLY_WINDOW) ? ST_TIMEOUT : ST_LINK_DOWN;
       if (final_status[t] != want) begin
@@ -389,8 +402,374 @@ task automatic test_reply_burst();
         issue_wait(i % NUM_DOMAINS, 0, OP_READ_BLOCK, 32'h800 + 32'(64 * i), 4);
       end
       drain(3000, "reply_burst after");
+      check_windows("reply_burst");
     end
   end
+endtask
+
+// ===========================================================================
+// Reservation of pool entries and link tags
+// ===========================================================================
+
+// Domain 0 floods block reads on every port with no cap of its own, the
+// parent's tag rule being the only limit. A single read of any other domain
+// takes its reserved share and reaches its endpoint without waiting for the
+// flood: at most one request ahead in the serializer, the admission pipeline
+// and the three frames of its own.
+task automatic test_reserve();
+  int late;
+  for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].quota = 5'(NUM_DOMAINS + 2);
+  watchdog_limit = 400_000;
+  late = 0;
+  fork
+    begin
+      forever begin
+        int t;
+        t = issue(0, random_port(), OP_READ_BLOCK, $urandom & ~32'd3, 16);
+        if (t >= 0) expect_outcome(t);
+        frames(1);
+      end
+    end
+  join_none
+  frames(200);
+  for (int i = 0; i < 200; i++) begin
+    int          d;
+    int          t;
+    logic [31:0] addr;
+    d    = 1 + i % (NUM_DOMAINS - 1);
+    addr = 32'h8000_0000 + 32'(4 * i);
+    while (domain_busy(d) != 0) frames(1);
+    t = issue(d, random_port(), OP_READ, addr);
+    while (t < 0) begin
+      frames(1);
+      t = issue(d, random_port(), OP_READ, addr);
+    end
+    expect_outcome(t);
+    while (ptag[t].busy && !arrival.exists(addr)) frames(1);
+    if (!arrival.exists(addr)) begin
+      fail($sformatf("reserve: read of domain %0d never reached its endpoint", d));
+    end else if (arrival[addr] > ptag[t].issue_frame + 20) begin
+      late++;
+      if (late < 5) $display("reserve: domain %0d read admitted after %0d frames", d,
+                             arrival[addr] - ptag[t].issue_frame);
+    end
+  end
+  disable fork;
+  drain(6000, "reserve");
+  if (late != 0) fail($sformatf("reserve: %0d single reads reached the endpoint late", late));
+  if (hub_rejects != 0) fail($sformatf("reserve: %0d requests dropped by the hub", hub_rejects));
+endtask
+
+// The hub frees an entry when the final reply is written, the parent when it
+// receives it. Both count, so requests sent in between are never dropped.
+task automatic test_reserve_drift();
+  int v;
+  int w;
+  int z;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    cfg.port[p].quota = 5'd16;
+    cfg.port[p].dmask = 8'hFF;
+  end
+  watchdog_limit = 600_000;
+
+  // V, then W while V's reply waits in the hub, then Z after V arrives
+  up_take_pct = 0;
+  v = issue(1, 4, OP_READ, 32'h100);
+  expect_outcome(v);
+  frames(40);
+  if (!ptag[v].busy) fail("reserve_drift: V completed with the uplink held");
+  w = issue(1, 5, OP_READ, 32'h104);
+  if (w < 0) fail("reserve_drift: parent refused W");
+  else expect_outcome(w);
+  frames(40);
+  up_take_pct = 100;
+  while (ptag[v].busy) frames(1);
+  z = issue(1, 6, OP_READ, 32'h108);
+  if (z < 0) fail("reserve_drift: parent refused Z");
+  else expect_outcome(z);
+  drain(1000, "reserve_drift V W Z");
+
+  // Domain 2 fills the parent's shared tags while the uplink is held
+  up_take_pct = 0;
+  for (int i = 0; i < 1 + NUM_TAGS - NUM_DOMAINS; i++) begin
+    issue_wait(2, i % NUM_PORTS, OP_READ, 32'h200 + 32'(4 * i));
+  end
+  frames(60);
+  up_take_pct = 100;
+  drain(2000, "reserve_drift fill");
+
+  // Random phase: the uplink stalls and resumes, so every final reply sits
+  // a random time between the hub's write and the parent
+  fork
+    begin
+      forever begin
+        up_take_pct = ($urandom % 3 == 0) ? 0 : 100;
+        frames(1 + $urandom % 30);
+      end
+    end
+  join_none
+  for (int i = 0; i < 1500; i++) begin
+    int t;
+    t = issue($urandom % NUM_DOMAINS, random_port(), OP_READ, $urandom & ~32'd3);
+    if (t >= 0) expect_outcome(t);
+    frames(1 + $urandom % 3);
+  end
+  disable fork;
+  up_take_pct = 100;
+  drain(6000, "reserve_drift random");
+  if (hub_rejects != 0) fail($sformatf("reserve_drift: %0d requests dropped", hub_rejects));
+endtask
+
+// Shared tags of one port granted by weight. The measurement is taken at the
+// forwarder's admission, the only place where a grant is seen as shared.
+int shared_grants[NUM_DOMAINS];
+bit count_grants = 1'b0;
+
+always @(posedge clk_core) begin
+  if (rst_core_n && count_grants && u_fwd.admit_shared) begin
+    shared_grants[int'(u_fwd.admit_req.domain)]++;
+  end
+end
+
+task automatic test_reserve_weights();
+  localparam int PORT = 0;
+  localparam int CONTENDERS = 4;
+  int  weight [CONTENDERS];
+  int  total_weight;
+  int  sum;
+  real share;
+  real want;
+  total_weight = 0;
+  for (int d = 0; d < CONTENDERS; d++) begin
+    weight[d] = 1 + 2 * d;
+    cfg.dom[d].weight = 4'(weight[d]);
+    total_weight += weight[d];
+  end
+  cfg.port[PORT].dmask = 8'(4'hF);
+  cfg.port[PORT].quota = 5'(CONTENDERS + 2);
+  // A slow endpoint makes the port slower than the parent's lane, so the
+  // domain FIFOs stay backlogged and the heads wait for shared tags
+  ep_extra_delay[PORT] = 30;
+  watchdog_limit = 200_000;
+  // The parent fills the pool as far as its rule allows and gives each free
+  // tag to the contender with the fewest requests not yet at the endpoint,
+  // so that every domain FIFO stays backlogged
+  fork
+    begin
+      int          next;
+      logic [31:0] addr;
+      next = 0;
+      addr = 32'h4000_0000;
+      forever begin
+        int best;
+        int best_wait;
+        best      = -1;
+        best_wait = NUM_TAGS + 1;
+        for (int k = 0; k < CONTENDERS; k++) begin
+          int d;
+          int waiting;
+          d       = (next + k) % CONTENDERS;
+          waiting = 0;
+          for (int t = 0; t < NUM_TAGS; t++) begin
+            if (ptag[t].busy && ptag[t].domain == d && !arrival.exists(ptag[t].addr)) waiting++;
+          end
+          if (parent_may_send(d) && waiting < best_wait) begin
+            best      = d;
+            best_wait = waiting;
+          end
+        end
+        if (best >= 0) begin
+          int t;
+          t = issue(best, PORT, OP_READ, addr);
+          if (t >= 0) begin
+            expect_outcome(t);
+            addr = addr + 32'd4;
+            next = (best + 1) % CONTENDERS;
+          end
+        end
+        frames(1);
+      end
+    end
+  join_none
+  frames(2000);
+  foreach (shared_grants[d]) shared_grants[d] = 0;
+  count_grants = 1'b1;
+  frames(20000);
+  count_grants = 1'b0;
+  sum = 0;
+  for (int d = 0; d < CONTENDERS; d++) sum += shared_grants[d];
+  for (int d = 0; d < CONTENDERS; d++) begin
+    share = real'(shared_grants[d]) / real'(sum);
+    want  = real'(weight[d]) / real'(total_weight);
+    $display("reserve_weights: domain %0d weight %0d shared grants %0d share %.4f want %.4f", d,
+             weight[d], shared_grants[d], share, want);
+    if (share < want * 0.97 || share > want * 1.03) begin
+      fail($sformatf("domain %0d shared-tag share %.4f outside 3%% of %.4f", d, share, want));
+    end
+  end
+  if (sum < 500) fail($sformatf("reserve_weights: only %0d shared grants", sum));
+  disable fork;
+  drain(3000, "reserve_weights");
+  if (hub_rejects != 0) fail($sformatf("reserve_weights: %0d requests dropped", hub_rejects));
+endtask
+
+// ===========================================================================
+// Credit resets
+// ===========================================================================
+
+// Sixteen orphans on slow endpoints. The hub answers the parent's reset only
+// once the last of them has timed out of the pool.
+task automatic test_parent_orphans();
+  longint unsigned last_head;
+  longint unsigned timeout_cycles;
+  int              rejects_before;
+  int              t;
+  timeout_cycles     = 2000;
+  cfg.glb.sc_timeout = 20'(timeout_cycles);
+  watchdog_limit     = 200_000;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ep_extra_delay[p] = 100_000;
+    ep_first_head[p]  = 0;
+  end
+  for (int i = 0; i < NUM_TAGS; i++) begin
+    int d;
+    d = (i < NUM_DOMAINS) ? i : 0;
+    t = issue(d, i % NUM_PORTS, OP_READ, 32'h40 + 32'(4 * i));
+    if (t < 0) fail($sformatf("parent_orphans: request %0d not sent", i));
+    else ptag[t].any_final = 1'b1;
+  end
+  if (tags_busy() != NUM_TAGS) fail("parent_orphans: fewer than 16 requests outstanding");
+  frames(60);
+  // A port's first expiry ends every request on it, so the last orphan leaves
+  // one timeout after the latest first admission over the ports
+  last_head = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (ep_first_head[p] > last_head) last_head = ep_first_head[p];
+  end
+
+  // Relock at the parent: its requests end with ST_LINK_DOWN, and CREDIT_RESET
+  // repeats every 300 frames
+  parent_loss_expected = 1'b1;
+  parent_repeat_frames = 300;
+  parent_credit_reset();
+  while (!parent_counting && cycle < last_head + timeout_cycles + 2000) frames(1);
+  if (!parent_counting) begin
+    fail("parent_orphans: no CREDIT_ACK");
+  end else begin
+    $display("parent_orphans: ack %0d cycles after the latest first head of a port",
+             parent_ack_cycle - last_head);
+    if (parent_ack_cycle + 4 < last_head + timeout_cycles) begin
+      fail("parent_orphans: CREDIT_ACK before the last orphan could time out");
+    end
+    // Expiry, the completions of 16 entries, and the frames of both lanes
+    if (parent_ack_cycle > last_head + timeout_cycles + 40 + 16) begin
+      fail("parent_orphans: CREDIT_ACK later than sc_timeout + 40 cycles");
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) ep_extra_delay[p] = 0;
+  rejects_before = hub_rejects;
+  t = issue(0, 1, OP_READ, 32'h80);
+  if (t < 0) fail("parent_orphans: new request not sent");
+  else expect_outcome(t);
+  drain(1000, "parent_orphans new request");
+  if (hub_rejects != rejects_before) fail("parent_orphans: new request dropped");
+endtask
+
+// With sc_timeout at 0 a lost CREDIT_ACK is repaired by the repeat after
+// 4,096 cycles
+task automatic test_reset_no_timeout();
+  localparam int PORT = 1;
+  int n;
+  cfg.glb.sc_timeout = 20'd0;
+  frames(100);
+  ep_lose_acks[PORT] = 1;
+  n = ep_reset_cycle[PORT].size();
+  relock_req[PORT] = 1'b1;
+  frames(2100 + 2048);
+  if (ep_reset_cycle[PORT].size() < n + 2) begin
+    fail("reset_no_timeout: CREDIT_RESET not repeated");
+  end else begin
+    longint unsigned gap;
+    gap = ep_reset_cycle[PORT][n+1] - ep_reset_cycle[PORT][n];
+    $display("reset_no_timeout: repeat after %0d cycles", gap);
+    if (gap < 4096 || gap > 4096 + 4) fail($sformatf("reset_no_timeout: repeat after %0d cycles",
+                                                     gap));
+  end
+  for (int i = 0; i < 20; i++) issue_wait(i % NUM_DOMAINS, PORT, OP_READ, 32'h100 + 32'(4 * i));
+  drain(1000, "reset_no_timeout");
+  check_windows("reset_no_timeout");
+endtask
+
+// A whole window of replies in flight on a long wire when the port resets,
+// first by timeout, then by relock
+task automatic test_window_reset();
+  localparam int PORT = 2;
+  cfg.glb.sc_timeout = 20'd400;
+  errors_expected    = 1'b1;
+  watchdog_limit     = 300_000;
+  ep_wire_delay[PORT] = 250;
+  frames(200);
+  for (int i = 0; i < 3; i++) issue_wait(i % NUM_DOMAINS, PORT, OP_READ_BLOCK, 32'h1000, 16);
+  drain(3000, "window_reset by timeout");
+  if (hub_timeouts == 0) fail("window_reset: no timeout with the window in flight");
+  frames(600);
+  for (int i = 0; i < 3; i++) issue_wait(i % NUM_DOMAINS, PORT, OP_READ_BLOCK, 32'h2000, 16);
+  frames(120);
+  allow_any_final();
+  relock_req[PORT] = 1'b1;
+  drain(3000, "window_reset by relock");
+  errors_expected    = 1'b0;
+  cfg.glb.sc_timeout = 20'd4000;
+  frames(800);
+  check_windows("window_reset");
+  for (int i = 0; i < 10; i++) issue_wait(i % NUM_DOMAINS, PORT, OP_READ_BLOCK, 32'h3000, 8);
+  drain(4000, "window_reset after");
+  frames(600);
+  check_windows("window_reset after");
+endtask
+
+// Far ends that keep at most 4 replies unreturned
+task automatic test_few_credits();
+  for (int p = 0; p < NUM_PORTS; p += 2) ep_credit_cap[p] = 4;
+  take_pct = 80;
+  random_traffic(300, 1'b1, 1'b1);
+  drain(8000, "few_credits");
+  frames(100);
+  check_windows("few_credits");
+endtask
+
+// Bursts of 1 to 33 lost upstream reply frames during block reads. The parent
+// fails its link as a hub does, and no word is out of place.
+task automatic test_reply_burst_up();
+  parent_loss_expected = 1'b1;
+  watchdog_limit       = 2_000_000;
+  for (int k = 1; k <= 33; k++) begin
+    int fails_before;
+    fails_before = parent_link_fails;
+    for (int i = 0; i < 3; i++) begin
+      int t;
+      t = issue(i % NUM_DOMAINS, i, OP_READ_BLOCK, 32'h400 + 32'(64 * i), 16);
+      if (t >= 0) expect_outcome(t);
+    end
+    frames(6);
+    parent_lose_frames = k;
+    drain(3000, $sformatf("reply_burst_up %0d", k));
+    if (parent_link_fails == fails_before) begin
+      fail($sformatf("reply_burst_up: %0d lost frames not detected", k));
+    end
+    parent_lose_frames = 0;
+    while (!parent_counting) frames(1);
+    for (int i = 0; i < 6; i++) issue_wait(i % NUM_DOMAINS, random_port(), OP_READ_BLOCK,
+                                           32'h800, 4);
+    drain(3000, "reply_burst_up after");
+  end
+endtask
+
+// The flood test with the flooder at weight 15 and the victims at 1
+task automatic test_flood_weighted();
+  cfg.dom[0].weight = 4'd15;
+  for (int d = 1; d < NUM_DOMAINS; d++) cfg.dom[d].weight = 4'd1;
+  test_flood();
 endtask
 
 task automatic run_test(string name);
@@ -410,6 +789,15 @@ task automatic run_test(string name);
     "fairness":       test_fairness();
     "flood":          test_flood();
     "reply_burst":    test_reply_burst();
+    "reserve":        test_reserve();
+    "reserve_drift":  test_reserve_drift();
+    "reserve_weights": test_reserve_weights();
+    "parent_orphans": test_parent_orphans();
+    "reset_no_timeout": test_reset_no_timeout();
+    "window_reset":   test_window_reset();
+    "few_credits":    test_few_credits();
+    "reply_burst_up": test_reply_burst_up();
+    "flood_weighted": test_flood_weighted();
     default:          fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -31,6 +31,7 @@ sources=(
   rtl/units/nsk_sc_fwd_port.sv
   rtl/units/nsk_sc_fwd.sv
   rtl/units/nsk_sc_merge_rx.sv
+  rtl/units/nsk_sc_merge_stage.sv
   rtl/units/nsk_sc_merge_acct.sv
   rtl/units/nsk_sc_merge_send.sv
   rtl/units/nsk_sc_merge_free.sv
@@ -59,18 +60,44 @@ tests=(
   "small fairness 1"
   "small flood 1"
   "small reply_burst 1"
+  "small reserve 1"
+  "small reserve_drift 1"
+  "small reserve_weights 1"
+  "small parent_orphans 1"
+  "small reset_no_timeout 1"
+  "small window_reset 1"
+  "small few_credits 1"
+  "small reply_burst_up 1"
+  "small flood_weighted 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
   "large fairness 1"
   "large flood 1"
   "large reply_burst 1"
+  "large reserve 1"
+  "large reserve_drift 1"
+  "large reserve_weights 1"
+  "large parent_orphans 1"
+  "large window_reset 1"
 )
 
 passed=0
 failed=0
 
-for build in small large; do
+# Optional arguments: a part of the test names to run, and one build
+only=${1:-}
+builds=${2:-small large}
+
+for build in $builds; do
+  if [ -n "$only" ]; then
+    match=0
+    for entry in "${tests[@]}"; do
+      set -- $entry
+      [ "$1" = "$build" ] && [[ "$2" == *"$only"* ]] && match=1
+    done
+    [ "$match" -eq 1 ] || continue
+  fi
   dir=$out/$build
   defines=()
   [ "$build" = small ] && defines=(+define+NSK_SMALL_BUILD)
@@ -88,6 +115,7 @@ for build in small large; do
   for entry in "${tests[@]}"; do
     set -- $entry
     [ "$1" = "$build" ] || continue
+    [ -z "$only" ] || [[ "$2" == *"$only"* ]] || continue
     log=$dir/$2_$3.log
     timeout 600 "$dir/sim" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
       > "$log" 2>&1
