@@ -22,7 +22,7 @@ package nsk_ref_pkg;
   localparam int CYCLE_PS       = 12500;
   localparam int FRAME_PS       = 25000;
   localparam int FINE_STEPS     = 256;
-  localparam int TIME_LOW_BITS  = 11;
+  localparam int TIME_LOW_BITS  = 13;
 
   // Scheduled update leads in frames
   localparam int EQ_MIN_LEAD    = 64;
@@ -52,8 +52,8 @@ package nsk_ref_pkg;
   localparam int UP_IDLE         = 0;
   localparam int UP_ECHO_REPLY   = 1;
   localparam int UP_REPLY_HEAD   = 2;
-  localparam int UP_REPLY_BODY   = 3;
-  localparam int UP_CREDIT_ACK   = 4;
+  localparam int UP_CREDIT_ACK   = 3;
+  localparam int UP_REPLY_BODY   = 4;   // kinds 4 to 7, data [23:22] in kind [1:0]
 
   // ===========================================================================
   // Transactions
@@ -142,6 +142,7 @@ package nsk_ref_pkg;
   `include "nsk_ref_scoreboard.svh"
   `include "nsk_ref_sc_request.svh"
   `include "nsk_ref_sc.svh"
+  `include "nsk_ref_link.svh"
   `include "nsk_ref_time.svh"
 
 endpackage

@@ -7,7 +7,7 @@ class nsk_ref_sc;
   localparam int     SC_TIMEOUT   = 2;
   localparam int     SC_LINK_DOWN = 3;
   localparam int     SC_PORT_DOWN = 4;
-  localparam int     SEQ_MODULUS  = 8;
+  localparam int     SEQ_MODULUS  = 32;
 
   string             name;
   int                errors;
@@ -57,14 +57,23 @@ class nsk_ref_sc;
   endfunction
 
   // Reply head, alike on every link: tag, generation, sequence number modulo
-  // 8, a three-bit status and data [31:22]
+  // 32, a three-bit status and data [31:24]
   static function void head_fields(logic [21:0] payload, output int tag, output int generation,
                                    output int seq_number, output int status, output logic [31:0] data);
     tag        = int'(payload[21:18]);
     generation = int'(payload[17:16]);
-    seq_number = int'(payload[15:13]);
-    status     = int'(payload[12:10]);
-    data       = {payload[9:0], 22'd0};
+    seq_number = int'(payload[15:11]);
+    status     = int'(payload[10:8]);
+    data       = {payload[7:0], 24'd0};
+  endfunction
+
+  // Reply body: kind 4 to 7 with data [23:22] in the low kind bits
+  static function bit is_body(logic [2:0] kind);
+    return kind[2];
+  endfunction
+
+  static function logic [31:0] body_data(logic [31:0] head_data, logic [2:0] kind, logic [21:0] payload);
+    return {head_data[31:24], kind[1:0], payload};
   endfunction
 
   // Final status of a request on a port that loses a burst of replies in a

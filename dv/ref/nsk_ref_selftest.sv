@@ -219,16 +219,16 @@ module nsk_ref_selftest;
     ref_up_frame_t f;
     fresh();
     hub.arm_sync();
-    void'(run_frame(116, 1'b1, time_frame(100, 48'h1000)));
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h4000)));
     cmds = run_frame(118, 1'b1, up_frame(102, c(CODE_TIME_SYNC, 8'h0F), c(0, 0), c(0, 0)));
     expect_value("time sync forwarded", cmds[0], c(CODE_TIME_SYNC, 8'h0F));
-    f = time_frame(104, 48'h4000);
+    f = time_frame(104, 48'h10000);
     void'(run_frame(120, 1'b1, f));
-    expect_value("no load after an upstream time sync", hub.count, 48'h1002);
+    expect_value("no load after an upstream time sync", hub.count, 48'h4002);
     expect_value("mismatch counted", hub.time_mismatches, 1);
     hub.arm_sync();
-    void'(run_frame(122, 1'b1, time_frame(106, 48'h4800)));
-    expect_value("load after a register sync", hub.count, 48'h4800);
+    void'(run_frame(122, 1'b1, time_frame(106, 48'h12000)));
+    expect_value("load after a register sync", hub.count, 48'h12000);
 
     // Only throttle-on stays in position 2
     cmds = run_frame(124, 1'b1, up_frame(108, c(8'h20, 8'h01), c(8'h21, 8'h02), c(8'h22, 8'h04)));
@@ -257,12 +257,12 @@ module nsk_ref_selftest;
     longint    base;
     fresh();
     hub.arm_sync();
-    cmds = run_frame(116, 1'b1, time_frame(100, 48'h1000));
-    expect_value("count loaded", hub.count, 48'h1000);
-    expect_value("insert", hub.timed_insert(48'h1003, c(8'h50, 8'h02)), 1);
-    expect_value("equal fire rejected", hub.timed_insert(48'h1003, c(8'h51, 8'h02)), 0);
-    expect_value("past fire rejected", hub.timed_insert(48'h1000, c(8'h51, 8'h02)), 0);
-    expect_value("second insert", hub.timed_insert(48'h1004, c(8'h52, 8'h01)), 1);
+    cmds = run_frame(116, 1'b1, time_frame(100, 48'h4000));
+    expect_value("count loaded", hub.count, 48'h4000);
+    expect_value("insert", hub.timed_insert(48'h4003, c(8'h50, 8'h02)), 1);
+    expect_value("equal fire rejected", hub.timed_insert(48'h4003, c(8'h51, 8'h02)), 0);
+    expect_value("past fire rejected", hub.timed_insert(48'h4000, c(8'h51, 8'h02)), 0);
+    expect_value("second insert", hub.timed_insert(48'h4004, c(8'h52, 8'h01)), 1);
     base = 118;
     for (int n = 1; n <= 2; n++) begin
       cmds = idle_frame(base);
@@ -271,7 +271,7 @@ module nsk_ref_selftest;
     end
     cmds = idle_frame(base);
     expect_value("fires on its frame", cmds[0], c(8'h50, 8'h02));
-    expect_value("count at fire", hub.count, 48'h1003);
+    expect_value("count at fire", hub.count, 48'h4003);
 
     // Local command takes the only position, timed command leaves late
     hub.local_command(3, CODE_FIFO_CLEAR);
@@ -284,11 +284,11 @@ module nsk_ref_selftest;
     expect_value("late count", hub.timed_late, 1);
 
     // A reload past the head's fire frame removes it
-    expect_value("insert ahead", hub.timed_insert(48'h1010, c(8'h53, 8'h01)), 1);
+    expect_value("insert ahead", hub.timed_insert(48'h4010, c(8'h53, 8'h01)), 1);
     hub.arm_sync();
     base += 2;
-    cmds = run_frame(base, 1'b1, time_frame(base - 16, 48'h2000));
-    expect_value("reloaded", hub.count, 48'h2000);
+    cmds = run_frame(base, 1'b1, time_frame(base - 16, 48'h8000));
+    expect_value("reloaded", hub.count, 48'h8000);
     expect_value("head dropped", hub.timed_dropped, 1);
     expect_value("queue empty", hub.timed_fire.size(), 0);
     expect_value("nothing fired", cmds[0].code, 0);
@@ -299,7 +299,7 @@ module nsk_ref_selftest;
     fresh();
     hub.force_eq(3, '{depth: 2, parity: 1, fine: 77});
     hub.arm_sync();
-    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
     void'(run_frame(118, 1'b1, up_frame(102, c(8'h60, 8'h08), c(0, 0), c(0, 0))));
     expect_value("port 3 exit", hub.expected[3][0].earliest, 118 + 5);
     expect_value("port 3 fine", hub.expected[3][0].fine, 77);
@@ -312,8 +312,8 @@ module nsk_ref_selftest;
     fresh();
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
-    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
-    hub.schedule_eq(3, 48'h846, '{depth: 1, parity: 0, fine: 9});
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
+    hub.schedule_eq(3, 48'h2046, '{depth: 1, parity: 0, fine: 9});
     for (longint b = 118; b <= 248; b += 2) void'(idle_frame(b));
     void'(run_frame(250, 1'b1, up_frame(234, c(8'h61, 8'h08), c(0, 0), c(0, 0))));
     for (longint b = 252; b <= 258; b += 2) void'(idle_frame(b));
@@ -325,8 +325,8 @@ module nsk_ref_selftest;
     fresh();
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
-    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
-    hub.schedule_eq(3, 48'h846, '{depth: 1, parity: 0, fine: 9});
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
+    hub.schedule_eq(3, 48'h2046, '{depth: 1, parity: 0, fine: 9});
     for (longint b = 118; b <= 256; b += 2) void'(idle_frame(b));
     expect_value("applied", hub.eq_applied, 1);
     void'(run_frame(258, 1'b1, up_frame(242, c(8'h62, 8'h08), c(0, 0), c(0, 0))));
@@ -336,39 +336,39 @@ module nsk_ref_selftest;
     // Frame being assembled: decided in the cycle, else the next one
     fresh();
     hub.arm_sync();
-    void'(run_frame(116, 1'b1, time_frame(100, 48'h800)));
-    expect_value("assembled at its decision", hub.assembled_frame(113), 48'h800);
-    expect_value("assembled after a decision", hub.assembled_frame(114), 48'h801);
-    expect_value("assembled before the next", hub.assembled_frame(115), 48'h801);
-    expect_value("assembled two later", hub.assembled_frame(117), 48'h802);
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
+    expect_value("assembled at its decision", hub.assembled_frame(113), 48'h2000);
+    expect_value("assembled after a decision", hub.assembled_frame(114), 48'h2001);
+    expect_value("assembled before the next", hub.assembled_frame(115), 48'h2001);
+    expect_value("assembled two later", hub.assembled_frame(117), 48'h2002);
 
     // Leads of 63 and 32,768 frames are refused, 64 and 32,767 taken. The
     // writes execute two cycles before the request, at 111 for cycle 113.
-    hub.schedule_eq(3, 48'h800 + 63, '{depth: 2, parity: 0, fine: 20}, 111);
+    hub.schedule_eq(3, 48'h2000 + 63, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 63 refused", hub.eq_refused, 1);
     expect_value("lead 63 leaves nothing pending", hub.eq_pending[3].valid, 0);
-    hub.schedule_eq(3, 48'h800 + 32768, '{depth: 2, parity: 0, fine: 20}, 111);
+    hub.schedule_eq(3, 48'h2000 + 32768, '{depth: 2, parity: 0, fine: 20}, 111);
     expect_value("lead 32768 refused", hub.eq_refused, 2);
-    hub.schedule_eq(3, 48'h800 + 32767, '{depth: 2, parity: 0, fine: 20}, 111);
-    expect_value("lead 32767 taken", hub.eq_pending[3].at_frame, 48'h800 + 32767);
-    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 111);
-    expect_value("lead 64 taken", hub.eq_pending[3].at_frame, 48'h800 + 64);
-    hub.schedule_eq(3, 48'h801 + 63, '{depth: 3, parity: 0, fine: 20}, 112);
-    expect_value("refused request keeps the pending one", hub.eq_pending[3].at_frame, 48'h800 + 64);
+    hub.schedule_eq(3, 48'h2000 + 32767, '{depth: 2, parity: 0, fine: 20}, 111);
+    expect_value("lead 32767 taken", hub.eq_pending[3].at_frame, 48'h2000 + 32767);
+    hub.schedule_eq(3, 48'h2000 + 64, '{depth: 2, parity: 0, fine: 20}, 111);
+    expect_value("lead 64 taken", hub.eq_pending[3].at_frame, 48'h2000 + 64);
+    hub.schedule_eq(3, 48'h2001 + 63, '{depth: 3, parity: 0, fine: 20}, 112);
+    expect_value("refused request keeps the pending one", hub.eq_pending[3].at_frame, 48'h2000 + 64);
     expect_value("lead 63 between decisions refused", hub.eq_refused, 3);
 
     // Lower fine code needs k + 33 frames, k the drop
     hub.force_eq(4, '{depth: 50, parity: 0, fine: 100});
-    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 50}, 111);
+    hub.schedule_eq(4, 48'h2000 + 72, '{depth: 10, parity: 0, fine: 50}, 111);
     expect_value("fine down at k + 32 refused", hub.eq_refused, 4);
-    hub.schedule_eq(4, 48'h800 + 73, '{depth: 10, parity: 0, fine: 50}, 111);
-    expect_value("fine down at k + 33 taken", hub.eq_pending[4].at_frame, 48'h800 + 73);
-    hub.schedule_eq(4, 48'h800 + 72, '{depth: 10, parity: 0, fine: 100}, 111);
-    expect_value("same fine code at k + 32 taken", hub.eq_pending[4].at_frame, 48'h800 + 72);
+    hub.schedule_eq(4, 48'h2000 + 73, '{depth: 10, parity: 0, fine: 50}, 111);
+    expect_value("fine down at k + 33 taken", hub.eq_pending[4].at_frame, 48'h2000 + 73);
+    hub.schedule_eq(4, 48'h2000 + 72, '{depth: 10, parity: 0, fine: 100}, 111);
+    expect_value("same fine code at k + 32 taken", hub.eq_pending[4].at_frame, 48'h2000 + 72);
     expect_value("refusals counted as cancels", hub.eq_cancelled, 4);
 
     // A write executed in the decision cycle counts from the next frame
-    hub.schedule_eq(3, 48'h800 + 64, '{depth: 2, parity: 0, fine: 20}, 113);
+    hub.schedule_eq(3, 48'h2000 + 64, '{depth: 2, parity: 0, fine: 20}, 113);
     expect_value("lead 64 from a write at the decision refused", hub.eq_refused, 5);
   endtask
 
@@ -377,11 +377,11 @@ module nsk_ref_selftest;
     ref_dn_obs_t obs;
     fresh();
     sb.check_time   = 1'b1;
-    hub.count       = 48'h7FE;
+    hub.count       = 48'h1FFE;
     hub.count_valid = 1'b1;
     void'(idle_frame(116));
     void'(run_frame(118, 1'b1, up_frame(102, c(0, 0), c(8'h70, 8'h01), c(0, 0))));
-    expect_value("count 800", hub.count, 48'h800);
+    expect_value("count 2000", hub.count, 48'h2000);
     expect_value("no time on port 0", hub.time_cycle[0].size(), 0);
     expect_value("time on port 1", hub.time_payload[1][0], 1);
     obs = '{port: 1, cycle: 118, fine: 0, crc_ok: 1'b1, cmds: '0, kind: DN_TIME, payload: 1};
@@ -518,6 +518,93 @@ module nsk_ref_selftest;
     expect_value("latency domain 2", longint'(sc.latency[2].maximum()), 12);
   endtask
 
+  // Grant counts modulo 64, windows of 32 and sequence numbers modulo 32
+  task automatic case_link();
+    nsk_ref_link link;
+    nsk_ref_link quiet;
+    expect_value("window at the wrap", nsk_ref_link::credits(2, 34), 32);
+    expect_value("33 ahead grants nothing", nsk_ref_link::credits(3, 34), 0);
+    expect_value("equal counts grant nothing", nsk_ref_link::credits(60, 60), 0);
+
+    link = new("link");
+    link.print_limit = 0;
+    link.head_seen(0, 5);
+    expect_value("head before the first reset", link.errors, 1);
+    link.reset_seen_at(1, 50, 10);
+    link.head_seen(7, 14);
+    expect_value("head started before the reset", link.heads_in_reset, 1);
+    link.ack_seen(1, 30);
+    link.grant_seen(18, 40);
+    for (int n = 0; n < 32; n++) link.head_seen(n, 44 + 4 * n);
+    expect_value("a whole window across the count wrap", link.errors, 1);
+    link.head_seen(0, 200);
+    expect_value("head beyond the window", link.errors, 2);
+    link.grant_seen(52, 210);
+    expect_value("grant beyond the window", link.errors, 3);
+    link.reset_seen_at(0, 9, 220);
+    link.reset_seen_at(0, 30, 230);
+    expect_value("repeated identifier ignored", link.resets, 2);
+    link.head_seen(1, 260);
+    expect_value("head in a reset", link.errors, 4);
+
+    quiet = new("quiet");
+    quiet.print_limit = 0;
+    quiet.reset_seen_at(0, 5, 0);
+    quiet.ack_seen(0, 10);
+    quiet.grant_seen(5, 12);
+    quiet.head_seen(0, 20);
+    expect_value("no credit at the base", quiet.errors, 1);
+    quiet.grant_seen(38, 30);
+    quiet.head_seen(2, 34);
+    expect_value("sequence gap", quiet.errors, 2);
+  endtask
+
+  // Reserved and shared entries counted per domain, with the early release
+  // of the hub against the parent's later one (SC-1)
+  task automatic case_reserve();
+    nsk_ref_reserve parent_side;
+    nsk_ref_reserve hub_side;
+    bit             all_taken;
+    parent_side = new(16, 8);
+    hub_side    = new(16, 8);
+
+    // V, then W after V's final reply left the hub, then Z after V reached
+    // the parent
+    void'(parent_side.take(1));
+    void'(hub_side.take(1));
+    hub_side.give_back(1);
+    void'(parent_side.take(1));
+    void'(hub_side.take(1));
+    parent_side.give_back(1);
+    void'(parent_side.take(1));
+    void'(hub_side.take(1));
+    parent_side.give_back(1);
+    hub_side.give_back(1);
+    expect_value("parent shared after W", parent_side.shared_in_use(), 0);
+    expect_value("hub shared after W", hub_side.shared_in_use(), 0);
+
+    // Domain 2 on its reserved entry and every shared one
+    all_taken = 1;
+    for (int n = 0; n < 9; n++) begin
+      if (!parent_side.take(2)) all_taken = 0;
+      if (!hub_side.take(2)) all_taken = 0;
+    end
+    expect_value("flood of domain 2 taken at both ends", all_taken, 1);
+    expect_value("tenth request refused", parent_side.may_take(2), 0);
+    expect_value("domain 3 keeps its reserved entry", hub_side.may_take(3), 1);
+    expect_value("no refusal", hub_side.refused, 0);
+
+    // Port of quota 6 with four domains in the mask and one outside
+    parent_side = new(6, 4);
+    void'(parent_side.take(5));
+    expect_value("outside domain takes a shared tag", parent_side.shared_in_use(), 1);
+    void'(parent_side.take(0));
+    void'(parent_side.take(0));
+    expect_value("shared tags full", parent_side.may_take(0), 0);
+    expect_value("reserved tag still free", parent_side.may_take(3), 1);
+  endtask
+
+
   // Time offsets and figures
   task automatic case_time();
     nsk_ref_time   tm;
@@ -560,6 +647,8 @@ module nsk_ref_selftest;
     case_fill();
     case_hold();
     case_sc();
+    case_link();
+    case_reserve();
     case_time();
     if (failures == 0) $display("PASS nsk_ref_selftest: %0d checks", checks);
     else $display("FAIL nsk_ref_selftest: %0d of %0d checks failed", failures, checks);

@@ -19,25 +19,6 @@ typedef struct {
   tb_cmd_t command;
 } ep_cmd_t;
 
-typedef struct {
-  logic [5:0]  hop0;
-  logic [5:0]  hop1;
-  logic [2:0]  domain;
-  logic [3:0]  tag;
-  logic [1:0]  gen;
-  logic [3:0]  op;
-  logic [31:0] addr;
-  logic [31:0] data;
-} tb_sc_req_t;
-
-typedef struct {
-  logic [3:0]  tag;
-  logic [1:0]  gen;
-  logic [3:0]  status;
-  logic [31:0] data;
-  bit          ack;
-} tb_sc_reply_t;
-
 localparam int OP_READ       = 1;
 localparam int OP_WRITE      = 2;
 localparam int OP_READ_BLOCK = 3;
@@ -62,7 +43,6 @@ class nsk_tb_endpoint;
   realtime        tx_phase;
   int             echo_frames;
   int             reply_delay;
-  int             window;
 
   // Receive alignment
   logic [39:0]    prev_word;
@@ -118,9 +98,10 @@ class nsk_tb_endpoint;
   tb_sc_req_t     executing[$];
   longint         execute_at[$];
   tb_sc_reply_t   replies[$];
-  logic [3:0]     credit_freed;
-  logic [3:0]     replies_sent;
-  logic [2:0]     reply_seq;
+  logic [5:0]     grant;
+  logic [5:0]     replies_sent;
+  logic [4:0]     reply_seq;
+  bit             reset_taken;
   bit             reset_id;
   bit             ack_pending;
   bit             ack_sent;
@@ -140,11 +121,19 @@ class nsk_tb_endpoint;
   int             ignore_requests;
   longint         requests_ignored;
 
-  function new(int port, int num_domains, int window, nsk_tb_fiber from_hub,
-               nsk_tb_fiber to_hub);
+  // A far end may keep fewer replies in flight than it is granted (0 uses
+  // every credit). It learns its window as the largest grant it has held.
+  int             credit_limit;
+  int             window_seen;
+  int             most_in_flight;
+  longint         credit_waits;
+
+  // Grants more than a window ahead, which a conforming hub never sends
+  longint         grant_overruns;
+
+  function new(int port, int num_domains, nsk_tb_fiber from_hub, nsk_tb_fiber to_hub);
     this.port        = port;
     this.num_domains = num_domains;
-    this.window      = window;
     this.from_hub    = from_hub;
     this.to_hub      = to_hub;
     mode             = EP_NORMAL;
@@ -180,9 +169,10 @@ class nsk_tb_endpoint;
     fill_rotate      = 0;
     echo_pending     = 0;
     request_part     = 0;
-    credit_freed     = '0;
+    grant            = '0;
     replies_sent     = '0;
     reply_seq        = '0;
+    reset_taken      = 0;
     reset_id         = 0;
     ack_pending      = 0;
     ack_sent         = 0;
@@ -196,6 +186,11 @@ class nsk_tb_endpoint;
     replies_started  = 0;
     ignore_requests  = 0;
     requests_ignored = 0;
+    credit_limit     = 0;
+    window_seen      = 0;
+    most_in_flight   = 0;
+    credit_waits     = 0;
+    grant_overruns   = 0;
   endfunction
 
   // Random transmit phase, a multiple of T/256
@@ -290,7 +285,10 @@ class nsk_tb_endpoint;
     last_frame = fields;
     last_word0 = t_word0;
 
-    credit_freed = fields.credit;
+    grant = fields.credit;
+    if (reset_taken && int'(6'(grant - replies_sent)) > CREDIT_WINDOW) grant_overruns++;
+    if (reset_taken && credits_held(grant, replies_sent) > window_seen)
+      window_seen = credits_held(grant, replies_sent);
 
     for (int position = 0; position < 3; position++) begin
       command = dn_command(fields, position);
@@ -302,47 +300,39 @@ class nsk_tb_endpoint;
 
     case (int'(fields.kind))
       DN_TIME: begin
-        time_messages.push_back(longint'(fields.payload) << 11);
+        time_messages.push_back(time_count(fields.payload));
         time_arrivals.push_back(t_word0);
 
         // Loaded only after a time sync, otherwise compared
         if (sync_armed) begin
-          local_count       = longint'(fields.payload) << 11;
+          local_count       = time_count(fields.payload);
           local_count_valid = 1;
           sync_armed        = 0;
           time_loads++;
-        end else if (local_count_valid && local_count != longint'(fields.payload) << 11) begin
+        end else if (local_count_valid && local_count != time_count(fields.payload)) begin
           time_mismatches++;
         end
       end
       DN_ECHO_REQ: begin
         if (mode != EP_SILENT) begin
           echo_pending   = 1;
-          echo_id        = fields.payload[36:33];
+          echo_id        = fields.payload[34:31];
           echo_due       = frame_index + echo_frames;
           // The input register takes word 0 one cycle after its deserializer edge
           echo_t_request = t_word0 + T_CORE;
         end
       end
       DN_SC_HEAD: begin
-        request        = '{default: '0};
-        request.hop0   = fields.payload[36:31];
-        request.hop1   = fields.payload[30:25];
-        request.domain = fields.payload[24:22];
-        request.tag    = fields.payload[21:18];
-        request.gen    = fields.payload[17:16];
-        request.op     = fields.payload[15:12];
-        request.addr[31:20] = fields.payload[11:0];
-        request_part   = 1;
+        sc_head_fields(fields.payload, request);
+        request_part = 1;
       end
       DN_SC_BODY: begin
-        if (request_part == 1 && !fields.payload[36]) begin
-          request.addr[19:0]   = fields.payload[35:16];
-          request.data[31:16]  = fields.payload[15:0];
-          request_part         = 2;
-        end else if (request_part == 2 && fields.payload[36]) begin
-          request.data[15:0]   = fields.payload[35:20];
-          request_part         = 0;
+        if (request_part == 1 && !sc_body_index(fields.payload)) begin
+          sc_body0_fields(fields.payload, request);
+          request_part = 2;
+        end else if (request_part == 2 && sc_body_index(fields.payload)) begin
+          sc_body1_fields(fields.payload, request);
+          request_part = 0;
           requests_seen++;
           if (trace)
             $display("[%0.3f us] endpoint %0d: request tag %0d generation %0d operation %0d, credit %0d",
@@ -358,7 +348,7 @@ class nsk_tb_endpoint;
           request_part = 0;
         end
       end
-      DN_CREDIT_RESET: credit_reset(fields.payload[36], fields.credit);
+      DN_CREDIT_RESET: credit_reset(fields.payload[34], fields.credit);
       default: ;
     endcase
 
@@ -369,18 +359,21 @@ class nsk_tb_endpoint;
   endfunction
 
   // A new identifier drops every request not yet started and sets the sent
-  // count to base plus window, so the frozen base grants nothing until the
-  // hub has seen the ack. A reply already started keeps its body.
-  function void credit_reset(bit id, logic [3:0] base);
-    if (id != reset_id) begin
+  // count to the base, which grants nothing until the hub has seen the ack.
+  // A reply already started keeps its body. The first reset after the
+  // model's own start is new whatever its identifier.
+  function void credit_reset(bit id, logic [5:0] base);
+    if (!reset_taken || id != reset_id) begin
+      reset_taken        = 1;
       reset_id           = id;
       requests_discarded += executing.size() + (request_part != 0);
       executing.delete();
       execute_at.delete();
       replies.delete();
       request_part       = 0;
-      replies_sent       = base + 4'(window);
+      replies_sent       = base;
       reply_seq          = '0;
+      window_seen        = 0;
       credit_resets++;
     end
     if (trace)
@@ -456,7 +449,18 @@ class nsk_tb_endpoint;
   endfunction
 
   function bit credit_available();
-    return 4'(replies_sent - credit_freed) < 4'(window);
+    int held;
+    int in_flight;
+    if (!reset_taken) return 0;
+    held = credits_held(grant, replies_sent);
+    in_flight = window_seen - held;
+    if (held == 0) return 0;
+    if (credit_limit > 0 && in_flight >= credit_limit) begin
+      credit_waits++;
+      return 0;
+    end
+    if (in_flight + 1 > most_in_flight) most_in_flight = in_flight + 1;
+    return 1;
   endfunction
 
   function logic [79:0] build_frame(realtime edge_time);
@@ -500,7 +504,7 @@ class nsk_tb_endpoint;
     // A body must follow its head in the next frame, so it goes ahead of a
     // due echo reply, which then leaves one frame late with its true time.
     if (body_pending) begin
-      fields.kind    = 3'(UP_REPLY_BODY);
+      fields.kind    = reply_body_kind(body_reply);
       fields.payload = body_reply.data[21:0];
       body_pending   = 0;
     end else if (echo_pending && frame_index >= echo_due) begin
@@ -517,19 +521,20 @@ class nsk_tb_endpoint;
       body_reply     = '{default: '0};
       body_reply.tag = 4'($urandom);
       body_reply.gen = 2'($urandom);
+      body_reply.seq = reply_seq;
       fields.kind    = 3'(UP_REPLY_HEAD);
-      fields.payload = {body_reply.tag, body_reply.gen, reply_seq, 3'(ST_OK), 10'h0};
+      fields.payload = reply_head_payload(body_reply);
       body_pending   = 1;
     end else if (replies.size() > 0 && !(echo_pending && echo_due <= frame_index + 2)) begin
       if (credit_available()) begin
         body_reply     = replies.pop_front();
+        body_reply.seq = reply_seq;
         fields.kind    = 3'(UP_REPLY_HEAD);
-        fields.payload = {body_reply.tag, body_reply.gen, reply_seq, body_reply.status[2:0],
-                          body_reply.data[31:22]};
+        fields.payload = reply_head_payload(body_reply);
         if (trace)
-          $display("[%0.3f us] endpoint %0d: reply tag %0d sequence %0d status %0d, sent %0d, credit %0d",
+          $display("[%0.3f us] endpoint %0d: reply tag %0d sequence %0d status %0d, sent %0d, grant %0d",
                    $realtime / 1.0e6, port, body_reply.tag, reply_seq, body_reply.status, replies_sent,
-                   credit_freed);
+                   grant);
         reply_seq++;
         replies_sent++;
         replies_started++;

@@ -65,9 +65,10 @@ class nsk_tb_env;
 
     apb    = new(bus);
     parent = new(num_ports, rx_fiber[up_lane], tx_fiber[up_lane]);
+    parent.hub_domains = num_domains;
     endpoints = new[num_ports];
     for (int p = 0; p < num_ports; p++) begin
-      endpoints[p] = new(p, num_domains, reply_window, tx_fiber[p], rx_fiber[p]);
+      endpoints[p] = new(p, num_domains, tx_fiber[p], rx_fiber[p]);
     end
     randomize_fibers();
     env_ready = 1;

@@ -21,8 +21,8 @@ localparam int DN_CREDIT_RESET     = 6;
 localparam int UP_IDLE             = 0;
 localparam int UP_ECHO_REPLY       = 1;
 localparam int UP_REPLY_HEAD       = 2;
-localparam int UP_REPLY_BODY       = 3;
-localparam int UP_CREDIT_ACK       = 4;
+localparam int UP_CREDIT_ACK       = 3;
+localparam int UP_REPLY_BODY       = 4;
 
 localparam logic [7:0] CMD_NONE         = 8'h00;
 localparam logic [7:0] CMD_THROTTLE_ON  = 8'h01;
@@ -47,9 +47,9 @@ typedef struct packed {
 
 typedef struct packed {
   tb_cmd_t     fc;
-  logic [3:0]  credit;
+  logic [5:0]  credit;
   logic [2:0]  kind;
-  logic [36:0] payload;
+  logic [34:0] payload;
 } tb_dn_t;
 
 typedef struct packed {
@@ -115,9 +115,9 @@ function automatic logic [79:0] dn_encode(input tb_dn_t fields);
   logic [59:0] clear;
   clear[59:52] = fields.fc.code;
   clear[51:44] = fields.fc.mask;
-  clear[43:40] = fields.credit;
-  clear[39:37] = fields.kind;
-  clear[36:0]  = fields.payload;
+  clear[43:38] = fields.credit;
+  clear[37:35] = fields.kind;
+  clear[34:0]  = fields.payload;
   return seal(clear);
 endfunction
 
@@ -127,9 +127,9 @@ function automatic tb_dn_t dn_decode(input logic [79:0] frame);
   clear          = frame[75:16] ^ TB_WHITEN;
   fields.fc.code = clear[59:52];
   fields.fc.mask = clear[51:44];
-  fields.credit  = clear[43:40];
-  fields.kind    = clear[39:37];
-  fields.payload = clear[36:0];
+  fields.credit  = clear[43:38];
+  fields.kind    = clear[37:35];
+  fields.payload = clear[34:0];
   return fields;
 endfunction
 
@@ -140,14 +140,29 @@ function automatic tb_dn_t dn_idle();
 endfunction
 
 // Commands in positions 1 and 2 of a CMDS shared slot
-function automatic logic [36:0] cmds_payload(input tb_cmd_t pos1, input tb_cmd_t pos2);
-  return {pos1, pos2, 5'b0};
+function automatic logic [34:0] cmds_payload(input tb_cmd_t pos1, input tb_cmd_t pos2);
+  return {pos1, pos2, 3'b0};
 endfunction
 
 function automatic tb_cmd_t dn_command(input tb_dn_t fields, input int position);
   if (position == 0) return fields.fc;
   if (fields.kind != 3'(DN_CMDS)) return '0;
-  return position == 1 ? fields.payload[36:21] : fields.payload[20:5];
+  return position == 1 ? fields.payload[34:19] : fields.payload[18:3];
+endfunction
+
+// Time message: frame count bits [47:13], sent when bits [12:0] are zero
+localparam int TIME_LOW_BITS = 13;
+
+function automatic bit time_frame(longint count);
+  return count[TIME_LOW_BITS-1:0] == '0;
+endfunction
+
+function automatic logic [34:0] time_payload(longint count);
+  return 35'(count >> TIME_LOW_BITS);
+endfunction
+
+function automatic longint time_count(logic [34:0] payload);
+  return longint'(payload) << TIME_LOW_BITS;
 endfunction
 
 // =============================================================================
@@ -183,4 +198,109 @@ endfunction
 
 function automatic string cmd_text(input tb_cmd_t command);
   return $sformatf("%02h/%02h", command.code, command.mask);
+endfunction
+
+// =============================================================================
+// Slow-control payloads
+// =============================================================================
+
+typedef struct {
+  logic [5:0]  hop0;
+  logic [5:0]  hop1;
+  logic [2:0]  domain;
+  logic [3:0]  tag;
+  logic [1:0]  gen;
+  logic [3:0]  op;
+  logic [31:0] addr;
+  logic [31:0] data;
+} tb_sc_req_t;
+
+typedef struct {
+  logic [3:0]  tag;
+  logic [1:0]  gen;
+  logic [4:0]  seq;
+  logic [3:0]  status;
+  logic [31:0] data;
+  bit          ack;
+} tb_sc_reply_t;
+
+// Request frames: SC_HEAD, then SC_BODY with index 0 and 1
+function automatic logic [34:0] sc_head_payload(tb_sc_req_t request);
+  return {request.hop0, request.hop1, request.domain, request.tag, request.gen, request.op,
+          request.addr[31:22]};
+endfunction
+
+function automatic logic [34:0] sc_body0_payload(tb_sc_req_t request);
+  return {1'b0, request.addr[21:0], request.data[31:20]};
+endfunction
+
+function automatic logic [34:0] sc_body1_payload(tb_sc_req_t request);
+  return {1'b1, request.data[19:0], 14'd0};
+endfunction
+
+function automatic void sc_head_fields(logic [34:0] payload, ref tb_sc_req_t request);
+  request             = '{default: '0};
+  request.hop0        = payload[34:29];
+  request.hop1        = payload[28:23];
+  request.domain      = payload[22:20];
+  request.tag         = payload[19:16];
+  request.gen         = payload[15:14];
+  request.op          = payload[13:10];
+  request.addr[31:22] = payload[9:0];
+endfunction
+
+function automatic void sc_body0_fields(logic [34:0] payload, ref tb_sc_req_t request);
+  request.addr[21:0]  = payload[33:12];
+  request.data[31:20] = payload[11:0];
+endfunction
+
+function automatic void sc_body1_fields(logic [34:0] payload, ref tb_sc_req_t request);
+  request.data[19:0] = payload[33:14];
+endfunction
+
+function automatic bit sc_body_index(logic [34:0] payload);
+  return payload[34];
+endfunction
+
+// Reply frames: REPLY_HEAD, then REPLY_BODY in the next frame. The body takes
+// kinds 4 to 7 and carries data [23:22] in the low kind bits.
+function automatic bit is_reply_body(logic [2:0] kind);
+  return kind[2];
+endfunction
+
+function automatic logic [21:0] reply_head_payload(tb_sc_reply_t reply);
+  return {reply.tag, reply.gen, reply.seq, reply.status[2:0], reply.data[31:24]};
+endfunction
+
+function automatic logic [2:0] reply_body_kind(tb_sc_reply_t reply);
+  return {1'b1, reply.data[23:22]};
+endfunction
+
+function automatic void reply_head_fields(logic [21:0] payload, ref tb_sc_reply_t reply);
+  reply        = '{default: '0};
+  reply.tag    = payload[21:18];
+  reply.gen    = payload[17:16];
+  reply.seq    = payload[15:11];
+  reply.status = {1'b0, payload[10:8]};
+  reply.data   = {payload[7:0], 24'd0};
+endfunction
+
+function automatic void reply_body_fields(logic [2:0] kind, logic [21:0] payload, ref tb_sc_reply_t reply);
+  reply.data[23:0] = {kind[1:0], payload};
+endfunction
+
+// =============================================================================
+// Reply credits
+// =============================================================================
+
+// A sender may start a reply while the grant count is 1 to 32 ahead of its
+// count of replies sent, both modulo 64
+localparam int CREDIT_MODULUS = 64;
+localparam int CREDIT_WINDOW  = 32;
+localparam int SEQ_MODULUS    = 32;
+
+function automatic int credits_held(logic [5:0] grant, logic [5:0] sent);
+  int difference;
+  difference = int'(6'(grant - sent));
+  return difference <= CREDIT_WINDOW ? difference : 0;
 endfunction

@@ -50,7 +50,7 @@ class nsk_tb_parent;
   tb_cmd_t        fc_queue[$];
   tb_cmd_pair_t   cmds_queue[$];
   tb_dn_t         raw_queue[$];
-  logic [36:0]    sc_frames[$];
+  logic [34:0]    sc_frames[$];
   logic [2:0]     sc_kinds[$];
   int             sc_owners[$];
   int             last_body_owner;
@@ -81,9 +81,25 @@ class nsk_tb_parent;
   longint         acks;
   longint         split_replies;
   longint         lost_replies;
-  logic [2:0]     expect_seq;
+  logic [4:0]     expect_seq;
   parent_word_t   words[$];
   bit             keep_words;
+
+  // Link tags toward the hub, counted as the hub counts its pool: one
+  // reserved per domain while the domain holds a request, the rest shared
+  int             hub_domains;
+  int             hub_pool;
+  bit             reserve_rule;
+  longint         requests_held_most;
+
+  // A final reply frees its tag up to this many frames after it arrived
+  int             release_delay;
+  int             release_tags[$];
+  longint         release_at[$];
+
+  // Reply heads taken as lost to CRC, for bursts on the uplink
+  int             drop_heads;
+  longint         heads_dropped;
 
   // Request timeout in frames from the head sent (0 stops the timer)
   longint         timeout_frames;
@@ -95,8 +111,11 @@ class nsk_tb_parent;
   // Credit reset toward the hub
   bit             reset_id;
   bit             counting;
-  logic [3:0]     base;
+  logic [5:0]     base;
   longint         reset_sent_at;
+  longint         reset_messages;
+  realtime        reset_times[$];
+  realtime        ack_times[$];
   int             reset_repeat;
   bit             reset_on_loss;
   bit             reset_on_relock;
@@ -106,12 +125,14 @@ class nsk_tb_parent;
   longint         orphan_replies;
   bit             trace;
 
-  // Reply staging with a programmable window
+  // Reply staging with a programmable window. The grant count is the
+  // replies taken and counted lost plus the free entries, modulo 64.
   int             window;
   int             free_delay;
   longint         staged_free_at[$];
-  logic [3:0]     freed;
+  logic [5:0]     grant;
   longint         window_overruns;
+  int             staged_most;
   parent_echo_t   echoes[$];
 
   function new(int num_ports, nsk_tb_fiber to_hub, nsk_tb_fiber from_hub);
@@ -120,7 +141,7 @@ class nsk_tb_parent;
     this.from_hub      = from_hub;
     phase              = real'($urandom_range(12499, 0));
     phase_next         = phase;
-    frame_count        = 48'h1000 * longint'($urandom_range(255, 1)) - 64;
+    frame_count        = 48'h2000 * longint'($urandom_range(255, 1)) - 64;
     time_messages      = 1;
     tag_frames         = 0;
     tag_mask           = 8'hFF;
@@ -143,6 +164,14 @@ class nsk_tb_parent;
     split_replies      = 0;
     lost_replies       = 0;
     expect_seq         = '0;
+    hub_domains        = 8;
+    hub_pool           = 16;
+    reserve_rule       = 1;
+    requests_held_most = 0;
+    release_delay      = 0;
+    drop_heads         = 0;
+    heads_dropped      = 0;
+    reset_messages     = 0;
     reset_id           = 0;
     counting           = 1;
     base               = '0;
@@ -155,10 +184,11 @@ class nsk_tb_parent;
     orphans            = 0;
     orphan_replies     = 0;
     trace              = $test$plusargs("sc_trace");
-    window             = 8;
+    window             = CREDIT_WINDOW;
     free_delay         = 2;
-    freed              = '0;
+    grant              = 6'(CREDIT_WINDOW);
     window_overruns    = 0;
+    staged_most        = 0;
     keep_words         = 0;
     last_body_owner    = -1;
     timeout_frames     = 16000;
@@ -196,7 +226,7 @@ class nsk_tb_parent;
       fields   = next_frame();
       frame    = dn_encode(fields);
       t_launch = real'(word_index) * T_CORE + phase;
-      if (frame_count[10:0] == 11'd0) marker_launch[frame_count] = t_launch;
+      if (time_frame(frame_count)) marker_launch[frame_count] = t_launch;
       if (last_body_owner >= 0) requests[last_body_owner].t_last_frame = t_launch;
       last_body_owner = -1;
       if (fields.kind == 3'(DN_ECHO_REQ) && echoes.size() > 0 && echoes[$].t_launch == 0.0)
@@ -214,6 +244,7 @@ class nsk_tb_parent;
     tb_cmd_pair_t pair;
     frame_count++;
     release_staging();
+    release_tags_due();
     if (raw_queue.size() > 0) begin
       fields        = raw_queue.pop_front();
       fields.credit = credit_count();
@@ -239,29 +270,30 @@ class nsk_tb_parent;
       pair           = cmds_queue.pop_front();
       fields.kind    = 3'(DN_CMDS);
       fields.payload = cmds_payload(pair.first, pair.second);
-    end else if (time_messages && frame_count[10:0] == 11'd0) begin
+    end else if (time_messages && time_frame(frame_count)) begin
       fields.kind    = 3'(DN_TIME);
-      fields.payload = frame_count[47:11];
+      fields.payload = time_payload(frame_count);
     end else if (echo_request_pending) begin
       fields.kind          = 3'(DN_ECHO_REQ);
-      fields.payload       = {echo_next_id, 33'd0};
+      fields.payload       = {echo_next_id, 31'd0};
       echo_request_pending = 0;
       echoes.push_back('{echo_next_id, real'(0), real'(0), '0, 0});
       echo_next_id++;
     end else if (credit_reset_pending) begin
       if (counting) start_credit_reset();
       fields.kind          = 3'(DN_CREDIT_RESET);
-      fields.payload       = {reset_id, 36'd0};
+      fields.payload       = {reset_id, 34'd0};
       fields.credit        = base;
       credit_reset_pending = 0;
       reset_sent_at        = frame_count;
+      reset_messages++;
     end else if (sc_frames.size() > 0 && counting) begin
       // Requests wait for the ack, since the hub drops every request that
       // is open when a repeated CREDIT_RESET reaches it first
       fields.kind    = sc_kinds.pop_front();
       fields.payload = sc_frames.pop_front();
       if (int'(fields.kind) == DN_SC_HEAD) request_sent(sc_owners[0]);
-      if (int'(fields.kind) == DN_SC_BODY && fields.payload[36]) last_body_owner = sc_owners[0];
+      if (int'(fields.kind) == DN_SC_BODY && sc_body_index(fields.payload)) last_body_owner = sc_owners[0];
       void'(sc_owners.pop_front());
     end
     return fields;
@@ -271,16 +303,17 @@ class nsk_tb_parent;
   // Credits toward the hub
   // ===========================================================================
 
-  function logic [3:0] credit_count();
-    return counting ? freed : base;
+  function logic [5:0] credit_count();
+    return counting ? grant : base;
   endfunction
 
   // The hub drops every request it has not answered, so the parent gives
   // them up here. Their tags stay held as orphans until the ack, because a
   // reply whose head has already left still arrives before it.
   function void start_credit_reset();
-    base     = freed;
+    base     = grant;
     counting = 0;
+    reset_times.push_back($realtime);
     reset_id = !reset_id;
     credit_resets++;
     if (trace) $display("[%0.3f us] parent: CREDIT_RESET %0d, base %0d", $realtime / 1.0e6, reset_id, base);
@@ -291,23 +324,28 @@ class nsk_tb_parent;
     sc_owners.delete();
   endfunction
 
+  // Entries still taken at the ack step the grant count when they are freed
   function void credit_ack(bit id);
     acks++;
+    ack_times.push_back($realtime);
     if (trace) $display("[%0.3f us] parent: CREDIT_ACK %0d, counting %0d", $realtime / 1.0e6, id, counting);
     if (counting || id != reset_id) return;
     counting   = 1;
-    freed      = base + 4'(window) - 4'(staged_free_at.size());
+    grant      = base + 6'(window) - 6'(staged_free_at.size());
     expect_seq = '0;
     foreach (orphan_owner[index]) orphan_owner[index] = -1;
   endfunction
 
-  // A lost reply fails the link toward the hub
+  // A lost reply fails the link toward the hub at once, as a link loss
+  // does, so the words that follow it cannot take the wrong places
   function void reply_lost(int count);
     if (!counting || count == 0) return;
     if (trace) $display("[%0.3f us] parent: %0d replies lost", $realtime / 1.0e6, count);
     lost_replies += count;
-    freed += 4'(count);
-    if (reset_on_loss) credit_reset_pending = 1;
+    grant += 6'(count);
+    if (!reset_on_loss) return;
+    end_outstanding(ST_LINK_DOWN);
+    credit_reset_pending = 1;
   endfunction
 
   // ===========================================================================
@@ -322,18 +360,58 @@ class nsk_tb_parent;
     foreach (tag_owner[index]) begin
       if (free_tag < 0 && tag_owner[index] < 0 && orphan_owner[index] < 0) free_tag = index;
     end
-    if (free_tag < 0) return -1;
+    if (free_tag < 0 || !may_hold(int'(domain))) return -1;
     request            = '{hop0, hop1, domain, 4'(free_tag), generation, op, addr, data};
     tag_owner[free_tag] = next_request;
     requests[next_request] = '{request, 0, '{default: '0}, $realtime, real'(0), 0, 0, real'(0), 0, 0};
+    if (requests_held() > requests_held_most) requests_held_most = requests_held();
     repeat (3) sc_owners.push_back(next_request);
     sc_kinds.push_back(3'(DN_SC_HEAD));
-    sc_frames.push_back({hop0, hop1, domain, 4'(free_tag), generation, op, addr[31:20]});
+    sc_frames.push_back(sc_head_payload(request));
     sc_kinds.push_back(3'(DN_SC_BODY));
-    sc_frames.push_back({1'b0, addr[19:0], data[31:16]});
+    sc_frames.push_back(sc_body0_payload(request));
     sc_kinds.push_back(3'(DN_SC_BODY));
-    sc_frames.push_back({1'b1, data[15:0], 20'd0});
+    sc_frames.push_back(sc_body1_payload(request));
     return next_request++;
+  endfunction
+
+  // Requests held toward the hub, orphans included, and the domains holding
+  // at least one
+  function int requests_held();
+    int held;
+    held = 0;
+    foreach (tag_owner[index]) if (tag_owner[index] >= 0 || orphan_owner[index] >= 0) held++;
+    return held;
+  endfunction
+
+  function int held_owner(int index);
+    return tag_owner[index] >= 0 ? tag_owner[index] : orphan_owner[index];
+  endfunction
+
+  // Shared entries in use: every request less one per domain that holds
+  // one. Domains the hub does not have take shared entries only.
+  function int shared_held(output logic [7:0] holding);
+    int held;
+    int domain;
+    held    = 0;
+    holding = '0;
+    foreach (tag_owner[index]) begin
+      if (held_owner(index) < 0) continue;
+      held++;
+      domain = int'(requests[held_owner(index)].request.domain);
+      if (domain < hub_domains) holding[domain] = 1'b1;
+    end
+    return held - $countones(holding);
+  endfunction
+
+  function bit may_hold(int domain);
+    logic [7:0] holding;
+    int         shared;
+    if (requests_held() >= hub_pool) return 0;
+    if (!reserve_rule) return 1;
+    shared = shared_held(holding);
+    if (domain < hub_domains && !holding[domain]) return 1;
+    return shared < hub_pool - hub_domains;
   endfunction
 
   // ===========================================================================
@@ -349,7 +427,8 @@ class nsk_tb_parent;
     int owner;
     foreach (tag_owner[index]) begin
       owner = tag_owner[index];
-      if (owner >= 0 && requests[owner].sent && frame_count - requests[owner].sent_frame >= timeout_frames)
+      if (owner >= 0 && requests[owner].sent && !requests[owner].done &&
+          frame_count - requests[owner].sent_frame >= timeout_frames)
         return 1;
     end
     return 0;
@@ -381,6 +460,10 @@ class nsk_tb_parent;
     tb_sc_reply_t reply;
     foreach (tag_owner[index]) begin
       if (tag_owner[index] < 0) continue;
+      if (requests[tag_owner[index]].done) begin
+        tag_owner[index] = -1;
+        continue;
+      end
       reply        = '{default: '0};
       reply.tag    = 4'(index);
       reply.gen    = requests[tag_owner[index]].request.gen;
@@ -413,7 +496,11 @@ class nsk_tb_parent;
       if (aligned) begin
         if (expect_word1) begin
           word1 = 1;
-          if (frame_ok(frame)) begin
+          if (frame_ok(frame) && drop_head(up_decode(frame))) begin
+            bad_frames = 0;
+            crc_errors++;
+            frame_failed();
+          end else if (frame_ok(frame)) begin
             bad_frames = 0;
             frame_received(up_decode(frame), prev_edge);
           end else begin
@@ -433,6 +520,14 @@ class nsk_tb_parent;
       prev_edge    = edge_time;
     end
   endtask
+
+  // A reply head taken as lost is handled as a frame that failed CRC
+  function bit drop_head(tb_up_t fields);
+    if (drop_heads == 0 || int'(fields.kind) != UP_REPLY_HEAD) return 0;
+    drop_heads--;
+    heads_dropped++;
+    return 1;
+  endfunction
 
   // Loss of the upstream lane ends every open request, and the credit reset
   // follows when the lane realigns
@@ -457,7 +552,7 @@ class nsk_tb_parent;
     last_status_time = t_word0;
 
     // A head without its body in the next frame is one lost reply
-    if (head_valid && int'(fields.kind) != UP_REPLY_BODY) begin
+    if (head_valid && !is_reply_body(fields.kind)) begin
       split_replies++;
       head_valid = 0;
       reply_lost(1);
@@ -475,25 +570,24 @@ class nsk_tb_parent;
         end
       end
       UP_REPLY_HEAD: begin
-        if (counting) begin
-          reply_lost(int'(3'(fields.payload[15:13] - expect_seq)));
-          expect_seq = fields.payload[15:13] + 3'd1;
+        reply_head_fields(fields.payload, head);
+        head_valid = 1;
+        if (counting && head.seq != expect_seq) begin
+          reply_lost(int'(5'(head.seq - expect_seq)));
+          if (reset_on_loss) head_valid = 0;
         end
-        head.tag    = fields.payload[21:18];
-        head.gen    = fields.payload[17:16];
-        head.status = {1'b0, fields.payload[12:10]};
-        head.data   = {fields.payload[9:0], 22'd0};
-        head_valid  = 1;
-      end
-      UP_REPLY_BODY: begin
-        if (head_valid) begin
-          head.data[21:0] = fields.payload;
-          reply_received(head);
-        end
-        head_valid = 0;
+        expect_seq = head.seq + 5'd1;
       end
       UP_CREDIT_ACK: credit_ack(fields.payload[21]);
-      default: ;
+      default: begin
+        if (is_reply_body(fields.kind)) begin
+          if (head_valid) begin
+            reply_body_fields(fields.kind, fields.payload, head);
+            reply_received(head);
+          end
+          head_valid = 0;
+        end
+      end
     endcase
   endfunction
 
@@ -502,6 +596,7 @@ class nsk_tb_parent;
     replies++;
     staged_free_at.push_back(frame_count + free_delay);
     if (staged_free_at.size() > window) window_overruns++;
+    if (staged_free_at.size() > staged_most) staged_most = staged_free_at.size();
     if (orphan_owner[reply.tag] >= 0 &&
         requests[orphan_owner[reply.tag]].request.gen == reply.gen) begin
       orphan_replies++;
@@ -515,17 +610,32 @@ class nsk_tb_parent;
     if (keep_words) words.push_back('{owner, reply});
     if (reply.status != 4'(ST_OK_MORE)) begin
       complete(owner, reply, 0);
-      tag_owner[reply.tag] = -1;
+      if (release_delay == 0) begin
+        tag_owner[reply.tag] = -1;
+      end else begin
+        release_tags.push_back(int'(reply.tag));
+        release_at.push_back(frame_count + longint'($urandom_range(release_delay, 0)));
+      end
     end else begin
       requests[owner].reply  = reply;
       requests[owner].t_done = $realtime;
     end
   endfunction
 
+  function void release_tags_due();
+    for (int i = release_tags.size() - 1; i >= 0; i--) begin
+      if (release_at[i] > frame_count) continue;
+      if (tag_owner[release_tags[i]] >= 0 && requests[tag_owner[release_tags[i]]].done)
+        tag_owner[release_tags[i]] = -1;
+      release_tags.delete(i);
+      release_at.delete(i);
+    end
+  endfunction
+
   function void release_staging();
     while (staged_free_at.size() > 0 && staged_free_at[0] <= frame_count) begin
       void'(staged_free_at.pop_front());
-      freed++;
+      if (counting) grant++;
     end
   endfunction
 endclass

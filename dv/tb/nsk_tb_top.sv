@@ -17,12 +17,12 @@ module nsk_tb_top;
   localparam int NUM_PORTS    = 11;
   localparam int NUM_DOMAINS  = 4;
   localparam int REPLY_WORDS  = 512;
-  localparam int REPLY_WINDOW = 4;
+  localparam int REPLY_WINDOW = 32;
 `else
   localparam int NUM_PORTS    = 47;
   localparam int NUM_DOMAINS  = 8;
   localparam int REPLY_WORDS  = 2048;
-  localparam int REPLY_WINDOW = 8;
+  localparam int REPLY_WINDOW = 32;
 `endif
 
   // ===========================================================================

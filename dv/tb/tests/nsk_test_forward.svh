@@ -24,6 +24,7 @@ class nsk_test_forward extends nsk_tb_test;
     int      frames;
     longint  crc_before[];
     longint  frames_before[];
+    longint  time_frame_due;
     frames = plusarg_int("frames", 3000);
     env.parent.tag_frames = 1;
     env.start();
@@ -50,8 +51,11 @@ class nsk_test_forward extends nsk_tb_test;
 
     // Tagged frames with random masks, commands in the shared slot and the
     // time messages of the parent
+    // The run is stretched past the next time message, which comes only
+    // once in 8,192 frames
+    time_frame_due = ((env.parent.frame_count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     env.forward.enable();
-    for (int chunk = 0; chunk < frames / 100; chunk++) begin
+    for (int chunk = 0; chunk < frames / 100 || env.parent.frame_count < time_frame_due + 100; chunk++) begin
       env.parent.tag_mask = $urandom_range(3, 0) == 0 ? 8'($urandom_range(255, 1)) : 8'hFF;
       if (chunk % 3 == 1) queue_commands(20);
       env.wait_cycles(200);

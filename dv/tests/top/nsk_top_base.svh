@@ -55,7 +55,7 @@ class nsk_top_base extends nsk_tb_test;
     bench.start();
     env.wait_cycles(64);
 
-    env.parent.frame_count   = (((env.parent.frame_count >> 11) + 1) << 11) - 24;
+    env.parent.frame_count   = (((env.parent.frame_count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS) - 24;
     env.parent.time_messages = 1;
     if (!auto_sync) begin
       env.wait_cycles(64);

@@ -257,7 +257,7 @@ class nsk_top_bench extends nsk_tb_listener;
         time_loads[lane] = hub.loads;
       end
       pin_time.sample(lane, rise_time[cycle%RING] + tx_fiber[lane].delay,
-                      longint'(fields.payload) << 11);
+                      time_count(fields.payload));
     end
   endfunction
 
@@ -271,9 +271,10 @@ class nsk_top_bench extends nsk_tb_listener;
     if (int'(status.kind) == UP_REPLY_HEAD) begin
       reply_head       = status.payload;
       reply_head_valid = 1;
-    end else if (int'(status.kind) == UP_REPLY_BODY && reply_head_valid) begin
+    end else if (is_reply_body(status.kind) && reply_head_valid) begin
       nsk_ref_pkg::nsk_ref_sc::head_fields(reply_head, tag, generation, seq_number, reply_status, data);
-      sc.observe_reply(tag, generation, reply_status, {data[31:22], status.payload}, cycle / 2);
+      sc.observe_reply(tag, generation, reply_status,
+                       nsk_ref_pkg::nsk_ref_sc::body_data(data, status.kind, status.payload), cycle / 2);
       reply_head_valid = 0;
     end
   endfunction
@@ -303,7 +304,7 @@ class nsk_top_bench extends nsk_tb_listener;
       up_frames++;
       if (int'(seen.down.kind) == DN_SC_HEAD) begin
         up_requests++;
-        sc.request_arrived(int'(seen.down.payload[21:18]), int'(seen.down.payload[17:16]), capture / 2);
+        sc.request_arrived(int'(seen.down.payload[19:16]), int'(seen.down.payload[15:14]), capture / 2);
       end
       if (seen.down.fc.code >= CMD_GENERIC) begin
         code_ambiguous[int'(seen.down.fc.code)] = capture_of_code.exists(int'(seen.down.fc.code)) &&

@@ -23,12 +23,13 @@ class nsk_top_fair extends nsk_top_base;
     return 0;
   endfunction
 
-  // Keeps the listed domains backlogged with 16-word block reads
+  // Keeps the listed domains backlogged with 16-word block reads. A cap of
+  // 0 takes every tag the parent's reservation rule grants.
   task backlog(logic [7:0] domains, int per_domain);
     while (stimulus_on) begin
       env.wait_cycles(4);
       for (int d = 0; d < env.num_domains; d++) begin
-        if (domains[d] && sc_outstanding(d) < per_domain) void'(block_read(d, 16));
+        if (domains[d] && (per_domain == 0 || sc_outstanding(d) < per_domain)) void'(block_read(d, 16));
       end
     end
   endtask
@@ -83,7 +84,7 @@ class nsk_top_fair extends nsk_top_base;
     stimulus_on = 1;
     fork
       trickle(1, 16);
-      backlog(8'h01, 12);
+      backlog(8'h01, 0);
     join_none
     env.wait_cycles(2 * frames);
     stimulus_on = 0;
@@ -93,22 +94,6 @@ class nsk_top_fair extends nsk_top_base;
     void'(check(figure.count() > 10, "domain 1 replies beside the flood"));
     void'(check(flooded - alone <= 8.0, $sformatf("flood raises domain 1 p99 reply latency by %0.1f frames, limit 8",
                                                   flooded - alone)));
-  endtask
-
-  // Reply pace from the uplink credit loop, ceil(loop / 8), as software
-  // must set it: both fiber directions, SerDes, the parent's staging delay
-  // and a few frames of processing on each side
-  task set_pace();
-    real loop_ps;
-    int  loop;
-    int  pace;
-    loop_ps = rx_fiber[env.up_lane].delay + tx_fiber[env.up_lane].delay +
-              2.0 * (D_SER + D_DES + 40.0 * T_UI);
-    loop    = int'($ceil(loop_ps / (2.0 * T_CORE))) + env.parent.free_delay + 4;
-    pace    = (loop + 7) / 8;
-    note($sformatf("%s: uplink %0.1f m, credit loop about %0d frames, REPLY_PACE %0d", name,
-                   rx_fiber[env.up_lane].meters, loop, pace));
-    write_reg(12'h090, 32'(pace));
   endtask
 
   virtual task run();
@@ -127,10 +112,7 @@ class nsk_top_fair extends nsk_top_base;
       write_reg(domain_addr(d, TOP_DOM_CTRL), {6'b0, 10'd16, 8'h00, 4'(weight[d]), 3'b0, 1'b1});
     end
 
-    if (plusarg_int("flood", 0) != 0) begin
-      set_pace();
-      flood(plusarg_int("flood_frames", 3000));
-    end
+    if (plusarg_int("flood", 0) != 0) flood(plusarg_int("flood_frames", 3000));
     else share(frames);
     finish_checks();
   endtask

@@ -105,14 +105,14 @@ class nsk_top_fc_rules extends nsk_top_base;
 
   // Keeps the parent away from its own message frame while software acts
   task avoid_parent_message();
-    while (env.parent.frame_count[10:0] > 11'd1900 || env.parent.frame_count[10:0] < 11'd64) begin
+    while (env.parent.frame_count[12:0] > 13'd8044 || env.parent.frame_count[12:0] < 13'd64) begin
       env.wait_cycles(2);
     end
   endtask
 
   // Waits past the hub's next own time message
   task wait_hub_message();
-    wait_frame((((bench.hub.count >> 11) + 1) << 11) + 40);
+    wait_frame((((bench.hub.count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS) + 40);
   endtask
 
   // The parent moves its count and sends a time sync to every domain ahead
@@ -124,7 +124,7 @@ class nsk_top_fc_rules extends nsk_top_base;
     bench.hub.auto_sync = auto_sync;
     mismatches = bench.hub.time_mismatches;
     avoid_parent_message();
-    jump = (((env.parent.frame_count + 16384) >> 11) + 1) << 11;
+    jump = (((env.parent.frame_count + 16384) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     env.parent.frame_count = jump - 24;
     send_commands(cmd(CMD_TIME_SYNC, bench.hub.domain_bits), none(), none());
     while (env.parent.frame_count < jump + 8) env.wait_cycles(2);
@@ -144,7 +144,7 @@ class nsk_top_fc_rules extends nsk_top_base;
     avoid_parent_message();
     write_reg(TOP_TIME_CTRL, 32'h1);
     bench.hub.arm_sync();
-    jump = (((env.parent.frame_count + 16384) >> 11) + 1) << 11;
+    jump = (((env.parent.frame_count + 16384) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     env.parent.frame_count = jump - 24;
     send_commands(cmd(CMD_TIME_SYNC, bench.hub.domain_bits), none(), none());
     expected_loads.push_back(jump);

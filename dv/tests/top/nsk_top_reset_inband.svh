@@ -46,7 +46,7 @@ class nsk_top_request_watch extends nsk_tb_listener;
     tb_dn_t fields;
     if (lane != up_lane) return;
     fields = dn_decode(frame);
-    if (int'(fields.kind) == DN_SC_BODY && fields.payload[36]) begin
+    if (int'(fields.kind) == DN_SC_BODY && sc_body_index(fields.payload)) begin
       bodies++;
       last_body = r;
     end

@@ -11,7 +11,7 @@ class nsk_top_sc_corners extends nsk_top_base;
   localparam int          SMALL_POOL = 4;
   localparam int          MIN_CELLS  = 16;
   localparam int          TAGS       = 16;
-  localparam int          WINDOW     = 8;
+  localparam int          WINDOW     = 32;
   localparam int          HOLD       = 4000;
   localparam int          FILL       = 3000;
   localparam logic [11:0] DOM_BLOCK  = 12'h100;
@@ -43,7 +43,9 @@ class nsk_top_sc_corners extends nsk_top_base;
     wait_idle("undefined operations");
   endtask
 
-  // Every pool entry outstanding on one port with a quota of 16
+  // Every pool entry outstanding on one port with a quota of 16. The
+  // parent holds one reserved tag per domain, so the reads rotate over the
+  // domains, and those outside the port's mask take shared tags.
   task full_quota();
     int port;
     int domain;
@@ -52,7 +54,7 @@ class nsk_top_sc_corners extends nsk_top_base;
     write_reg(port_addr(port, TOP_PORT_CTRL), {11'b0, 5'(MAX_QUOTA), 8'(1 << domain), 6'b0, 1'b0, 1'b1});
     env.endpoints[port].reply_delay = 300;
     for (int n = 0; n < MAX_QUOTA; n++) begin
-      void'(check(sc_request(port, HUB_ROUTE, domain, OP_READ, 32'h0040_0000 + 32'(n), 32'h0) >= 0,
+      void'(check(sc_request(port, HUB_ROUTE, n % env.num_domains, OP_READ, 32'h0040_0000 + 32'(n), 32'h0) >= 0,
                   $sformatf("read %0d to port %0d sent", n, port)));
     end
     wait_idle("reads at a quota of 16");
@@ -106,12 +108,19 @@ class nsk_top_sc_corners extends nsk_top_base;
       return;
     end
 
-    // Spend the credit window
+    // Spend the credit window. It is wider than the parent's 16 tags, so
+    // each read waits for a free tag.
     free_delay             = env.parent.free_delay;
     env.parent.free_delay  = HOLD;
     for (int n = 0; n < WINDOW; n++) begin
-      void'(check(sc_request(HUB_ROUTE, HUB_ROUTE, n % env.num_domains, OP_READ, 32'(REG_ID), 32'h0) >= 0,
-                  $sformatf("credit read %0d sent", n)));
+      int waited;
+      waited = 0;
+      while (sc_request(HUB_ROUTE, HUB_ROUTE, n % env.num_domains, OP_READ, 32'(REG_ID), 32'h0) < 0 &&
+             waited < 4000) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+      void'(check(waited < 4000, $sformatf("credit read %0d sent", n)));
     end
     wait_idle("reads that spend the credit window");
 

@@ -47,7 +47,7 @@ class nsk_top_time_status extends nsk_top_base;
 
   // Keeps the parent away from its own message frame while software acts
   task avoid_parent_message();
-    while (env.parent.frame_count[10:0] > 11'd1900 || env.parent.frame_count[10:0] < 11'd64) begin
+    while (env.parent.frame_count[12:0] > 13'd8044 || env.parent.frame_count[12:0] < 13'd64) begin
       env.wait_cycles(2);
     end
   endtask
@@ -56,7 +56,7 @@ class nsk_top_time_status extends nsk_top_base;
   // time to act on it
   task wait_parent_message();
     longint next;
-    next = ((env.parent.frame_count >> 11) + 1) << 11;
+    next = ((env.parent.frame_count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     while (env.parent.frame_count < next + 40) env.wait_cycles(2);
   endtask
 
@@ -65,7 +65,7 @@ class nsk_top_time_status extends nsk_top_base;
   task move_parent();
     longint jump;
     avoid_parent_message();
-    jump = (((env.parent.frame_count + 16384) >> 11) + 1) << 11;
+    jump = (((env.parent.frame_count + 16384) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     env.parent.frame_count = jump - 24;
     wait_parent_message();
   endtask

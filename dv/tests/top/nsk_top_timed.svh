@@ -60,7 +60,7 @@ class nsk_top_timed extends nsk_top_base;
     timed_insert(fire, 8'h70, 8'h02, accepted);
     void'(check(accepted, "timed insert before the reload"));
 
-    jump = (((bench.hub.count + 8192) >> 11) + 1) << 11;
+    jump = (((bench.hub.count + 8192) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
     write_reg(TOP_TIME_CTRL, 32'h3);
     bench.hub.arm_sync();
     env.parent.frame_count = jump - 24;
@@ -89,7 +89,7 @@ class nsk_top_timed extends nsk_top_base;
     reload_past_head();
 
     // Up to the next time message, so that the messages are compared too
-    wait_frame((((bench.hub.count >> 11) + 1) << 11) + 4);
+    wait_frame((((bench.hub.count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS) + 4);
     finish_checks();
     void'(check(bench.sb.times_checked > 0, "time messages reached the pins"));
 

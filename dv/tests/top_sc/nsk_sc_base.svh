@@ -2,6 +2,9 @@
 // nsk_sc_base.svh : slow-control requests, replies and their matching
 // =============================================================================
 
+`ifndef NSK_SC_BASE_SVH
+`define NSK_SC_BASE_SVH
+
 // =============================================================================
 // Statuses, registers and fields
 // =============================================================================
@@ -17,7 +20,7 @@ localparam int          SC_ST_BAD_OP      = 7;
 
 localparam logic [11:0] SC_REG_IRQ_STATUS = 12'h008;
 localparam logic [11:0] SC_REG_IRQ_ENABLE = 12'h00C;
-localparam logic [11:0] SC_REG_PACE       = 12'h090;
+localparam logic [11:0] SC_REG_OLD_PACE   = 12'h090;
 localparam logic [11:0] SC_REG_TIMEOUT    = 12'h098;
 localparam logic [11:0] SC_REG_TIMEOUTS   = 12'h0A0;
 localparam logic [11:0] SC_REG_LINK_DOWNS = 12'h0A4;
@@ -43,6 +46,9 @@ typedef struct {
 
 class nsk_sc_reply_monitor extends nsk_tb_listener;
   int          up_lane;
+  nsk_ref_pkg::nsk_ref_link link;
+  longint      acks;
+  longint      ack_cycles[$];
   sc_reply_t   replies[$];
   bit          head_valid;
   sc_reply_t   head;
@@ -62,15 +68,31 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
     orphan_bodies   = 0;
     lost_heads      = 0;
     split_replies   = 0;
+    acks            = 0;
+    link            = new("uplink_credits");
+  endfunction
+
+  // Grant counts and credit resets from the parent, as the hub takes them
+  virtual function void rx_frame(int lane, logic [79:0] frame, realtime r);
+    tb_dn_t fields;
+    if (lane != up_lane) return;
+    fields = dn_decode(frame);
+    if (int'(fields.kind) == DN_CREDIT_RESET) link.reset_seen_at(fields.payload[34], int'(fields.credit), core_cycle);
+    else link.grant_seen(int'(fields.credit), core_cycle);
   endfunction
 
   virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
     tb_up_t fields;
     if (lane != up_lane) return;
     fields = up_decode(frame);
+    if (int'(fields.kind) == UP_CREDIT_ACK) begin
+      link.ack_seen(fields.payload[21], cycle);
+      ack_cycles.push_back(cycle);
+      acks++;
+    end
 
     // The body must be in the frame right after its head
-    if (head_valid && int'(fields.kind) != UP_REPLY_BODY) split_replies++;
+    if (head_valid && !is_reply_body(fields.kind)) split_replies++;
     case (int'(fields.kind))
       UP_REPLY_HEAD: begin
         if (head_valid) lost_heads++;
@@ -78,21 +100,23 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
                                              head.data);
         head.cycle  = cycle;
         head_valid  = 1;
+        link.head_seen(head.seq, cycle);
         heads++;
         if (last_head_cycle >= 0 && cycle - last_head_cycle < min_head_gap)
           min_head_gap = cycle - last_head_cycle;
         last_head_cycle = cycle;
       end
-      UP_REPLY_BODY: begin
-        if (!head_valid) begin
-          orphan_bodies++;
-        end else begin
-          head.data[21:0] = fields.payload;
-          replies.push_back(head);
+      default: begin
+        if (is_reply_body(fields.kind)) begin
+          if (!head_valid) begin
+            orphan_bodies++;
+          end else begin
+            head.data = nsk_ref_pkg::nsk_ref_sc::body_data(head.data, fields.kind, fields.payload);
+            replies.push_back(head);
+          end
+          head_valid = 0;
         end
-        head_valid = 0;
       end
-      default: ;
     endcase
   endfunction
 endclass
@@ -462,8 +486,11 @@ class nsk_sc_base extends nsk_tb_test;
                 $sformatf("parent: %0d replies beyond its window of %0d", env.parent.window_overruns,
                           env.parent.window)));
     void'(check(model.final_check() == 0, "replies against the reference model"));
+    void'(check(replies.link.final_check() == 0, "uplink grant counts and sequence numbers"));
     $display("%s: %0d requests, %0d replies matched, reply heads at least %0d cycles apart", name,
              all_requests.size(), matched, replies.min_head_gap);
   endfunction
 
 endclass
+
+`endif

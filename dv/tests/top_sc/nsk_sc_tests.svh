@@ -2,13 +2,17 @@
 // nsk_sc_tests.svh : slow-control tests at the top level
 // =============================================================================
 
+`ifndef NSK_SC_TESTS_SVH
+`define NSK_SC_TESTS_SVH
+
 // =============================================================================
-// Writes read back, errors made at once, and reply pacing
+// Writes read back, errors made at once, and unpaced replies
 // =============================================================================
 
 class nsk_sc_writes extends nsk_sc_base;
 
-  localparam int PACE_FRAMES = 6;
+  // A reply takes two frames, so back-to-back heads are four cycles apart
+  localparam int LINE_RATE_GAP = 4;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_sc_writes");
@@ -80,15 +84,21 @@ class nsk_sc_writes extends nsk_sc_base;
     void'(check(value[15:0] >= 16'(rejects), $sformatf("SC_REJECTS %0d after %0d rejected routes and ports",
                                                         value[15:0], rejects)));
 
-    // Reply pacing: block reads fill the buffer, heads leave PACE_FRAMES apart
-    write_reg(SC_REG_PACE, 32'(PACE_FRAMES));
+    // The former pace register is unmapped, over APB and in band
+    env.apb.read(SC_REG_OLD_PACE, value, ok);
+    void'(check(!ok, "APB read of the former REPLY_PACE offset raises PSLVERR"));
+    status_request(SC_HOP_HUB, SC_HOP_HUB, 0, OP_READ, 32'(SC_REG_OLD_PACE), 0, SC_ST_ADDR_ERROR,
+                   "hub read of the former REPLY_PACE offset", item);
+    wait_all(20000, "read of the unmapped offset");
+
+    // Block reads fill the buffer, and the heads leave at line rate
     replies.min_head_gap = 1 << 30;
     replies.last_head_cycle = -1;
     for (int p = 0; p < env.num_ports; p++) block_port(p, 32'h0050_0000 + 32'h100 * 32'(p), 8, item);
-    wait_all(80000, "paced block reads");
-    void'(check(replies.min_head_gap >= 2 * PACE_FRAMES,
-                $sformatf("reply heads %0d cycles apart with REPLY_PACE %0d", replies.min_head_gap,
-                          PACE_FRAMES)));
+    wait_all(80000, "unpaced block reads");
+    void'(check(replies.min_head_gap == LINE_RATE_GAP,
+                $sformatf("reply heads at least %0d cycles apart under a backlog, line rate is %0d",
+                          replies.min_head_gap, LINE_RATE_GAP)));
     write_round(1);
     read_reg(SC_REG_TIMEOUTS, value);
     void'(check(value[15:0] == 16'h0, $sformatf("SC_TIMEOUTS %0d", value[15:0])));
@@ -413,6 +423,7 @@ class nsk_sc_errors extends nsk_sc_base;
     void'(check(env.parent.window_overruns == 0,
                 $sformatf("parent: %0d replies beyond its window", env.parent.window_overruns)));
     void'(check(model.final_check() == 0, "replies against the reference model"));
+    void'(check(replies.link.final_check() == 0, "uplink grant counts and sequence numbers"));
     check_parent();
     $display("%s: %0d requests, %0d replies matched", name, all_requests.size(), matched);
   endfunction
@@ -420,3 +431,5 @@ class nsk_sc_errors extends nsk_sc_base;
 endclass
 
 `include "nsk_sc_lost_burst.svh"
+
+`endif
