@@ -30,6 +30,15 @@
 `include "nsk_top_fc_gaps.svh"
 `include "nsk_top_time_status.svh"
 
+// Slow-control tests of the reply window of 32, which share their base with
+// the tests that nsk_top_cal_tests.svh names
+`ifdef NSK_TOP_CAL_TESTS
+`include "nsk_sc_base.svh"
+`include "nsk_sc_tests.svh"
+`include "nsk_sc_uplink.svh"
+`include "nsk_sc_review.svh"
+`endif
+
 // The upset tests need the injection hook of the bound checkers
 `ifdef NSK_UPSET_HOOK
 `include "nsk_top_upset.svh"
@@ -142,6 +151,40 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       nsk_top_reset_short test = new(env);
       return test;
     end
+`ifdef NSK_TOP_CAL_TESTS
+    "top_sc_lost_uplink": begin
+      nsk_sc_lost_uplink test = new(env);
+      return test;
+    end
+    "top_sc_parent_window": begin
+      nsk_sc_parent_window test = new(env);
+      return test;
+    end
+    "top_sc_few_credits": begin
+      nsk_sc_few_credits test = new(env);
+      return test;
+    end
+    "top_sc_reserve_drift": begin
+      nsk_sc_reserve_drift test = new(env);
+      return test;
+    end
+    "top_sc_parent_orphans": begin
+      nsk_sc_parent_orphans test = new(env);
+      return test;
+    end
+    "top_sc_flood_weighted": begin
+      nsk_sc_flood_weighted test = new(env);
+      return test;
+    end
+    "top_sc_flood_start": begin
+      nsk_sc_flood_start test = new(env, "top_sc_flood_start", 0);
+      return test;
+    end
+    "top_sc_flood_group": begin
+      nsk_sc_flood_start test = new(env, "top_sc_flood_group", 1);
+      return test;
+    end
+`endif
 `ifdef NSK_UPSET_HOOK
     "top_upset": begin
       nsk_top_upset test = new(env, "top_upset", 0);

@@ -25,7 +25,7 @@ results=$log_dir/results.txt
 # so runs of one build and seed hold a lock to keep their logs apart when
 # FLOOD_JOBS is above 1.
 run_case() {
-  local size=$1 meters=$2 seed=$3 option="" log rise alone flooded pace status start
+  local size=$1 meters=$2 seed=$3 option="" log rise alone flooded status start
   [ "$size" = large ] && option=--large
   log=$log_dir/${size}_${meters}m_${seed}.log
   start=$(date +%s)
@@ -36,8 +36,7 @@ run_case() {
   rise=$(sed -n -E 's/^FLOOD_RISE .* rise=(-?[0-9.]+)$/\1/p' "$log" | tail -n 1)
   alone=$(sed -n -E 's/^FLOOD_RISE .* alone=(-?[0-9.]+) .*$/\1/p' "$log" | tail -n 1)
   flooded=$(sed -n -E 's/^FLOOD_RISE .* flooded=(-?[0-9.]+) .*$/\1/p' "$log" | tail -n 1)
-  pace=$(sed -n -E 's/^.*REPLY_PACE ([0-9]+)$/\1/p' "$log" | tail -n 1)
-  echo "$size $meters $seed ${rise:-missing} $status ${alone:--} ${flooded:--} ${pace:--} $(( $(date +%s) - start ))" \
+  echo "$size $meters $seed ${rise:-missing} $status ${alone:--} ${flooded:--} $(( $(date +%s) - start ))" \
     >"$log_dir/${size}_${meters}m_${seed}.result"
   printf '%-6s %6s m  seed %s  rise %s frames  (run.sh exit %s)\n' "$size" "$meters" "$seed" "${rise:-missing}" "$status"
 }
@@ -66,7 +65,7 @@ for entry in "${cases[@]}"; do
     cat "$file" >>"$results"
     rm -f "$file"
   else
-    echo "$1 $2 $3 missing - - - - -" >>"$results"
+    echo "$1 $2 $3 missing - - - -" >>"$results"
   fi
 done
 
@@ -77,10 +76,10 @@ done
 # A run without its figure fails the sweep. Runs that failed other checks
 # are counted beside the figure.
 echo
-printf '%-6s %8s %12s %8s %6s %12s  %s\n' build uplink "worst rise" limit pace "exit not 0" result
+printf '%-6s %8s %12s %8s %12s  %s\n' build uplink "worst rise" limit "exit not 0" result
 awk -v limit="$limit" '
   { key = $1 " " $2
-    if (!(key in worst)) { order[++n] = key; worst[key] = -1e9; missing[key] = 0; failed[key] = 0; pace[key] = $8 }
+    if (!(key in worst)) { order[++n] = key; worst[key] = -1e9; missing[key] = 0; failed[key] = 0 }
     if ($5 != "0") failed[key]++
     if ($4 == "missing") missing[key]++
     else if ($4 + 0 > worst[key]) worst[key] = $4 + 0 }
@@ -91,8 +90,7 @@ awk -v limit="$limit" '
       if (missing[order[i]] > 0) { result = "FAIL (" missing[order[i]] " runs without a figure)"; bad = 1 }
       else if (worst[order[i]] > limit) { result = "FAIL"; bad = 1 }
       else result = "pass"
-      printf "%-6s %6s m %12.1f %8d %6s %12d  %s\n", part[1], part[2], worst[order[i]], limit, pace[order[i]],
-             failed[order[i]], result
+      printf "%-6s %6s m %12.1f %8d %12d  %s\n", part[1], part[2], worst[order[i]], limit, failed[order[i]], result
     }
     exit bad
   }' "$results"

@@ -213,7 +213,9 @@ class nsk_sc_flood_start extends nsk_sc_uplink;
   // every port of the victim's group floods and the rest come after.
   function void place();
     int count;
-    victim_port = plusarg_int("victim_port", env.num_ports - 2);
+    victim_port = env.num_ports - 2;
+    while (victim_port % env.num_domains != VICTIM) victim_port--;
+    victim_port = plusarg_int("victim_port", victim_port);
     flood_ports = '0;
     count       = 0;
     if (share_group) begin
