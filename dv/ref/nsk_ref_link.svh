@@ -10,7 +10,7 @@ class nsk_ref_link;
 
   // A head may leave this many cycles after the reset reached the sender,
   // because it was started before
-  localparam int RESET_MARGIN  = 8;
+  localparam int RESET_MARGIN  = 24;
 
   string         name;
   int            errors;

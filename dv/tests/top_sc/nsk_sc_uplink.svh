@@ -33,7 +33,7 @@ class nsk_sc_uplink extends nsk_top_fair;
     victim_weight = 2;
     victim_port   = -1;
     flood_ports   = '0;
-    group_ports   = plusarg_int("group_ports", 2);
+    group_ports   = plusarg_int("group_ports", 6);
     rise          = 0.0;
     if ($value$plusargs("uplink_m=%f", from_plusarg)) meters = from_plusarg;
   endfunction
@@ -213,6 +213,7 @@ class nsk_sc_flood_start extends nsk_sc_uplink;
   // every port of the victim's group floods and the rest come after.
   function void place();
     int count;
+    int outside;
     victim_port = env.num_ports - 2;
     while (victim_port % env.num_domains != VICTIM) victim_port--;
     victim_port = plusarg_int("victim_port", victim_port);
@@ -226,6 +227,8 @@ class nsk_sc_flood_start extends nsk_sc_uplink;
         end
       end
     end
+    outside = 0;
+    for (int p = 0; p < env.num_ports; p++) if (staging_group(p) != staging_group(victim_port)) outside++;
     for (int p = 0; p < env.num_ports && count < 9; p++) begin
       if (p == victim_port || flood_ports[p]) continue;
       if (!share_group && staging_group(p) == staging_group(victim_port)) continue;
@@ -234,7 +237,7 @@ class nsk_sc_flood_start extends nsk_sc_uplink;
     end
     note($sformatf("%s: victim on port %0d (group %0d of %0d ports), flood on ports %h", name, victim_port,
                    staging_group(victim_port), group_ports, flood_ports));
-    void'(check(share_group || count == 9 || count == env.num_ports - group_ports,
+    void'(check(share_group || count == (outside < 9 ? outside : 9),
                 $sformatf("%s: %0d flooding ports outside the victim's group", name, count)));
   endfunction
 
