@@ -4,13 +4,17 @@
 
 module nsk_tx_lane_chk
   import nsk_pkg::*;
-(
+#(
+  parameter bit UPLINK = 1'b0
+) (
   input logic                    clk_core,
   input logic                    rst_core_n,
   input logic                    assemble,
   input logic                    slot_valid,
   input logic                    load0,
   input logic [    HEADER_W-1:0] tx_header,
+  input logic [    CREDIT_W-1:0] tx_credit,
+  input logic [    CREDIT_W-1:0] credit,
   input logic                    sel,
   input logic                    reload,
   input logic                    pend,
@@ -43,6 +47,13 @@ module nsk_tx_lane_chk
   a_header_on_word0 :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     load0 |=> tx_header == FRAME_HEADER);
+
+  // Grant count of the cycle in which word 0 leaves, not of its assembly
+  if (!UPLINK) begin : g_credit
+    a_credit_on_leave :
+    assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      load0 |=> tx_credit == $past(credit));
+  end
 
   // Depth zero never touches the buffer
   a_bypass_at_zero :
@@ -125,13 +136,18 @@ module nsk_tx_lane_chk
 
 endmodule
 
-bind nsk_tx_lane nsk_tx_lane_chk u_chk (
+bind nsk_tx_lane nsk_tx_lane_chk #(
+  .UPLINK(UPLINK)
+) u_chk (
   .clk_core   (clk_core),
   .rst_core_n (rst_core_n),
   .assemble   (assemble),
   .slot_valid (tx.valid),
   .load0      (load0),
   .tx_header  (tx_word[WORD_W-1-:HEADER_W]),
+  .tx_credit  (tx_word[DN_CREDIT_MSB-WORD_W-:CREDIT_W] ^
+               WHITEN_PATTERN[DN_CREDIT_MSB-CRC_W-:CREDIT_W]),
+  .credit     (tx.credit),
   .sel        (ftime.sel),
   .reload     (ftime.reload),
   .pend       (pend),

@@ -17,11 +17,14 @@ module nsk_tx_lane
          nsk_lane_tx_if.lane                       tx
 );
 
-  // Buffer entry: fast-control slot and shared slot, one parity bit per group
+  // Buffer entry: fast-control slot and shared slot, one parity bit per group.
+  // The entry is zero-extended to whole groups so that the buffer keeps the
+  // 64 x 64 macro shape.
   localparam int ENTRY_W = CMD_W + KIND_W + DN_PAYLOAD_W;
   localparam int PARITY_W = 8;
-  localparam int GROUP_W = ENTRY_W / PARITY_W;
-  localparam int RAM_W = ENTRY_W + PARITY_W;
+  localparam int GROUP_W = (ENTRY_W + PARITY_W - 1) / PARITY_W;
+  localparam int STORE_W = GROUP_W * PARITY_W;
+  localparam int RAM_W = STORE_W + PARITY_W;
   localparam int UP_ENTRY_W = MAX_DOMAINS + 8 + DOM_IDX_W + KIND_W + UP_PAYLOAD_W;
   localparam int UP_LOW_W = 8;  // payload bits carried in word 1
 
@@ -335,6 +338,7 @@ module nsk_tx_lane
 
     logic [   ENTRY_W-1:0] entry;
     logic [   ENTRY_W-1:0] payload_q;
+    logic [   STORE_W-1:0] store;
     logic [EQ_DEPTH_W-1:0] write_ptr;
     logic                  ram_en;
     logic                  ram_we;
@@ -359,15 +363,17 @@ module nsk_tx_lane
     end
 
     // Buffer access: write in phase-1 cycles, read in phase-0 cycles
+    assign store = STORE_W'(payload_q);
+
     for (genvar g = 0; g < PARITY_W; g++) begin : g_parity
-      assign parity_gen[g] = ^payload_q[g*GROUP_W+:GROUP_W];
+      assign parity_gen[g] = ^store[g*GROUP_W+:GROUP_W];
       assign parity_chk[g] = ^ram_rdata[g*GROUP_W+:GROUP_W];
     end
 
     assign ram_en    = present || (source == SRC_RAM);
     assign ram_we    = present;
     assign ram_addr  = present ? write_ptr : write_ptr + 1'b1 - use_depth;
-    assign ram_wdata = {parity_gen, payload_q};
+    assign ram_wdata = {parity_gen, store};
 
     nsk_ram_sp #(
       .DEPTH(EQ_FRAMES),
@@ -389,7 +395,7 @@ module nsk_tx_lane
       endcase
     end
 
-    assign s_perr = (s_source == SRC_RAM) && (parity_chk != ram_rdata[RAM_W-1:ENTRY_W]);
+    assign s_perr = (s_source == SRC_RAM) && (parity_chk != ram_rdata[RAM_W-1:STORE_W]);
 
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin

@@ -91,20 +91,20 @@ module nsk_tx_lane_tb #(
     int    fine;
   } expect_t;
 
-  int            errors = 0;
-  int            passed = 0;
-  int            failed = 0;
-  int            cyc = 0;
-  logic    [3:0] credit_at         [HISTORY];
-  dmask_t        af_at             [HISTORY];
-  dmask_t        err_at            [HISTORY];
-  expect_t       expected          [int];
-  int            words_checked = 0;
-  int            launches_seen = 0;
-  int            dones_seen = 0;
-  int            cancels_seen = 0;
-  int            perr_seen = 0;
-  int            idle_words = 0;
+  int                     errors = 0;
+  int                     passed = 0;
+  int                     failed = 0;
+  int                     cyc = 0;
+  logic    [CREDIT_W-1:0] credit_at         [HISTORY];
+  dmask_t                 af_at             [HISTORY];
+  dmask_t                 err_at            [HISTORY];
+  expect_t                expected          [int];
+  int                     words_checked = 0;
+  int                     launches_seen = 0;
+  int                     dones_seen = 0;
+  int                     cancels_seen = 0;
+  int                     perr_seen = 0;
+  int                     idle_words = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -152,11 +152,11 @@ module nsk_tx_lane_tb #(
         CODE_NONE;
     s.fc.mask = dmask_t'($urandom);
     s.shared.kind = dn_kind_e'($urandom_range(0, 6));
-    s.shared.payload = {5'($urandom), 32'($urandom)};
+    s.shared.payload = DN_PAYLOAD_W'({$urandom, $urandom});
     s.throttled = dmask_t'($urandom);
     s.fill = 8'($urandom);
     s.fill_dom = 3'($urandom);
-    s.up_shared.kind = up_kind_e'($urandom_range(0, 4));
+    s.up_shared.kind = up_kind_e'($urandom_range(0, 7));
     s.up_shared.payload = 22'($urandom);
     if (s.shared.kind == DN_KIND_CMDS && $urandom_range(0, 999) >= cmd_permille) begin
       s.shared.payload[CMDS_POS1_MSB-:CODE_W] = CODE_NONE;
@@ -374,7 +374,7 @@ module nsk_tx_lane_tb #(
     end
     fill_frame = ref_frame(
         UPLINK ? {36'h0, af_at[c % HISTORY], err_at[c % HISTORY], 8'h00}
-                                  : {16'h0, credit_at[(c - 1) % HISTORY], 40'h0},
+               : {CMD_W'(0), credit_at[(c - 1) % HISTORY], (PAYLOAD_W - CMD_W - CREDIT_W)'(0)},
         1'b0
     );
     if (tx_word === fill_frame[79:40]) begin
@@ -405,7 +405,7 @@ module nsk_tx_lane_tb #(
     f                    = frame_of_cycle(c);
     ftime.frame_count    = FRAME_COUNT_W'(f);
 
-    credit_at[c%HISTORY] = 4'($urandom);
+    credit_at[c%HISTORY] = CREDIT_W'($urandom);
     af_at[c%HISTORY]     = dmask_t'($urandom);
     err_at[c%HISTORY]    = dmask_t'($urandom);
     tx.credit            = credit_at[c%HISTORY];
