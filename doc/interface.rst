@@ -723,7 +723,7 @@ no command. So every port of a domain carries that domain's command in the
 same frame. A port whose positions 1 and 2 are empty after masking uses its
 shared slot for, in this order of priority, the time message, an echo
 request, then slow control (requests and ``CREDIT_RESET``). The time message
-is sent only in frames whose count bits [10:0] are zero and is skipped, not
+is sent only in frames whose count bits [12:0] are zero and is skipped, not
 delayed, when the slot is taken by commands. All decisions above slow control
 are made for the whole hub, so a port's slow-control load never changes the
 frame in which a command leaves.

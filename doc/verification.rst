@@ -94,7 +94,7 @@ of the specification each one comes from.
        decision
      - 9.2
    * - Time message
-     - In every frame with count bits [10:0] zero whose positions 1 and 2
+     - In every frame with count bits [12:0] zero whose positions 1 and 2
        are empty at the port, from the frame that loads the counter on
      - 4.2, 7
    * - Upstream almost-full and error

@@ -87,7 +87,7 @@ module nsk_time
 
   // Only the valid bit is padded and the payload waits in one register. A
   // second message within six frames would overwrite it, which a parent
-  // sending one message every 2048 frames never does.
+  // sending one message every 8192 frames never does.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       msg_in_q      <= 1'b0;
