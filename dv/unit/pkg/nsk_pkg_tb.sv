@@ -27,6 +27,55 @@ module nsk_pkg_tb;
     return crc;
   endfunction
 
+  // ===========================================================================
+  // Field positions of the frame tables
+  // ===========================================================================
+
+  function automatic logic [79:0] unwhiten(input logic [79:0] frame);
+    logic [79:0] plain;
+    plain = frame;
+    plain[75:16] = frame[75:16] ^ WHITEN_PATTERN;
+    return plain;
+  endfunction
+
+  function automatic int dn_fields_wrong(input dn_frame_t f, input logic [79:0] frame);
+    logic [79:0] plain;
+    plain = unwhiten(frame);
+    return int'(plain[75:68] !== f.fc.code) + int'(plain[67:60] !== f.fc.mask) +
+        int'(plain[59:54] !== f.credit) + int'(plain[53:51] !== f.kind) +
+        int'(plain[50:16] !== f.payload);
+  endfunction
+
+  function automatic int up_fields_wrong(input up_frame_t f, input logic [79:0] frame);
+    logic [79:0] plain;
+    plain = unwhiten(frame);
+    return int'(plain[75:68] !== f.throttled) + int'(plain[67:60] !== f.fill) +
+        int'(plain[59:57] !== f.fill_dom) + int'(plain[56:54] !== f.kind) +
+        int'(plain[53:40] !== f.payload[21:8]) + int'(plain[39:32] !== f.almost_full) +
+        int'(plain[31:24] !== f.error) + int'(plain[23:16] !== f.payload[7:0]);
+  endfunction
+
+  // Constants that other units take their positions from
+  task automatic check_constants();
+    int wrong;
+    wrong = int'(CREDIT_W != 6) + int'(DN_PAYLOAD_W != 35) + int'(DN_CREDIT_MSB != 59) +
+        int'(DN_KIND_MSB != 53) + int'(DN_PAYLOAD_MSB != 50) + int'(CMDS_POS1_MSB != 34) +
+        int'(CMDS_POS2_MSB != 18) + int'(TIME_MSG_LSB != 13) +
+        int'(FRAME_COUNT_W - TIME_MSG_LSB != DN_PAYLOAD_W) + int'(SEQ_W != 5) +
+        int'(STATUS_W != 3) + int'($bits(sc_reply_t) != 46) +
+        int'(UP_KIND_CREDIT_ACK != 3'd3) + int'(UP_KIND_REPLY_HEAD != 3'd2);
+    for (int k = 0; k < 8; k++) begin
+      up_kind_e kind = up_kind_e'(k);
+      bit       body = kind inside {UP_KIND_REPLY_BODY0, UP_KIND_REPLY_BODY1,
+                                    UP_KIND_REPLY_BODY2, UP_KIND_REPLY_BODY3};
+      if (kind[UP_KIND_BODY_BIT] !== body) wrong++;
+    end
+    if (wrong != 0) begin
+      $display("ERROR: %0d frame constants differ from the frame tables", wrong);
+      errors += wrong;
+    end
+  endtask
+
   initial begin
     dn_frame_t   dn_in;
     dn_frame_t   dn_out;
@@ -34,6 +83,8 @@ module nsk_pkg_tb;
     up_frame_t   up_out;
     logic [79:0] frame;
     logic [79:0] bad;
+
+    check_constants();
 
     // Check vector of CRC-16/XMODEM: "123456789" gives 0x31C3
     if (pkg_crc_bytes(72'h31_32_33_34_35_36_37_38_39) !== 16'h31C3) begin
@@ -54,6 +105,10 @@ module nsk_pkg_tb;
         $display("ERROR: downstream round trip %h", frame);
         errors++;
       end
+      if (dn_fields_wrong(dn_in, frame) != 0) begin
+        $display("ERROR: downstream field positions %h", frame);
+        errors++;
+      end
       bad = frame ^ (80'd1 << ($urandom % 80));
       if (frame_crc_ok(bad) && bad[79:76] == FRAME_HEADER) begin
         $display("ERROR: single-bit error not seen %h", bad);
@@ -69,6 +124,10 @@ module nsk_pkg_tb;
       end
       if (up_out !== up_in) begin
         $display("ERROR: upstream round trip %h", frame);
+        errors++;
+      end
+      if (up_fields_wrong(up_in, frame) != 0) begin
+        $display("ERROR: upstream field positions %h", frame);
         errors++;
       end
 

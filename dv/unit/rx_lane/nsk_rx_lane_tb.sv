@@ -105,9 +105,9 @@ module nsk_rx_lane_tb #(
     int                      flip;
     f.fc.code = code_t'($urandom);
     f.fc.mask = dmask_t'($urandom);
-    f.credit  = 4'($urandom);
+    f.credit  = CREDIT_W'($urandom);
     f.kind    = dn_kind_e'($urandom_range(0, 6));
-    f.payload = {5'($urandom), 32'($urandom)};
+    f.payload = DN_PAYLOAD_W'({$urandom, $urandom});
     if (repeat_frames) f = repeat_fields;
     b          = dn_pack(f);
     bad_hdr[n] = 1'b0;
@@ -605,7 +605,7 @@ module nsk_rx_lane_tb #(
     e0                    = errors;
     repeat_fields         = '0;
     repeat_fields.kind    = DN_KIND_IDLE;
-    repeat_fields.payload = 37'h0_00F0_0000;
+    repeat_fields.payload = 35'h0_00F0_0000;
     repeat_frames         = 1'b1;
     set_fiber($urandom_range(0, 999));
     core_reset();
