@@ -151,7 +151,7 @@ class nsk_top_fc_rules extends nsk_top_base;
     for (int waited = 0; waited < 4000 && bench.hub.loads == loads; waited += 2) env.wait_cycles(2);
     wait_hub_message();
     void'(check(bench.hub.loads == loads + 1, "register sync: the model loaded once"));
-    void'(check(bench.hub.count > jump && bench.hub.count < jump + 4096,
+    void'(check(bench.hub.count > jump && bench.hub.count < jump + 2 * (longint'(1) << TIME_LOW_BITS),
                 "register sync: the model runs from the moved count"));
     check_lag("register sync");
   endtask

@@ -14,6 +14,7 @@ class nsk_top_sc_corners extends nsk_top_base;
   localparam int          WINDOW     = 32;
   localparam int          HOLD       = 4000;
   localparam int          FILL       = 3000;
+  localparam int          LOADED     = 2;
   localparam logic [11:0] DOM_BLOCK  = 12'h100;
 
   function new(nsk_tb_env environment);
@@ -91,7 +92,8 @@ class nsk_top_sc_corners extends nsk_top_base;
   // Every reply cell written and held behind a stalled uplink. The parent
   // keeps its staging entries for HOLD frames, so the hub runs out of credit
   // after the first WINDOW replies and the block reads, written within FILL
-  // cycles, stay in the buffer.
+  // cycles, stay in the buffer. The reader still loads its reply register
+  // and the send register without credit, so up to LOADED cells come back.
   task full_buffer();
     logic [31:0] cells;
     logic [31:0] status;
@@ -139,7 +141,8 @@ class nsk_top_sc_corners extends nsk_top_base;
 
     // Nothing can have left yet
     read_reg(SC_STATUS, status);
-    void'(check(status[11:0] == 12'd0, $sformatf("POOL_FREE %0d with every cell held", status[11:0])));
+    void'(check(status[11:0] <= 12'(LOADED), $sformatf("POOL_FREE %0d with every cell held or loaded, at most %0d",
+                                                        status[11:0], LOADED)));
     open = 0;
     for (int d = 0; d < env.num_domains; d++) open += sc_outstanding(d);
     void'(check(open == (total + MIN_CELLS - 1) / MIN_CELLS,

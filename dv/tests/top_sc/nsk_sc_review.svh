@@ -495,6 +495,8 @@ class nsk_sc_parent_orphans extends nsk_sc_base;
 
     // The last orphan leaves when its reply reaches the hub
     round_trip = int'((tx_fiber[env.up_lane].delay + rx_fiber[env.up_lane].delay) / T_CORE) + 16;
+    note($sformatf("%s: reset at cycle %0d, last orphan reply at the hub at %0d, first ack at %0d, %0d CREDIT_RESET messages",
+                   name, reset_cycle, arrivals.last_body_cycle, ack_cycle, env.parent.reset_messages - messages_before));
     void'(check(arrivals.bodies - bodies_before >= 16 && ack_cycle > arrivals.last_body_cycle,
                 $sformatf("first CREDIT_ACK at cycle %0d, last orphan reply at the hub at cycle %0d, %0d replies",
                           ack_cycle, arrivals.last_body_cycle, arrivals.bodies - bodies_before)));
