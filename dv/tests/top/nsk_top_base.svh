@@ -77,11 +77,21 @@ class nsk_top_base extends nsk_tb_test;
   endtask
 
   // Let traffic in flight leave, then close the scoreboard
+  // A time message reaches the endpoints only once in 8,192 frames, so a
+  // short test waits for the next one before the endpoint time is checked
   task finish_checks();
     stimulus_on = 0;
     env.wait_cycles(400);
+    if (bench.check_endpoint_time && !endpoint_message_seen()) begin
+      wait_frame((((bench.hub.count >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS) + 64);
+    end
     bench.final_check(name);
   endtask
+
+  function bit endpoint_message_seen();
+    foreach (env.endpoints[p]) if (env.endpoints[p].time_messages.size() > 0) return 1;
+    return 0;
+  endfunction
 
   // ===========================================================================
   // Registers, mirrored into the model
