@@ -169,6 +169,22 @@ module nsk_agg_chk
   a_reply_taken :
   assert property (reply_taken |-> reply_valid && sel);
 
+  // Reply body in the frame right after its head
+  up_kind_e last_kind_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      last_kind_q <= UP_KIND_IDLE;
+    end else if (up_valid) begin
+      last_kind_q <= up_kind;
+    end
+  end
+
+  a_body_after_head :
+  assert property (up_valid && last_kind_q == UP_KIND_REPLY_HEAD |-> up_kind[UP_KIND_BODY_BIT]);
+  a_body_has_head :
+  assert property (up_valid && up_kind[UP_KIND_BODY_BIT] |-> last_kind_q == UP_KIND_REPLY_HEAD);
+
   // The echo reply leaves ECHO_TURNAROUND cycles after the request's word 0,
   // so its contents are valid 13 cycles after the request's eof cycle. A
   // phase move in between shifts it by one word and is skipped.

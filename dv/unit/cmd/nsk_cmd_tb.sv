@@ -12,6 +12,7 @@ module nsk_cmd_tb
   localparam int SLOT_DELAY = HUB_LATENCY - 2;  // upstream sof to slot valid
   localparam int NUM_TRUNKS = 3;
   localparam int WATCHDOG = 200_000;
+  localparam int MSG_PERIOD = 1 << TIME_MSG_LSB;  // frames between time messages
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -315,8 +316,23 @@ module nsk_cmd_tb
   assign echo.req_port  = PORT_IDX_W'(echo_port);
   assign echo.req_id    = 4'd9;
 
-  assign upreply.valid = 1'b0;
-  assign upreply.frame = '0;
+  // Reply frames offered in order, as the reply merge offers a head and then
+  // its body
+  localparam int REPLY_SLOTS = 128;
+
+  up_shared_t reply_mem[REPLY_SLOTS];
+  int         reply_rd = 0;
+  int         reply_wr = 0;
+
+  assign upreply.valid = reply_rd != reply_wr;
+  assign upreply.frame = reply_mem[reply_rd%REPLY_SLOTS];
+
+  always @(posedge clk_core) if (upreply.taken) reply_rd <= reply_rd + 1;
+
+  function automatic void offer_frame(input up_shared_t f);
+    reply_mem[reply_wr%REPLY_SLOTS] = f;
+    reply_wr++;
+  endfunction
 
   logic [NUM_PORTS-1:0] drop;
   assign slot.drop_window = drop;
@@ -614,7 +630,7 @@ module nsk_cmd_tb
     f.fc = c0;
     if (c1.code != CODE_NONE || c2.code != CODE_NONE) begin
       f.kind    = DN_KIND_CMDS;
-      f.payload = {c1, c2, 5'b0};
+      f.payload = {c1, c2, 3'b000};
     end
     return f;
   endfunction
@@ -687,6 +703,7 @@ module nsk_cmd_tb
       "agg_hold":          t_agg_hold();
       "drop_window":       t_drop_window();
       "reset_traffic":     t_reset_traffic();
+      "reply_order":       t_reply_order();
       default:             fail("unknown test");
     endcase
     tick(40);

@@ -282,13 +282,13 @@ task automatic t_timed_exact();
   int     k;
   int     members;
 
-  reset_all(3 * 2048 - 40);
+  reset_all(3 * MSG_PERIOD - 40);
   strict_hub = 1'b0;
   hub_codes  = {8'h30, 8'h31, 8'h33, 8'h37, 8'h38};
   time_sync_pulse();
-  time_loaded_at = 3 * 2048;
+  time_loaded_at = 3 * MSG_PERIOD;
   start_upstream();
-  base = 3 * 2048;
+  base = 3 * MSG_PERIOD;
   while (ftime.frame_count < base + 10) tick();
   if (stat.time_state != TIME_LOCKED) fail("time not locked after the message");
   tick(30);
@@ -354,30 +354,30 @@ task automatic t_timed_stale();
   longint base;
   longint now;
 
-  reset_all(3 * 2048 - 40);
+  reset_all(3 * MSG_PERIOD - 40);
   strict_hub = 1'b0;
   hub_codes = {8'h36};
   cfg.glb.time_auto_resync = 1'b1;
   time_sync_pulse();
-  time_loaded_at = 3 * 2048;
+  time_loaded_at = 3 * MSG_PERIOD;
   start_upstream();
-  base = 3 * 2048;
+  base = 3 * MSG_PERIOD;
   while (ftime.frame_count < base + 10) tick();
 
-  // Head due in 100 frames, then the parent jumps to 5 x 2048
+  // Head due in 100 frames, then the parent jumps to 5 x MSG_PERIOD
   @(negedge clk_core);
   now = longint'(ftime.frame_count);
   push_timed(now + 100, mk(8'h35, 8'b0001));
-  push_timed(5 * 2048 + 20, mk(8'h36, 8'b0001));
-  jump_to = 5 * 2048;
-  while (ftime.frame_count < 5 * 2048 + 30) tick();
+  push_timed(5 * MSG_PERIOD + 20, mk(8'h36, 8'b0001));
+  jump_to = 5 * MSG_PERIOD;
+  while (ftime.frame_count < 5 * MSG_PERIOD + 30) tick();
   tick(20);
 
   if (n_mismatch != 1) fail($sformatf("mismatch count %0d", n_mismatch));
   if (count_code(8'h35) != 0) fail("stale command was sent");
   if (n_tq_late != 1) fail($sformatf("late count %0d", n_tq_late));
   if (count_code(8'h36) == 0) fail("command after the stale one never fired");
-  check_counts_from(5 * 2048 + 1);
+  check_counts_from(5 * MSG_PERIOD + 1);
 endtask
 
 // ===========================================================================
@@ -514,7 +514,7 @@ task automatic t_echo_reply();
   n                  = parent_count + 3;
   up_plan[n]         = idle_frame();
   up_plan[n].kind    = DN_KIND_ECHO_REQ;
-  up_plan[n].payload = {4'd5, 33'd0};
+  up_plan[n].payload = {4'd5, 31'd0};
   wait_sent(n, c0);
   tick(30);
   want.kind    = UP_KIND_ECHO_REPLY;
@@ -538,6 +538,93 @@ task automatic t_echo_reply();
     end
   end
   if (seen != 1) fail($sformatf("echo request sent %0d times", seen));
+endtask
+
+// ===========================================================================
+// Reply heads and bodies around echo replies
+// ===========================================================================
+
+function automatic up_shared_t reply_head(input int r);
+  return '{kind: UP_KIND_REPLY_HEAD, payload: 22'(r * 7919 + 1)};
+endfunction
+
+// The body kind carries reply data [23:22] in its low bits
+function automatic up_shared_t reply_body(input int r);
+  return '{kind: up_kind_e'({1'b1, 2'(r)}), payload: 22'(r * 104729 + 3)};
+endfunction
+
+localparam int REPLY_COUNT = 40;
+localparam int ECHO_COUNT = 3;
+
+task automatic t_reply_order();
+  longint     n [ECHO_COUNT];
+  int         c0;
+  int         r;
+  int         echoes_seen;
+  int         held;
+  logic       after_head;
+  up_shared_t want;
+  up_shared_t last;
+
+  strict_hub = 1'b1;
+  start_upstream();
+  tick(10);
+
+  // Replies back to back, with echo requests from the parent. After an echo
+  // reply the next head leaves at once, so the second echo reply falls on a
+  // head frame of the stream and the third, four frames later, on a body
+  // frame, which holds its head back.
+  for (int i = 0; i < REPLY_COUNT; i++) begin
+    offer_frame(reply_head(i));
+    offer_frame(reply_body(i));
+  end
+  n[0] = parent_count + 3;
+  n[1] = n[0] + 3;
+  n[2] = n[1] + 4;
+  for (int e = 0; e < ECHO_COUNT; e++) begin
+    up_plan[n[e]]         = idle_frame();
+    up_plan[n[e]].kind    = DN_KIND_ECHO_REQ;
+    up_plan[n[e]].payload = {4'(e + 1), 31'd0};
+  end
+  while (reply_rd != reply_wr) tick();
+  tick(40);
+
+  // Echo replies keep their turnaround
+  echoes_seen = 0;
+  for (int e = 0; e < ECHO_COUNT; e++) begin
+    wait_sent(n[e], c0);
+    want.kind    = UP_KIND_ECHO_REPLY;
+    want.payload = {4'(e + 1), 18'(ECHO_TURNAROUND * FINE_STEPS + 123)};
+    if (up_tx_log.exists(c0 + SLOT_DELAY) && up_tx_log[c0+SLOT_DELAY] == want) echoes_seen++;
+    else fail($sformatf("echo reply %0d not 16 cycles after its request", e + 1));
+  end
+
+  // Every head is followed by its body in the next upstream frame
+  r          = 0;
+  held       = 0;
+  after_head = 1'b0;
+  last       = '0;
+  foreach (up_tx_log[c]) begin
+    up_shared_t f;
+    f = up_tx_log[c];
+    if (r > 0 && r < REPLY_COUNT && f.kind == UP_KIND_ECHO_REPLY && last.kind == UP_KIND_IDLE)
+      held++;
+    last = f;
+    if (after_head) begin
+      if (f != reply_body(r)) fail($sformatf("frame after head %0d holds kind %0d", r, f.kind));
+      r++;
+      after_head = 1'b0;
+    end else if (f.kind == UP_KIND_REPLY_HEAD) begin
+      if (f != reply_head(r)) fail($sformatf("head %0d out of order", r));
+      after_head = 1'b1;
+    end else if (f.kind[UP_KIND_BODY_BIT]) begin
+      fail($sformatf("reply body without a head before reply %0d", r));
+    end
+  end
+  if (r != REPLY_COUNT) fail($sformatf("%0d of %0d replies sent", r, REPLY_COUNT));
+  if (held == 0) fail("no head was held back for an echo reply");
+  $display("reply_order: %0d replies, %0d echo replies, %0d heads held back", r, echoes_seen,
+           held);
 endtask
 
 // ===========================================================================
