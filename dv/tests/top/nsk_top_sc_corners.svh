@@ -11,9 +11,10 @@ class nsk_top_sc_corners extends nsk_top_base;
   localparam int          SMALL_POOL = 4;
   localparam int          MIN_CELLS  = 16;
   localparam int          TAGS       = 16;
-  localparam int          WINDOW     = 8;
+  localparam int          WINDOW     = 32;
   localparam int          HOLD       = 4000;
   localparam int          FILL       = 3000;
+  localparam int          LOADED     = 2;
   localparam logic [11:0] DOM_BLOCK  = 12'h100;
 
   function new(nsk_tb_env environment);
@@ -43,7 +44,9 @@ class nsk_top_sc_corners extends nsk_top_base;
     wait_idle("undefined operations");
   endtask
 
-  // Every pool entry outstanding on one port with a quota of 16
+  // Every pool entry outstanding on one port with a quota of 16. The
+  // parent holds one reserved tag per domain, so the reads rotate over the
+  // domains, and those outside the port's mask take shared tags.
   task full_quota();
     int port;
     int domain;
@@ -52,7 +55,7 @@ class nsk_top_sc_corners extends nsk_top_base;
     write_reg(port_addr(port, TOP_PORT_CTRL), {11'b0, 5'(MAX_QUOTA), 8'(1 << domain), 6'b0, 1'b0, 1'b1});
     env.endpoints[port].reply_delay = 300;
     for (int n = 0; n < MAX_QUOTA; n++) begin
-      void'(check(sc_request(port, HUB_ROUTE, domain, OP_READ, 32'h0040_0000 + 32'(n), 32'h0) >= 0,
+      void'(check(sc_request(port, HUB_ROUTE, n % env.num_domains, OP_READ, 32'h0040_0000 + 32'(n), 32'h0) >= 0,
                   $sformatf("read %0d to port %0d sent", n, port)));
     end
     wait_idle("reads at a quota of 16");
@@ -89,7 +92,8 @@ class nsk_top_sc_corners extends nsk_top_base;
   // Every reply cell written and held behind a stalled uplink. The parent
   // keeps its staging entries for HOLD frames, so the hub runs out of credit
   // after the first WINDOW replies and the block reads, written within FILL
-  // cycles, stay in the buffer.
+  // cycles, stay in the buffer. The reader still loads its reply register
+  // and the send register without credit, so up to LOADED cells come back.
   task full_buffer();
     logic [31:0] cells;
     logic [31:0] status;
@@ -106,12 +110,19 @@ class nsk_top_sc_corners extends nsk_top_base;
       return;
     end
 
-    // Spend the credit window
+    // Spend the credit window. It is wider than the parent's 16 tags, so
+    // each read waits for a free tag.
     free_delay             = env.parent.free_delay;
     env.parent.free_delay  = HOLD;
     for (int n = 0; n < WINDOW; n++) begin
-      void'(check(sc_request(HUB_ROUTE, HUB_ROUTE, n % env.num_domains, OP_READ, 32'(REG_ID), 32'h0) >= 0,
-                  $sformatf("credit read %0d sent", n)));
+      int waited;
+      waited = 0;
+      while (sc_request(HUB_ROUTE, HUB_ROUTE, n % env.num_domains, OP_READ, 32'(REG_ID), 32'h0) < 0 &&
+             waited < 4000) begin
+        env.wait_cycles(8);
+        waited += 8;
+      end
+      void'(check(waited < 4000, $sformatf("credit read %0d sent", n)));
     end
     wait_idle("reads that spend the credit window");
 
@@ -130,7 +141,8 @@ class nsk_top_sc_corners extends nsk_top_base;
 
     // Nothing can have left yet
     read_reg(SC_STATUS, status);
-    void'(check(status[11:0] == 12'd0, $sformatf("POOL_FREE %0d with every cell held", status[11:0])));
+    void'(check(status[11:0] <= 12'(LOADED), $sformatf("POOL_FREE %0d with every cell held or loaded, at most %0d",
+                                                        status[11:0], LOADED)));
     open = 0;
     for (int d = 0; d < env.num_domains; d++) open += sc_outstanding(d);
     void'(check(open == (total + MIN_CELLS - 1) / MIN_CELLS,
