@@ -7,27 +7,31 @@
 -- =============================================================================
 
 const
-  NUM_PORTS    : 1;      -- links share only the cell accounting
-  NUM_DOMAINS  : 2;
-  NUM_TAGS     : 2;      -- link tags, the quota
-  MIN_CELLS    : 1;      -- reserved cells per domain
-  POOL_CELLS   : 1;      -- shared pool
-  WINDOW       : 2;      -- staging entries per port
-  CREDIT_MOD   : 4;      -- credit count modulus, twice the window as in the large build
-  SEQ_MOD      : 2;      -- sequence modulus, equal to the window as in the large build
-  MAX_WORDS    : 2;      -- words of a block read
-  GEN_MOD      : 4;
-  MAX_REQS     : 2;      -- requests issued in one run
-  CHAN_DEPTH   : 2;      -- frames in flight per direction
-  PEND_DEPTH   : 2;      -- requests held by the sender, at least NUM_TAGS
-  MAX_LOSSES   : 1;      -- link losses in one run, all ports
-  MAX_DROPS    : 3;      -- frames lost to CRC errors in one run, the window plus one
-  MAX_DN_DROPS : 1;      -- of them downstream
-  MAX_TIMEOUTS : 0;      -- early reply timeouts in one run
+  NUM_PORTS     : 1;       -- links share only the cell accounting
+  NUM_DOMAINS   : 2;
+  RESERVED_TAGS : 1;       -- link tags reserved per domain
+  SHARED_TAGS   : 1;
+  NUM_TAGS      : NUM_DOMAINS * RESERVED_TAGS + SHARED_TAGS;
+  MIN_CELLS     : 1;       -- reserved cells per domain
+  POOL_CELLS    : 1;       -- shared pool
+  WINDOW        : 2;       -- staging entries per port
+  CREDIT_MOD    : 4;       -- grant limit modulus, twice the window
+  SEQ_MOD       : 2;       -- sequence modulus, equal to the window
+  MAX_KEEP      : 1;       -- credits a far end may leave unused
+  MAX_WORDS     : 2;       -- words of a block read
+  GEN_MOD       : 4;
+  MAX_REQS      : 2;       -- requests issued in one run
+  CHAN_DEPTH    : 2;       -- frames in flight per direction
+  PEND_DEPTH    : 2;       -- requests held by the sender, at least MAX_REQS
+  MAX_LOSSES    : 1;       -- link losses in one run, all ports
+  MAX_DROPS     : 3;       -- frames lost to CRC errors in one run, the window plus one
+  MAX_DN_DROPS  : 1;       -- of them downstream
+  MAX_TIMEOUTS  : 0;       -- early timeouts in one run, only in a burst
 
-  -- Protocol variants, both false for the specified protocol
-  LITERAL_RESET : false; -- zero both counts on the ack
-  NO_FLUSH      : false; -- sender keeps unanswered requests across a reset
+  -- Protocol variants, all false for the specified protocol
+  LITERAL_RESET    : false; -- zero the sent count and the grant on the ack
+  NO_FLUSH         : false; -- sender keeps unanswered requests across a reset
+  SENT_PLUS_WINDOW : false; -- sender takes the base plus the window on a reset
 
 type
   port_t   : 0 .. NUM_PORTS - 1;
@@ -48,13 +52,14 @@ type
   mode_t   : enum { M_NORMAL, M_RESETTING };
   rstate_t : enum { R_UNISSUED, R_WAITING, R_SENT, R_BUFFERED, R_DONE };
 
-  -- Every downstream frame carries the credit count
+  -- Every downstream frame carries the grant limit
   dn_msg_t : record
     kind   : dkind_t;
     credit : credit_t;
     req    : req_t;
     tag    : tag_t;
     gen    : gen_t;
+    words  : words_t;
     rid    : boolean;
   end;
 
@@ -73,6 +78,7 @@ type
     req    : req_t;
     tag    : tag_t;
     gen    : gen_t;
+    words  : words_t;
     word   : word_t;     -- next word to send
   end;
 
@@ -90,7 +96,7 @@ type
     expect   : seq_t;
     mode     : mode_t;
     rid      : boolean;
-    base     : credit_t;
+    base     : credit_t;      -- grant limit frozen by a reset
     stage    : array [0 .. WINDOW - 1] of up_msg_t;
     occ      : 0 .. WINDOW;
     uncount  : 0 .. WINDOW;   -- literal variant: entries not to be counted
@@ -100,7 +106,8 @@ type
   -- Sender of replies: the endpoint side of a port
   send_t : record
     sent     : credit_t;
-    seen     : credit_t;
+    seen     : credit_t;      -- last grant limit received
+    keep     : 0 .. MAX_KEEP;
     seq      : seq_t;
     pend     : array [0 .. PEND_DEPTH - 1] of pend_t;
     npend    : 0 .. PEND_DEPTH;
@@ -134,11 +141,6 @@ var
 -- Helpers
 -- =============================================================================
 
-function quota(p : port_t) : count_t;
-begin
-  return NUM_TAGS;
-end;
-
 function outstanding(p : port_t) : count_t;
 var c : count_t;
 begin
@@ -149,10 +151,20 @@ begin
   return c;
 end;
 
-function free_tag(p : port_t) : count_t;
+function tag_owner(t : tag_t) : count_t;
+begin
+  if t < NUM_DOMAINS * RESERVED_TAGS then return t / RESERVED_TAGS; endif;
+  return NUM_DOMAINS;
+end;
+
+-- Own reserved tags first, then the shared ones
+function free_tag(p : port_t; d : dom_t) : count_t;
 begin
   for t : tag_t do
-    if t < quota(p) & !recv[p].slot[t].valid then return t; endif;
+    if tag_owner(t) = d & !recv[p].slot[t].valid then return t; endif;
+  endfor;
+  for t : tag_t do
+    if tag_owner(t) = NUM_DOMAINS & !recv[p].slot[t].valid then return t; endif;
   endfor;
   return NUM_TAGS;
 end;
@@ -162,11 +174,20 @@ begin
   return (a + CREDIT_MOD - b) % CREDIT_MOD;
 end;
 
--- Count the receiver advertises in the frames it sends now
+-- Grant limit carried by the frames the receiver sends now
 function credit_tx(p : port_t) : credit_t;
 begin
   if recv[p].mode = M_RESETTING then return recv[p].base; endif;
-  return recv[p].freed;
+  return (recv[p].freed + WINDOW) % CREDIT_MOD;
+end;
+
+-- A difference above the window grants nothing. The far end may leave some
+-- of its credits unused.
+function may_send(p : port_t) : boolean;
+var d : credit_t;
+begin
+  d := credit_sub(send[p].seen, send[p].sent);
+  return d > send[p].keep & d <= WINDOW;
 end;
 
 function cells_held(d : dom_t; pool : boolean) : count_t;
@@ -185,7 +206,7 @@ end;
 function silent(p : port_t) : boolean;
 begin
   return dn[p].n = 0 & up[p].n = 0 & recv[p].occ = 0 & !send[p].ack_due
-         & (send[p].npend = 0 | credit_sub(send[p].sent, send[p].seen) >= WINDOW);
+         & (send[p].npend = 0 | !may_send(p));
 end;
 
 procedure dn_push(p : port_t; kind : dkind_t; req : req_t; tag : tag_t; gen : gen_t);
@@ -196,9 +217,10 @@ begin
   m.credit := credit_tx(p);
   m.rid    := recv[p].rid;
   if kind = DN_REQ then
-    m.req := req;
-    m.tag := tag;
-    m.gen := gen;
+    m.req   := req;
+    m.tag   := tag;
+    m.gen   := gen;
+    m.words := reqs[req].words;
   endif;
   dn[p].q[dn[p].n] := m;
   dn[p].n := dn[p].n + 1;
@@ -262,7 +284,7 @@ procedure start_reset(p : port_t);
 begin
   -- A second cause during a reset joins the reset already in progress
   if recv[p].mode = M_NORMAL then
-    recv[p].base := recv[p].freed;
+    recv[p].base := credit_tx(p);
     recv[p].rid  := !recv[p].rid;
   endif;
   recv[p].mode := M_RESETTING;
@@ -273,9 +295,10 @@ end;
 -- Requests from upstream and admission
 -- =============================================================================
 
+-- The domains are symmetric, so the first request is always from domain 0
 ruleset p : port_t; d : dom_t; w : words_t do
   rule "issue request"
-    issued < MAX_REQS
+    issued < MAX_REQS & (issued > 0 | d = 0)
   ==>
   begin
     issued := issued + 1;
@@ -287,13 +310,14 @@ ruleset p : port_t; d : dom_t; w : words_t do
 endruleset;
 
 -- Admission takes a reply cell first, then a link tag, then sends. Requests of
--- one domain are admitted in arrival order.
+-- one domain are admitted in arrival order, so a domain whose tags are all in
+-- use blocks only itself.
 ruleset r : req_t do
   rule "admit and send request"
     reqs[r].state = R_WAITING
     & forall q : req_t do (q < r & reqs[q].state = R_WAITING) -> reqs[q].dom != reqs[r].dom endforall
     & (min_used[reqs[r].dom] < MIN_CELLS | pool_used < POOL_CELLS)
-    & free_tag(reqs[r].port) < NUM_TAGS
+    & free_tag(reqs[r].port, reqs[r].dom) < NUM_TAGS
     & recv[reqs[r].port].mode = M_NORMAL
     & !recv[reqs[r].port].down
     & dn[reqs[r].port].n < CHAN_DEPTH
@@ -301,7 +325,7 @@ ruleset r : req_t do
   var p : port_t; t : tag_t;
   begin
     p := reqs[r].port;
-    t := free_tag(p);
+    t := free_tag(p, reqs[r].dom);
     if min_used[reqs[r].dom] < MIN_CELLS then
       min_used[reqs[r].dom] := min_used[reqs[r].dom] + 1;
       reqs[r].pool := false;
@@ -317,18 +341,20 @@ ruleset r : req_t do
   end;
 endruleset;
 
--- Reply leaves upstream, its cell is released to where it came from
+-- Reply leaves upstream, its cell is released to where it came from. Clear
+-- the record, or finished requests that differ only in status split states.
 ruleset r : req_t do
   rule "send reply upstream"
     reqs[r].state = R_BUFFERED
   ==>
   begin
-    reqs[r].state := R_DONE;
     if reqs[r].pool then
       pool_used := pool_used - 1;
     else
       min_used[reqs[r].dom] := min_used[reqs[r].dom] - 1;
     endif;
+    undefine reqs[r];
+    reqs[r].state := R_DONE;
   end;
 endruleset;
 
@@ -338,20 +364,22 @@ endruleset;
 
 ruleset p : port_t do
 
-  rule "idle frame carries credit count"
+  rule "idle frame carries grant limit"
     dn[p].n = 0 & !recv[p].down & send[p].seen != credit_tx(p)
   ==>
   begin
     dn_push(p, DN_IDLE, 1, 0, 0);
   end;
 
-  -- Early timeouts are bounded. A port that can make no more progress
-  -- always times out.
+  -- A port that can make no more progress always times out. An early
+  -- timeout (none in the shipped sizes) comes only after a lost frame while
+  -- the far end still has replies to send, so that it lands in a burst.
   rule "timeout"
-    (timeouts < MAX_TIMEOUTS | silent(p)) & outstanding(p) > 0 & recv[p].mode = M_NORMAL & !recv[p].down
+    (silent(p) | (timeouts < MAX_TIMEOUTS & drops > 0 & (up[p].n > 0 | send[p].npend > 0)))
+    & outstanding(p) > 0 & recv[p].mode = M_NORMAL & !recv[p].down
   ==>
   begin
-    if timeouts < MAX_TIMEOUTS then timeouts := timeouts + 1; endif;
+    if !silent(p) then timeouts := timeouts + 1; endif;
     fail_port(p, ST_TIMEOUT);
     start_reset(p);
   end;
@@ -399,7 +427,7 @@ ruleset p : port_t do
           recv[p].freed   := 0;
           recv[p].uncount := recv[p].occ;
         else
-          recv[p].freed := (recv[p].base + WINDOW + CREDIT_MOD - recv[p].occ) % CREDIT_MOD;
+          recv[p].freed := (recv[p].base + CREDIT_MOD - recv[p].occ) % CREDIT_MOD;
         endif;
         undefine recv[p].base;
       endif;
@@ -462,8 +490,10 @@ ruleset p : port_t do
         send[p].last_rid := m.rid;
         if LITERAL_RESET then
           send[p].sent := 0;
-        else
+        elsif SENT_PLUS_WINDOW then
           send[p].sent := (m.credit + WINDOW) % CREDIT_MOD;
+        else
+          send[p].sent := m.credit;
         endif;
         send[p].seq := 0;
         if !NO_FLUSH then
@@ -473,10 +503,11 @@ ruleset p : port_t do
       endif;
       send[p].ack_due := true;
     elsif m.kind = DN_REQ then
-      assert send[p].npend < quota(p) "request beyond the quota";
+      assert send[p].npend < PEND_DEPTH "request beyond the quota";
       send[p].pend[send[p].npend].req := m.req;
       send[p].pend[send[p].npend].tag := m.tag;
       send[p].pend[send[p].npend].gen := m.gen;
+      send[p].pend[send[p].npend].words := m.words;
       send[p].pend[send[p].npend].word := 0;
       send[p].npend := send[p].npend + 1;
     endif;
@@ -488,7 +519,7 @@ ruleset p : port_t do
   ruleset i : 0 .. PEND_DEPTH - 1 do
     rule "reply sent"
       i < send[p].npend & !send[p].ack_due
-      & credit_sub(send[p].sent, send[p].seen) < WINDOW
+      & may_send(p)
       & up[p].n < CHAN_DEPTH
     ==>
     var m : up_msg_t;
@@ -500,7 +531,7 @@ ruleset p : port_t do
       m.gen  := send[p].pend[i].gen;
       m.seq  := send[p].seq;
       m.word := send[p].pend[i].word;
-      m.last := send[p].pend[i].word + 1 = reqs[m.req].words;
+      m.last := send[p].pend[i].word + 1 = send[p].pend[i].words;
       if !recv[p].down then
         up[p].q[up[p].n] := m;
         up[p].n := up[p].n + 1;
@@ -575,7 +606,7 @@ rule "all requests done"
   & forall r : req_t do reqs[r].state = R_DONE endforall
   & forall p : port_t do
       dn[p].n = 0 & up[p].n = 0 & recv[p].occ = 0 & !recv[p].down
-      & recv[p].mode = M_NORMAL & send[p].seen = recv[p].freed
+      & recv[p].mode = M_NORMAL & send[p].seen = credit_tx(p)
     endforall
 ==>
 begin
@@ -585,6 +616,7 @@ end;
 -- Start state
 -- =============================================================================
 
+ruleset keep : 0 .. MAX_KEEP do
 startstate
 begin
   undefine recv;
@@ -603,9 +635,10 @@ begin
     recv[p].down   := false;
     for t : tag_t do recv[p].slot[t].valid := false; endfor;
     send[p].sent     := 0;
-    send[p].seen     := 0;
     send[p].seq      := 0;
     send[p].npend    := 0;
+    send[p].seen     := WINDOW;
+    send[p].keep     := keep;
     send[p].last_rid := false;
     send[p].ack_due  := false;
     dn[p].n := 0;
@@ -619,6 +652,7 @@ begin
   timeouts  := 0;
   losses    := 0;
 end;
+endruleset;
 
 -- =============================================================================
 -- Properties
@@ -640,4 +674,17 @@ invariant "no credit leaked when the link is quiet"
      & recv[p].mode = M_NORMAL & send[p].seen = recv[p].freed
      & send[p].npend = 0 & !send[p].ack_due & outstanding(p) = 0)
     -> send[p].sent = recv[p].freed
+  endforall;
+
+invariant "no domain holds a tag reserved for another"
+  forall p : port_t do
+    forall t : tag_t do
+      (recv[p].slot[t].valid & tag_owner(t) < NUM_DOMAINS)
+      -> reqs[recv[p].slot[t].req].dom = tag_owner(t)
+    endforall
+  endforall;
+
+invariant "far end never holds more than a window of credit"
+  forall p : port_t do
+    credit_sub(send[p].seen, send[p].sent) <= WINDOW
   endforall;

@@ -15,6 +15,12 @@ const
   POOL_CELLS  : 1;
   MAX_WORDS   : 2;       -- block read length
   MAX_REQS    : 2;
+  WINDOW      : 2;       -- staging entries per port
+  SLOT_PERIOD : 2;       -- cycles between write slots of a port
+
+  -- Start a staging read while a read is in flight, as long as the output
+  -- register is empty or taken in that cycle
+  EARLY_READ  : false;
 
 type
   port_t  : 0 .. NUM_PORTS - 1;
@@ -68,6 +74,19 @@ type
     reply  : reply_t;
   end;
 
+  -- Staging row, or the output register of the group with its port
+  row_t : record
+    ent    : ent_t;
+    reply  : reply_t;
+  end;
+
+  out_t : record
+    valid  : boolean;
+    port   : port_t;
+    ent    : ent_t;
+    reply  : reply_t;
+  end;
+
 var
   ent        : array [ent_t] of entry_t;
   issued     : reqn_t;
@@ -77,7 +96,14 @@ var
   min_used   : array [dom_t] of 0 .. MIN_CELLS;
   pool_used  : array [dom_t] of 0 .. POOL_CELLS;
   outstand   : array [port_t] of boolean; -- quota 1
-  staging    : array [port_t] of stage_t;
+  hold       : array [port_t] of stage_t;
+  rows       : array [port_t] of record q : array [0 .. WINDOW - 1] of row_t; n : 0 .. WINDOW; end;
+  taken      : array [port_t] of 0 .. WINDOW;
+  pace       : array [port_t] of 0 .. SLOT_PERIOD;
+  slot       : 0 .. SLOT_PERIOD - 1;
+  st_read    : out_t;     -- staging read in flight
+  st_out     : out_t;
+  rr_port    : port_t;
   wst        : wstage_t;
   mem        : array [cell_t] of cell_rec_t;
   free_map   : array [cell_t] of boolean;
@@ -197,11 +223,12 @@ ruleset e : ent_t do
   end;
 endruleset;
 
--- Endpoint reply into the port's staging entry. Replies of a failed request
--- still arrive and are discarded at lookup.
+-- Endpoint reply into the port's holding register, on a credit and at most
+-- one per SLOT_PERIOD cycles. Replies of a failed request still arrive and
+-- are discarded at lookup.
 ruleset p : port_t; r : req_t do
   rule "reply staged"
-    !staging[p].valid & r <= issued & next_word[r] < req_words[r]
+    pace[p] = 0 & taken[p] < WINDOW & r <= issued & next_word[r] < req_words[r]
     & exists e : ent_t do
         (ent[e].state = E_SENT | ent[e].state = E_FAIL) & ent[e].req = r & ent[e].port = p
       endexists
@@ -211,12 +238,15 @@ ruleset p : port_t; r : req_t do
     for i : ent_t do
       if (ent[i].state = E_SENT | ent[i].state = E_FAIL) & ent[i].req = r then e := i; endif;
     endfor;
-    staging[p].valid := true;
-    staging[p].ent   := e;
-    staging[p].reply.req  := r;
-    staging[p].reply.word := next_word[r];
-    staging[p].reply.last := next_word[r] + 1 = req_words[r];
+    assert !hold[p].valid "holding register overwritten";
+    hold[p].valid := true;
+    hold[p].ent   := e;
+    hold[p].reply.req  := r;
+    hold[p].reply.word := next_word[r];
+    hold[p].reply.last := next_word[r] + 1 = req_words[r];
     next_word[r] := next_word[r] + 1;
+    taken[p] := taken[p] + 1;
+    pace[p]  := SLOT_PERIOD;
   end;
 endruleset;
 
@@ -224,12 +254,16 @@ endruleset;
 -- One core cycle of the pipeline
 -- =============================================================================
 
-ruleset sel_port : port_t; taken : boolean do
+ruleset lane_takes : boolean do
   rule "cycle"
     true
   ==>
   var
     nw        : wstage_t;
+    out_free  : boolean;
+    rd_port   : port_t;
+    rd_pick   : boolean;
+    sp        : port_t;
     fail_e    : ent_t;
     have_fail : boolean;
     e         : ent_t;
@@ -244,8 +278,8 @@ ruleset sel_port : port_t; taken : boolean do
     undefine nw;
     nw.valid := false;
 
-    -- Stage A: a completion by the hub first, else one staged reply with
-    -- its tag lookup, which updates the entry in this same cycle
+    -- Stage A: a completion by the hub first, else the staging output
+    -- register with its tag lookup, which updates the entry in this same cycle
     have_fail := false;
     for i : ent_t do
       if !have_fail & ent[i].state = E_FAIL then fail_e := i; have_fail := true; endif;
@@ -259,26 +293,75 @@ ruleset sel_port : port_t; taken : boolean do
       nw.release    := ent[fail_e].words - 1;
       undefine ent[fail_e];
       ent[fail_e].state := E_FREE;
-    elsif staging[sel_port].valid then
-      e := staging[sel_port].ent;
-      r := staging[sel_port].reply;
-      if ent[e].state = E_SENT & ent[e].req = r.req & ent[e].port = sel_port then
+    elsif st_out.valid then
+      sp := st_out.port;
+      e  := st_out.ent;
+      r  := st_out.reply;
+      if ent[e].state = E_SENT & ent[e].req = r.req & ent[e].port = sp then
         assert req_words[r.req] - ent[e].words = r.word "reply word out of order";
         nw.valid   := true;
         nw.dom     := ent[e].dom;
         nw.reply   := r;
         nw.release := 0;
         if r.last then
-          outstand[sel_port] := false;
+          outstand[sp] := false;
           undefine ent[e];
           ent[e].state := E_FREE;
         else
           ent[e].words := ent[e].words - 1;
         endif;
       endif;
-      undefine staging[sel_port];
-      staging[sel_port].valid := false;
+      taken[sp] := taken[sp] - 1;
+      undefine st_out;
+      st_out.valid := false;
     endif;
+
+    out_free := !st_out.valid;
+
+    -- Staging read: data from last cycle's read reach the output register
+    if st_read.valid then
+      assert !st_out.valid "staging output register overwritten";
+      st_out := st_read;
+    endif;
+
+    -- Staging read: oldest written entry of the next port in round robin,
+    -- from rows written before this cycle
+    rd_pick := false;
+    for k : port_t do
+      if !rd_pick & rows[(rr_port + 1 + k) % NUM_PORTS].n > 0 then
+        rd_port := (rr_port + 1 + k) % NUM_PORTS;
+        rd_pick := true;
+      endif;
+    endfor;
+    if rd_pick & out_free & (EARLY_READ | !st_read.valid) then
+      st_read.valid := true;
+      st_read.port  := rd_port;
+      st_read.ent   := rows[rd_port].q[0].ent;
+      st_read.reply := rows[rd_port].q[0].reply;
+      for i : 0 .. WINDOW - 2 do
+        rows[rd_port].q[i] := rows[rd_port].q[i + 1];
+      endfor;
+      undefine rows[rd_port].q[WINDOW - 1];
+      rows[rd_port].n := rows[rd_port].n - 1;
+      rr_port := rd_port;
+    else
+      undefine st_read;
+      st_read.valid := false;
+    endif;
+
+    -- Staging write: the holding register of the port whose slot this is
+    for p : port_t do
+      if p % SLOT_PERIOD = slot & hold[p].valid then
+        assert rows[p].n < WINDOW "staging row overwritten";
+        rows[p].q[rows[p].n].ent   := hold[p].ent;
+        rows[p].q[rows[p].n].reply := hold[p].reply;
+        rows[p].n := rows[p].n + 1;
+        undefine hold[p];
+        hold[p].valid := false;
+      endif;
+      if pace[p] > 0 then pace[p] := pace[p] - 1; endif;
+    endfor;
+    slot := (slot + 1) % SLOT_PERIOD;
 
     -- Stage B: one write into the domain's empty tail cell, new tail from
     -- the prefetched free cell
@@ -307,7 +390,7 @@ ruleset sel_port : port_t; taken : boolean do
     endif;
 
     -- Upstream lane takes the held reply
-    if held & taken & !rd_valid then
+    if held & lane_takes & !rd_valid then
       assert held_reply.word = seen_word[held_reply.req] "reply lost, duplicated or out of order";
       seen_word[held_reply.req] := seen_word[held_reply.req] + 1;
       held := false;
@@ -360,7 +443,10 @@ startstate
 begin
   undefine ent;
   undefine mem;
-  undefine staging;
+  undefine hold;
+  undefine rows;
+  undefine st_read;
+  undefine st_out;
   undefine wst;
   undefine next_word;
   undefine seen_word;
@@ -369,7 +455,17 @@ begin
   undefine rd_dom;
   undefine rd_cell;
   for e : ent_t do ent[e].state := E_FREE; endfor;
-  for p : port_t do staging[p].valid := false; outstand[p] := false; endfor;
+  for p : port_t do
+    hold[p].valid := false;
+    rows[p].n     := 0;
+    taken[p]      := 0;
+    pace[p]       := 0;
+    outstand[p]   := false;
+  endfor;
+  st_read.valid := false;
+  st_out.valid  := false;
+  slot    := 0;
+  rr_port := NUM_PORTS - 1;
   for d : dom_t do
     min_used[d]  := 0;
     pool_used[d] := 0;
@@ -433,4 +529,11 @@ end;
 invariant "reservations cover every reply held or expected"
   forall d : dom_t do
     min_used[d] + pool_used[d] = reserved(d)
+  endforall;
+
+invariant "every taken staging entry is held, in a row or being read"
+  forall p : port_t do
+    taken[p] = (hold[p].valid ? 1 : 0) + rows[p].n
+               + (st_read.valid & st_read.port = p ? 1 : 0)
+               + (st_out.valid & st_out.port = p ? 1 : 0)
   endforall;

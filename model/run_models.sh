@@ -15,7 +15,8 @@ mkdir -p "$build_dir"
 for model in nsk_sc_msg nsk_sc_pipe; do
   echo "model: $model"
 
-  if ! rumur --deadlock-detection stuck "$model_dir/$model.m" \
+  # Runs are pinned to two cores, so more threads only contend
+  if ! rumur --threads 2 --deadlock-detection stuck "$model_dir/$model.m" \
        --output "$build_dir/$model.c"; then
     echo "model: $model FAILED (rumur)"
     failed=1
