@@ -618,26 +618,36 @@ The settings below must hold for the guarantees of this chapter.
 11 Protocol Model Checking
 ==========================
 
-The protocol was checked with two Murphi models before the RTL was written
-(the models and their limits are described next to them). The message model
-covers one link with two domains, two tags, two requests of one or two words,
-a window of two with a sequence modulus of two (the window equals the modulus,
-as in the large build), up to three lost frames (the window plus one, at most
-one of them downstream), the timeout of a port that can make no more
-progress, one link loss and credit resets. A run with an early timeout as
-well did not finish within the five minutes that ``make model`` allows. The pipeline model covers
-two ports, two domains, two pool entries, five cells, block reads of two words
-and the write and read stages of Section 4.4, cycle by cycle.
+The protocol is checked with two Murphi models (``model/README.rst`` lists
+their sizes and what each leaves out). The message model covers one link with
+the grant count and sequence number of Section 5.2 scaled to a window of 2, a
+grant count modulo 4 and a sequence modulo 2, so the count is still twice the
+window and the modulus equals it. It has two domains with one reserved link
+tag each and one shared tag (Section 3.6), two requests of one or two words,
+up to three lost frames (the window plus one, at most one of them
+downstream), one link loss and the credit resets of Section 6. In each run
+the far end either uses every credit it is granted or leaves one unused.
+Bursts of one, two and three lost replies are reached, with the credit reset
+of a gap, a timeout or a relock arriving between them. The pipeline model
+covers one staging group of two ports with the holding registers, write slots,
+staging reads and output register of Section 5.3, followed by the select,
+write and read stages of Section 4.4, cycle by cycle, with two domains, two
+pool entries, five cells and block reads of two words.
 
-The results of the last ``make model`` run are given below. The message model
-took 127 s.
+A timer that expires early, in the middle of a burst, is not in ``make
+model``, because together with the choice of far end the message model then
+runs past five minutes. With a far end that uses every credit it found no
+error (2,242,578 states in 224 s).
 
-=====================  ==================  ===================================================
-Model                  States              Result
-=====================  ==================  ===================================================
-Message model          3,597,010           No error
-Pipeline model         70,295              No error
-=====================  ==================  ===================================================
+The results of the last ``make model`` run are given below (load average
+about 18, with other jobs on the same two cores).
+
+=====================  ==========  ==========  ==========
+Model                  States      Run time    Result
+=====================  ==========  ==========  ==========
+Message model          1,617,225   158 s       No error
+Pipeline model         314,598     65 s        No error
+=====================  ==========  ==========  ==========
 
 The models found the faults below, and each was fixed in this chapter before
 the RTL was written.
@@ -649,7 +659,7 @@ the RTL was written.
    * - Counterexample
      - Decision
    * - Zeroing both counts on the ack, with one reply staged before the ack, let the far end fill the window on top of it (staging overflow).
-     - The sent count becomes base plus window and the freed count base plus window minus the occupied entries (Section 6).
+     - The sent count becomes the base and the grant count the base plus the free entries (Section 6). With the former freed count the sent count became the base plus the window.
    * - A relock during a reset toggled the identifier back, so the far end took the new reset for a repeat and kept its old count.
      - A new cause joins the reset in progress and keeps its identifier.
    * - A far end that answers an old request after the ack, with that late reply lost to CRC, left one credit missing with no timeout to restore it.
@@ -684,7 +694,63 @@ below, and Sections 2.2 and 5.2 were changed.
    * - Counterexample
      - Decision
    * - A single read and a two-word block read were outstanding. Word 0 of the block read was lost, word 1 showed no sequence gap and was appended as word 0 (burst of a multiple of the modulus).
-     - The sequence number counts modulo 8, at least the window of every link, and a burst of a whole window ends in a timeout because the far end has no credit left. The case is the test ``reply_burst`` (Section 12).
+     - The sequence modulus must be at least the window of every link, and a burst of a whole window ends in a timeout because the far end has no credit left. The case is the test ``reply_burst`` (Section 12).
+
+For the 32-reply window the message model was changed to the grant count and
+the reserved link tags, and the pipeline model was given the staging memory.
+The specified protocol passes. The pipeline model found the fault below in
+the staging read of Section 5.3 as first written, and the rule in the
+decision column is the one the RTL must follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Decision
+   * - Ports 0 and 1 of one group each had a reply written in consecutive write slots. The group read port 1's entry, and in the next cycle, with the output register still empty, read port 0's entry. In the cycle after, the select stage took a completion by the hub for a timed-out request, so the second read overwrote the first in the output register and that reply was lost.
+     - A group starts a staging read only while no read is in flight and its output register is empty or taken by the select stage in that cycle. A read in flight counts as a taken output register. The case is the test ``staging_overlap``.
+
+The test for counterexample 5 is given below. It runs in the unit testbench
+on both builds, with an assertion in the bound checker of ``nsk_sc_merge``
+that the output register of a group is never loaded while it holds an entry
+that the select stage does not take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Item
+     - Content
+   * - Stimulus
+     - Two ports of one staging group (ports 0 and 1 in shape A) each get a single-word read outstanding, and a third request on another port is set to expire. Both far ends reply in the same reply slot. The expiry is swept over the 8 cycles around the second staging read, once per run.
+   * - Expected
+     - Both reads end with ST_OK and the expired request with ST_TIMEOUT, each exactly once, and every reply reaches the upstream lane.
+   * - Seen in the model
+     - With the read rule as first written, the first reply was overwritten and its request got no final reply (4,275 states).
+
+Protocol variants are kept as constants in the message model and are off in
+the shipped sizes. The result of turning each on is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Variant
+     - Result
+     - Rule it backs
+   * - The far end sets its sent count to the base plus the window (``SENT_PLUS_WINDOW``).
+     - After a relock with nothing outstanding, the grant count after the ack equalled the sent count, so the far end held no credit on a quiet link (2,076 states).
+     - The sent count is set to the base (Section 6).
+   * - Both counts zeroed on the ack (``LITERAL_RESET``).
+     - The far end compared a sent count of 0 with the base of the CREDIT_RESET frame and held more than a window of credit (9,914 states).
+     - The base is carried in CREDIT_RESET and the grant count is set from it (Section 6).
+   * - Sequence modulus 1 with a window of 2 (``SEQ_MOD``).
+     - Block-read word appended at the wrong place, as in counterexample 4 (6,384 states).
+     - The sequence modulus is at least the window (Section 5.2).
+   * - The far end keeps unanswered requests over a reset (``NO_FLUSH``).
+     - Not settled. The run was stopped at 200 s after 1,630,000 states with no error. An earlier form of the model found the missing credit of counterexample 3.
+     - The far end discards unanswered requests (Section 6).
 
 12 Verification
 ===============
