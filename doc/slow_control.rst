@@ -698,9 +698,9 @@ below, and Sections 2.2 and 5.2 were changed.
 
 For the 32-reply window the message model was changed to the grant count and
 the reserved link tags, and the pipeline model was given the staging memory.
-The specified protocol passes. The pipeline model found the fault below in
-the staging read of Section 5.3 as first written, and the rule in the
-decision column is the one the RTL must follow.
+The specified protocol passes. The pipeline model found the fault below
+(counterexample 5) in the staging read of Section 5.3 as first written, and
+the rule in the decision column is the one the RTL must follow.
 
 .. list-table::
    :header-rows: 1
@@ -708,8 +708,8 @@ decision column is the one the RTL must follow.
 
    * - Counterexample
      - Decision
-   * - Ports 0 and 1 of one group each had a reply written in consecutive write slots. The group read port 1's entry, and in the next cycle, with the output register still empty, read port 0's entry. In the cycle after, the select stage took a completion by the hub for a timed-out request, so the second read overwrote the first in the output register and that reply was lost.
-     - A group starts a staging read only while no read is in flight and its output register is empty or taken by the select stage in that cycle. A read in flight counts as a taken output register. The case is the test ``staging_overlap``.
+   * - Ports 0 and 1 of one group each had a reply written in consecutive write slots. The group read port 1's entry, and in the next cycle, with the output register still empty, read port 0's entry. In the cycle after, the select stage took a completion by the hub for a timed-out request, so the second read overwrote the first in the output register and that reply was lost. The model has one group, but the select stage taking another group's output register in that cycle has the same effect.
+     - A group starts a staging read only while no read is in flight and its output register is empty or taken by the select stage in that cycle. A read in flight counts as an occupied output register. The case is the test ``staging_overlap``.
 
 The test for counterexample 5 is given below. It runs in the unit testbench
 on both builds, with an assertion in the bound checker of ``nsk_sc_merge``
@@ -723,9 +723,9 @@ that the select stage does not take.
    * - Item
      - Content
    * - Stimulus
-     - Two ports of one staging group (ports 0 and 1 in shape A) each get a single-word read outstanding, and a third request on another port is set to expire. Both far ends reply in the same reply slot. The expiry is swept over the 8 cycles around the second staging read, once per run.
+     - Two ports of one staging group (ports 0 and 1 in shape A) each get a single-word read outstanding, and a third request on another port is set to expire. Both far ends reply in the same reply slot. The expiry is swept over the 8 cycles around the second staging read, once per run. A second set of runs replaces the expiry by a reply on a port of another group.
    * - Expected
-     - Both reads end with ST_OK and the expired request with ST_TIMEOUT, each exactly once, and every reply reaches the upstream lane.
+     - Every read ends with ST_OK and the expired request with ST_TIMEOUT, each exactly once, and every reply reaches the upstream lane.
    * - Seen in the model
      - With the read rule as first written, the first reply was overwritten and its request got no final reply (4,275 states).
 
