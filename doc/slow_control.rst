@@ -622,8 +622,9 @@ The protocol is checked with two Murphi models (``model/README.rst`` lists
 their sizes and what each leaves out). The message model covers one link with
 the grant count and sequence number of Section 5.2 scaled to a window of 2, a
 grant count modulo 4 and a sequence modulo 2, so the count is still twice the
-window and the modulus equals it. It has two domains with one reserved link
-tag each and one shared tag (Section 3.6), two requests of one or two words,
+window and the modulus equals it. It has two domains and a quota of three
+link tags, one reserved share per domain and one shared, counted as in
+Section 3.6, and two requests of one or two words,
 up to three lost frames (the window plus one, at most one of them
 downstream), one link loss and the credit resets of Section 6. In each run
 the far end either uses every credit it is granted or leaves one unused.
@@ -645,8 +646,8 @@ about 18, with other jobs on the same two cores).
 =====================  ==========  ==========  ==========
 Model                  States      Run time    Result
 =====================  ==========  ==========  ==========
-Message model          1,617,225   158 s       No error
-Pipeline model         314,598     65 s        No error
+Message model          1,816,806   72 s        No error
+Pipeline model         314,598     22 s        No error
 =====================  ==========  ==========  ==========
 
 The models found the faults below, and each was fixed in this chapter before

@@ -9,7 +9,7 @@
 const
   NUM_PORTS     : 1;       -- links share only the cell accounting
   NUM_DOMAINS   : 2;
-  RESERVED_TAGS : 1;       -- link tags reserved per domain
+  RESERVED_TAGS : 1;       -- link tag share reserved per domain
   SHARED_TAGS   : 1;
   NUM_TAGS      : NUM_DOMAINS * RESERVED_TAGS + SHARED_TAGS;
   MIN_CELLS     : 1;       -- reserved cells per domain
@@ -151,20 +151,41 @@ begin
   return c;
 end;
 
-function tag_owner(t : tag_t) : count_t;
+function dom_outstanding(p : port_t; d : dom_t) : count_t;
+var c : count_t;
 begin
-  if t < NUM_DOMAINS * RESERVED_TAGS then return t / RESERVED_TAGS; endif;
-  return NUM_DOMAINS;
+  c := 0;
+  for t : tag_t do
+    if recv[p].slot[t].valid then
+      if reqs[recv[p].slot[t].req].dom = d then c := c + 1; endif;
+    endif;
+  endfor;
+  return c;
 end;
 
--- Own reserved tags first, then the shared ones
-function free_tag(p : port_t; d : dom_t) : count_t;
+-- Tags are not marked. A domain with a request outstanding holds its
+-- reserved share, and every further request of it counts as shared.
+function shared_in_use(p : port_t) : count_t;
+var c : count_t;
+begin
+  c := 0;
+  for d : dom_t do
+    if dom_outstanding(p, d) > RESERVED_TAGS then
+      c := c + dom_outstanding(p, d) - RESERVED_TAGS;
+    endif;
+  endfor;
+  return c;
+end;
+
+function tag_allowed(p : port_t; d : dom_t) : boolean;
+begin
+  return dom_outstanding(p, d) < RESERVED_TAGS | shared_in_use(p) < SHARED_TAGS;
+end;
+
+function free_tag(p : port_t) : count_t;
 begin
   for t : tag_t do
-    if tag_owner(t) = d & !recv[p].slot[t].valid then return t; endif;
-  endfor;
-  for t : tag_t do
-    if tag_owner(t) = NUM_DOMAINS & !recv[p].slot[t].valid then return t; endif;
+    if !recv[p].slot[t].valid then return t; endif;
   endfor;
   return NUM_TAGS;
 end;
@@ -317,7 +338,7 @@ ruleset r : req_t do
     reqs[r].state = R_WAITING
     & forall q : req_t do (q < r & reqs[q].state = R_WAITING) -> reqs[q].dom != reqs[r].dom endforall
     & (min_used[reqs[r].dom] < MIN_CELLS | pool_used < POOL_CELLS)
-    & free_tag(reqs[r].port, reqs[r].dom) < NUM_TAGS
+    & tag_allowed(reqs[r].port, reqs[r].dom)
     & recv[reqs[r].port].mode = M_NORMAL
     & !recv[reqs[r].port].down
     & dn[reqs[r].port].n < CHAN_DEPTH
@@ -325,7 +346,8 @@ ruleset r : req_t do
   var p : port_t; t : tag_t;
   begin
     p := reqs[r].port;
-    t := free_tag(p, reqs[r].dom);
+    assert free_tag(p) < NUM_TAGS "no free tag within the quota";
+    t := free_tag(p);
     if min_used[reqs[r].dom] < MIN_CELLS then
       min_used[reqs[r].dom] := min_used[reqs[r].dom] + 1;
       reqs[r].pool := false;
@@ -676,12 +698,9 @@ invariant "no credit leaked when the link is quiet"
     -> send[p].sent = recv[p].freed
   endforall;
 
-invariant "no domain holds a tag reserved for another"
+invariant "shared tags in use within their limit"
   forall p : port_t do
-    forall t : tag_t do
-      (recv[p].slot[t].valid & tag_owner(t) < NUM_DOMAINS)
-      -> reqs[recv[p].slot[t].req].dom = tag_owner(t)
-    endforall
+    shared_in_use(p) <= SHARED_TAGS
   endforall;
 
 invariant "far end never holds more than a window of credit"
