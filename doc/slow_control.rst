@@ -638,7 +638,7 @@ pool entries, five cells and block reads of two words.
 A timer that expires early, in the middle of a burst, is not in ``make
 model``, because together with the choice of far end the message model then
 runs past five minutes. With a far end that uses every credit it found no
-error (2,242,578 states in 224 s).
+error (2,430,800 states in 88 s).
 
 The results of the last ``make model`` run are given below (load average
 about 18, with other jobs on the same two cores).
@@ -646,8 +646,8 @@ about 18, with other jobs on the same two cores).
 =====================  ==========  ==========  ==========
 Model                  States      Run time    Result
 =====================  ==========  ==========  ==========
-Message model          1,816,806   72 s        No error
-Pipeline model         314,598     22 s        No error
+Message model          1,816,806   52 s        No error
+Pipeline model         314,598     20 s        No error
 =====================  ==========  ==========  ==========
 
 The models found the faults below, and each was fixed in this chapter before
@@ -741,13 +741,13 @@ the shipped sizes. The result of turning each on is given below.
      - Result
      - Rule it backs
    * - The far end sets its sent count to the base plus the window (``SENT_PLUS_WINDOW``).
-     - After a relock with nothing outstanding, the grant count after the ack equalled the sent count, so the far end held no credit on a quiet link (2,076 states).
+     - After a relock with nothing outstanding, the grant count after the ack equalled the sent count, so the far end held no credit on a quiet link (3,858 states).
      - The sent count is set to the base (Section 6).
    * - Both counts zeroed on the ack (``LITERAL_RESET``).
-     - The far end compared a sent count of 0 with the base of the CREDIT_RESET frame and held more than a window of credit (9,914 states).
+     - The far end compared a sent count of 0 with the base of the CREDIT_RESET frame and held more than a window of credit (5,340 states).
      - The base is carried in CREDIT_RESET and the grant count is set from it (Section 6).
    * - Sequence modulus 1 with a window of 2 (``SEQ_MOD``).
-     - Block-read word appended at the wrong place, as in counterexample 4 (6,384 states).
+     - Block-read word appended at the wrong place, as in counterexample 4 (5,891 states).
      - The sequence modulus is at least the window (Section 5.2).
    * - The far end keeps unanswered requests over a reset (``NO_FLUSH``).
      - Not settled. The run was stopped at 200 s after 1,630,000 states with no error. An earlier form of the model found the missing credit of counterexample 3.

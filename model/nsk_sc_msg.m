@@ -15,7 +15,7 @@ const
   MIN_CELLS     : 1;       -- reserved cells per domain
   POOL_CELLS    : 1;       -- shared pool
   WINDOW        : 2;       -- staging entries per port
-  CREDIT_MOD    : 4;       -- grant limit modulus, twice the window
+  CREDIT_MOD    : 4;       -- grant count modulus, twice the window
   SEQ_MOD       : 2;       -- sequence modulus, equal to the window
   MAX_KEEP      : 1;       -- credits a far end may leave unused
   MAX_WORDS     : 2;       -- words of a block read
@@ -52,7 +52,7 @@ type
   mode_t   : enum { M_NORMAL, M_RESETTING };
   rstate_t : enum { R_UNISSUED, R_WAITING, R_SENT, R_BUFFERED, R_DONE };
 
-  -- Every downstream frame carries the grant limit
+  -- Every downstream frame carries the grant count
   dn_msg_t : record
     kind   : dkind_t;
     credit : credit_t;
@@ -96,7 +96,7 @@ type
     expect   : seq_t;
     mode     : mode_t;
     rid      : boolean;
-    base     : credit_t;      -- grant limit frozen by a reset
+    base     : credit_t;      -- grant count frozen by a reset
     stage    : array [0 .. WINDOW - 1] of up_msg_t;
     occ      : 0 .. WINDOW;
     uncount  : 0 .. WINDOW;   -- literal variant: entries not to be counted
@@ -106,7 +106,7 @@ type
   -- Sender of replies: the endpoint side of a port
   send_t : record
     sent     : credit_t;
-    seen     : credit_t;      -- last grant limit received
+    seen     : credit_t;      -- last grant count received
     keep     : 0 .. MAX_KEEP;
     seq      : seq_t;
     pend     : array [0 .. PEND_DEPTH - 1] of pend_t;
@@ -195,7 +195,7 @@ begin
   return (a + CREDIT_MOD - b) % CREDIT_MOD;
 end;
 
--- Grant limit carried by the frames the receiver sends now
+-- Grant count carried by the frames the receiver sends now
 function credit_tx(p : port_t) : credit_t;
 begin
   if recv[p].mode = M_RESETTING then return recv[p].base; endif;
@@ -386,7 +386,7 @@ endruleset;
 
 ruleset p : port_t do
 
-  rule "idle frame carries grant limit"
+  rule "idle frame carries grant count"
     dn[p].n = 0 & !recv[p].down & send[p].seen != credit_tx(p)
   ==>
   begin
@@ -693,7 +693,7 @@ invariant "every admitted request holds exactly one cell until its reply leaves"
 invariant "no credit leaked when the link is quiet"
   forall p : port_t do
     (dn[p].n = 0 & up[p].n = 0 & recv[p].occ = 0 & !recv[p].down
-     & recv[p].mode = M_NORMAL & send[p].seen = recv[p].freed
+     & recv[p].mode = M_NORMAL & send[p].seen = credit_tx(p)
      & send[p].npend = 0 & !send[p].ack_due & outstanding(p) = 0)
     -> send[p].sent = recv[p].freed
   endforall;
