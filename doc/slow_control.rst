@@ -636,9 +636,9 @@ write and read stages of Section 4.4, cycle by cycle, with two domains, two
 pool entries, five cells and block reads of two words.
 
 A timer that expires early, in the middle of a burst, is not in ``make
-model``, because together with the choice of far end the message model then
-runs past five minutes. With a far end that uses every credit it found no
-error (2,430,800 states in 88 s).
+model``, because together with the choice of far end an earlier form of the
+message model ran past five minutes. With a far end that uses every credit it found no
+error (2,430,800 states in 98 s).
 
 The results of the last ``make model`` run are given below (load average
 about 18, with other jobs on the same two cores).
@@ -747,10 +747,10 @@ the shipped sizes. The result of turning each on is given below.
      - The far end compared a sent count of 0 with the base of the CREDIT_RESET frame and held more than a window of credit (5,340 states).
      - The base is carried in CREDIT_RESET and the grant count is set from it (Section 6).
    * - Sequence modulus 1 with a window of 2 (``SEQ_MOD``).
-     - Block-read word appended at the wrong place, as in counterexample 4 (5,891 states).
+     - Block-read word appended at the wrong place, as in counterexample 4 (2,669 states).
      - The sequence modulus is at least the window (Section 5.2).
    * - The far end keeps unanswered requests over a reset (``NO_FLUSH``).
-     - Not settled. The run was stopped at 200 s after 1,630,000 states with no error. An earlier form of the model found the missing credit of counterexample 3.
+     - A request sent before a relock was answered after the ack, and that reply was lost, so one credit stayed missing on a quiet link, as in counterexample 3 (38,967 states).
      - The far end discards unanswered requests (Section 6).
 
 12 Verification
