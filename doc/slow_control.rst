@@ -506,9 +506,11 @@ never contend for a write.
 
 Each group has one output register that holds an entry and its port. In a
 read slot, the group reads the oldest entry of the next port, in round robin
-order over its ports with a written entry, when its output register is empty
-or taken by the select stage in that cycle. The data arrive in the next
-cycle. An entry can be read only from the cycle after its write, so a read
+order over its ports with a written entry, when no read is in flight and its
+output register is empty or taken by the select stage in that cycle. The data
+arrive in the next cycle, and a read in flight counts as an occupied output
+register. In shape B the read slots are two cycles apart, so a read is never
+in flight at the next read slot. An entry can be read only from the cycle after its write, so a read
 and a write never address the same row, which the wrapper leaves undefined.
 The select stage takes at most one output register per cycle (Section 4.4),
 and the uplink needs one reply per four cycles, so the drain keeps up with
