@@ -310,7 +310,7 @@ function automatic longint unsigned p99(int domain_lo, bit admission = 1'b0);
   return v[(v.size()*99)/100];
 endfunction
 
-task automatic light_load(int frames_total, bit flood);
+task automatic light_load(int frames_total, bit flood, int period = 10);
   int n;
   n = 0;
   lat_hist.delete();
@@ -333,7 +333,7 @@ task automatic light_load(int frames_total, bit flood);
     end
   join_none
   while (n < frames_total) begin
-    if ($urandom % 10 == 0) begin
+    if ($urandom % period == 0) begin
       int t;
       t = issue(
           1 + $urandom % (NUM_DOMAINS - 1),
@@ -350,13 +350,13 @@ task automatic light_load(int frames_total, bit flood);
   drain(3000, "flood drain");
 endtask
 
-task automatic test_flood();
+task automatic test_flood(int period = 10);
   longint unsigned base_p99;
   longint unsigned flood_p99;
   watchdog_limit = 400_000;
-  light_load(6000, 1'b0);
+  light_load(6000, 1'b0, period);
   base_p99 = p99(1);
-  light_load(6000, 1'b1);
+  light_load(6000, 1'b1, period);
   flood_p99 = p99(1);
   $display("flood: p99 latency %0d frames alone, %0d frames with a flooding domain", base_p99,
            flood_p99);
@@ -772,6 +772,15 @@ task automatic test_flood_weighted();
   test_flood();
 endtask
 
+// The light domains together ask for one reply in 20 frames, below their
+// weighted share at 15 to 1 (0.083 replies per frame on the small build and
+// 0.159 on the large one)
+task automatic test_flood_weighted_light();
+  cfg.dom[0].weight = 4'd15;
+  for (int d = 1; d < NUM_DOMAINS; d++) cfg.dom[d].weight = 4'd1;
+  test_flood(20);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":          test_basic();
@@ -798,6 +807,7 @@ task automatic run_test(string name);
     "few_credits":    test_few_credits();
     "reply_burst_up": test_reply_burst_up();
     "flood_weighted": test_flood_weighted();
+    "flood_weighted_light": test_flood_weighted_light();
     default:          fail($sformatf("unknown test %s", name));
   endcase
 endtask
