@@ -94,7 +94,11 @@ failed=0
 # Optional arguments: a part of the test names to run, and one build
 only=${1:-}
 builds=${2:-small large}
-[ -z "$only" ] || tests+=("${failing[@]}")
+if [ -n "$only" ]; then
+  tests+=("${failing[@]}")
+  # A named run builds in its own folder, so it can run beside the full list
+  out=$out/$only
+fi
 
 for build in $builds; do
   if [ -n "$only" ]; then
