@@ -26,22 +26,17 @@ the best figure measured and the command that measured it.
      - Reason and state
    * - A flooding domain raises another domain's 99th-percentile reply
        latency by at most 8 frames, uplinks of 1 m to 100 m
-     - Worst over five seeds with late binding: 5, 7, 11, 11 and 15 frames
-       at 1, 20, 50, 73.5 and 100 m on the small build, and 20 frames at
-       100 m on the large build (seed 1, seed 2 gave 6) (``make
-       flood_sweep``). Seed 1 stays within 8 up to 73.5 m
-       (``top_sc_uplink_short``, ``top_sc_flood`` at each length)
-     - The stage that grows is the upstream sender's wait for credit and
-       pace. The 8-entry uplink window carries at most 8 replies per credit
-       loop (about 49 frames at 100 m), so the pace is ceil(loop / 8) frames.
-       Pacing (two attempts), per-domain credit shares (rejected in review,
-       ``doc/design_review.rst`` F1 to F4) and late binding of the next reply
-       do not close it. Closing it needs an uplink window of about 25
-       entries, which needs a wider credit count and sequence field than the
-       frames carry. The figure leaves out reads that the parent model could
-       not send for lack of a tag, so it understates the effect of a flood,
-       and the 99th percentile of about 190 samples varies by several frames
-       between seeds.
+     - Seed 1 on the small build, reply windows of 32 and no pace: 2, 2, 2,
+       3 and 3 frames at 1, 20, 50, 73.5 and 100 m (``top_sc_uplink_short``,
+       ``top_sc_flood``, ``top_sc_uplink_long``), 4 frames at weights 15 to
+       1 (``top_sc_flood_weighted``), 3 frames with the flood starting in
+       the window and with the victim in a flooding staging group
+       (``top_sc_flood_start``, ``top_sc_flood_group``)
+     - Met on seed 1. ``make flood_sweep`` over five seeds, the large build
+       at 100 m and the parent's longest staging time have not been run on
+       the new protocol. During a flood the victim holds one reserved link
+       tag, so each flooded window has about 35 victim replies and the 99th
+       percentile is close to the maximum.
    * - ``make pnr`` of the small build, whole
      - Three runs, none routed. The third synthesized 308,112 cells
        (145,294 without ABC buffers, 13 macros), placed the macros at
@@ -130,8 +125,27 @@ The tests in ``dv/known_failures.txt`` are listed below.
 
    * - Test
      - Reason
-   * - ``top_sc_uplink_long``
-     - The flood limit above.
+   * - ``top_sc_lost_large``
+     - On the large build a word of a block read that reached the hub whole
+       before a lost reply is still in its staging group when the port
+       fails, and is discarded as stale. The block read ends one word early
+       with ST_LINK_DOWN. No word is out of place. The port failure could
+       wait until the port's earlier replies have left the staging, or the
+       specification could state that staged words are discarded. Not
+       decided.
+   * - ``sc_unit_flood_weighted``
+     - ``flood_weighted`` of the slow-control unit bench (small build)
+       offers three weight-1 domains 0.1 requests per frame against a
+       weighted share of 0.083 replies per frame at 15 to 1, so their lists
+       never empty and their latency grows without bound. The case
+       ``flood_weighted_light`` (one request in 20 frames) passes in
+       ``sc_unit``.
+   * - ``sc_unit_reserve_weights_large``
+     - ``reserve_weights`` on the large build. Four domains hold at most 12
+       pool entries (4 reserved and 8 shared), too few to keep every domain
+       FIFO backlogged, and a domain whose FIFO empties loses its deficit,
+       so the shared-tag shares miss by up to 45 %. The small build is
+       within 2.6 %.
 
 1.3 Proofs
 ----------
