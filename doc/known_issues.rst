@@ -244,11 +244,20 @@ The limitations below are known in the design as it stands.
        shorter hold-off can give a second FIFO clear on a held fill. No
        register shows that a port contributes held status.
    * - Uplink credits after a short core reset
-     - A ``rst_core_n`` too short for the parent's receive lane to leave
-       ``UP`` clears the hub's sent count and sequence number while the
-       parent keeps its own, and the hub starts no credit reset. Only the
-       parent's timeout of the requests the reset lost brings the two ends
-       together again (``top_reset_short``).
+     - After a core reset the hub sends no reply upstream until its parent
+       sends ``CREDIT_RESET``. After a reset too short to make the parent's
+       receive lane relock, that is the parent's timeout, so the parent's
+       ``sc_timeout`` must not be 0 (``doc/slow_control.rst`` Section 10).
+   * - Flood bound and shared ports
+     - The 8-frame flood bound assumes that the victim shares no port or
+       trunk with the flooding domain, because a far end answers in order
+       (``doc/slow_control.rst`` Section 8.3).
+   * - Equalization in steps, capture hold and child-hub clock
+     - Specified and reviewed (``doc/design_review.rst``, EQ-1 to EQ-15)
+       but not built. The transmit lanes, capture and calibration follow
+       the earlier rules, so a fine-code change still takes effect in one
+       jump and a downward move across the capture edge can lose an
+       upstream frame (W1 to W3, W6, W7, W9, W17 stay open).
    * - Reply ahead of its request
      - A reply that frees a request's pool entry before the last frame of
        the request has been sent leaves the serializer sending the request
@@ -285,6 +294,14 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
+   * - Slow-control tests of the specification not written
+     - At the top level: ``reserve_weights``, ``reset_no_timeout``,
+       ``expiry_lookup``, ``staging_group``, ``staging_overlap`` (model
+       counterexample 5, which the chosen staging shape cannot reach) and
+       the downstream ``window_reset``. ``top_sc_reserve_drift`` (SC-1) has
+       run on the small build only. The unit bench ``sc_unit`` covers
+       reservation weights, the repeat without a timeout and the window
+       reset at unit level.
    * - Covergroups of many instances
      - In Verilator 5.052 a covergroup in a module with several instances
        reads the signals of one fixed instance. The lane and DDMTD
