@@ -252,11 +252,6 @@ The limitations below are known in the design as it stands.
      - The 8-frame flood bound assumes that the victim shares no port or
        trunk with the flooding domain, because a far end answers in order
        (``doc/slow_control.rst`` Section 8.3).
-   * - Equalization in steps, capture hold and child-hub clock
-     - Not built. A fine-code change still takes effect in one jump, a
-       decrease that crosses the capture edge can lose an upstream frame,
-       and a child hub's upstream lane does not follow its parent's move
-       (``doc/design_review.rst`` W1 to W3, W6, W7, W9 and W17 stay open).
    * - Reply ahead of its request
      - A reply that frees a request's pool entry before the last frame of
        the request has been sent leaves the serializer sending the request
