@@ -571,8 +571,8 @@ window and the steps are not built yet, so their tests do not exist, and
      - The request head and bodies are repacked, and the time message
        carries count bits [47:13] in frames whose bits [12:0] are zero, or
        another split that the specification states. Not built
-     - Time lock and endpoint time tests on the new format (not yet
-       written)
+     - ``cmd_unit`` ``timed_exact`` and ``timed_stale``, ``top_time_status``
+       and ``top_timed``, passed
    * - RW-2
      - A reply with a 4-bit status needs 47 bits where 46 are available
      - Medium
@@ -614,7 +614,7 @@ window and the steps are not built yet, so their tests do not exist, and
 
 The review of the slow-control specification for the reply window of 32,
 made on the specification before any of its RTL, gave the findings below.
-None of the fixes is built, and none of the tests named exists yet.
+Every fix is built. The tests named were run on one seed.
 
 .. list-table:: Review of the slow-control specification
    :header-rows: 1
@@ -635,14 +635,18 @@ None of the fixes is built, and none of the tests named exists yet.
        or tag while it has a request outstanding, and the shared use is the
        requests less the domains with one. The hub derives the counts from
        the 16 pool entries
-     - ``reserve_drift`` (not yet run)
+     - ``sc_unit`` ``reserve_drift`` (both builds) and
+       ``top_sc_reserve_drift`` (small build), passed
    * - SC-2
      - A victim reply that found its domain's list empty started with a
        deficit of 0 and waited about 12 flood replies at weights 15 to 1
      - High
      - A list or admission FIFO that goes from empty to non-empty starts
        with a deficit of 16
-     - ``flood_weighted`` at 15 to 1 and at equal weights (not yet run)
+     - ``top_sc_flood_weighted`` (4 frames at 15 to 1) and ``top_sc_flood``
+       at equal weights, passed. ``sc_unit`` ``flood_weighted_light``
+       passed. ``sc_unit_flood_weighted`` offers the light domains more
+       than their weighted share and fails (listed)
    * - SC-3
      - After a credit reset from the parent, orphans sent downstream still
        held every pool entry when the hub acknowledged, so the parent's next
@@ -650,15 +654,16 @@ None of the fixes is built, and none of the tests named exists yet.
      - Medium
      - CREDIT_ACK is sent only once no orphan holds a pool entry, within
        ``glb.sc_timeout`` + 40 cycles
-     - ``parent_orphans`` with 16 orphans and a new request (not yet run)
+     - ``sc_unit`` ``parent_orphans`` and ``top_sc_parent_orphans``,
+       passed
    * - SC-4
      - The time message period was given as count bits [10:0] in one place
        and [12:0] in another
      - Medium
      - Every 8,192 frames, in frames whose bits [12:0] are zero, carrying
        bits [47:13]
-     - Time lock and endpoint time tests on the new format (not yet
-       written)
+     - ``cmd_unit`` ``timed_exact`` and ``timed_stale``, ``top_time_status``
+       and ``top_timed``, passed
    * - SC-5
      - When a flood starts on nine ports, the staging fills faster than the
        select stage drains it, and a victim reply waited for the round robin
@@ -666,15 +671,17 @@ None of the fixes is built, and none of the tests named exists yet.
      - Low
      - The select stage prefers a group whose reply belongs to a domain with
        an empty list
-     - ``flood_start`` and ``top_sc_flood`` with the flood starting inside
-       the window (not yet run)
+     - ``top_sc_flood_start`` and ``top_sc_flood_group`` (3 frames each),
+       passed
    * - SC-6
      - The shared-tag fairness test used a quota of 16, so no head ever
        waited for a shared tag
      - Low
      - The test uses a quota of the domains in the mask plus 2, with all 16
        pool requests to that port
-     - ``reserve_weights`` (not yet run)
+     - ``sc_unit`` ``reserve_weights``, passed on the small build (2.6 %).
+       The large build fails (listed), because four domains hold too few
+       pool entries to stay backlogged
    * - SC-7
      - The former sequence modulus and window were stated differently in
        two sections
