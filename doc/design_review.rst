@@ -569,18 +569,17 @@ window and the steps are not built yet, so their tests do not exist, and
        message of count bits [47:11] no longer fits and none could be sent
      - High
      - The request head and bodies are repacked, and the time message
-       carries count bits [47:13] in frames whose bits [12:0] are zero, or
-       another split that the specification states. Not built
+       carries count bits [47:13] in frames whose bits [12:0] are zero
+       (interface Section 4.2)
      - ``cmd_unit`` ``timed_exact`` and ``timed_stale``, ``top_time_status``
        and ``top_timed``, passed
    * - RW-2
      - A reply with a 4-bit status needs 47 bits where 46 are available
      - Medium
      - The status is 3 bits, so a reply is 46 bits and takes two bits from
-       the spare upstream kind codes. Built for the 3-bit status, not yet
-       for the 5-bit sequence number
-     - Every status and sequence value in a reply against the reference
-       model (not yet written for the new format)
+       the spare upstream kind codes (a reply body uses kinds 4 to 7)
+     - Replies of every top-level slow-control test against the reference
+       model, and ``cmd_unit`` ``reply_order`` on kinds 4 to 7, passed
    * - RW-3
      - A lost reply head, or a relock seen by one end only, leaks credits
        until the port has none
@@ -588,9 +587,10 @@ window and the steps are not built yet, so their tests do not exist, and
      - A sequence gap returns the credits of the lost replies, and a credit
        reset after either end relocks resynchronizes the counts, kept with
        the wider counts
-     - ``top_sc_lost_burst``, ``top_sc_lost_large`` for the present
-       counts. Bursts on the uplink and one-sided relocks under load with
-       the wider counts are not yet written
+     - ``top_sc_lost_burst`` and ``top_sc_lost_uplink`` (bursts of 1 to 33
+       on a downstream port and on the uplink), ``top_sc_parent_window``,
+       passed. ``top_sc_lost_large`` fails on a word staged before the loss
+       (listed)
    * - RW-4
      - Sixteen link tags per port and a 16-entry pool shared first come
        first served let a flood take every tag and entry, so another
@@ -598,9 +598,9 @@ window and the steps are not built yet, so their tests do not exist, and
        path, and weighted shares follow tag grants
      - High
      - A reserved share of pool entries and link tags per domain, as for
-       reply cells. Not built
-     - A flood test without a cap on the flooding domain's outstanding
-       requests, and a fairness test with unequal weights (not yet written)
+       reply cells, counted from the pool entries (SC-1)
+     - ``top_sc_uplink_long`` and ``top_sc_flood`` with no cap on the
+       flooding domain, ``top_fair`` on both builds, passed
    * - RW-5
      - A fine-code move of up to 255 codes in one step moves the serial
        stream by several unit intervals, so the far end's CDR slips bits and
