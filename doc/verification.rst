@@ -1171,9 +1171,9 @@ The slow-control tests are listed below. Each is run with
    * - ``top_sc_writes``
      - Writes to every endpoint and to the hub, read back by block reads,
        operations 4, 9 and 14 to the hub, hop 62, a disabled and a fenced
-       port, ``REPLY_PACE`` of 6
-     - Data read back, statuses made by the hub, ``SC_REJECTS``, reply heads
-       at least the pace apart
+       port, APB and in-band reads of the former ``REPLY_PACE`` offset
+     - Data read back, statuses made by the hub, ``SC_REJECTS``, the former
+       offset unmapped, unpaced block reads completing
    * - ``top_sc_timeout``
      - A silent port, a port that drops one read while answering a read
        every 200 cycles, a reply after its timeout on quota 1 over 100 m, and
@@ -1193,22 +1193,58 @@ The slow-control tests are listed below. Each is run with
        window of reads completes on every port
    * - ``top_sc_lost_burst``
      - Three 16-word block reads on port 1, and from the fourth reply on a
-       burst of 1 to window + 1 reply heads lost, then a clean block read.
-       Small build (window 4) and large build (window 8,
-       ``top_sc_lost_large``)
+       burst of 1 to 33 reply heads lost (window + 1), then a clean block
+       read. Small build and large build (``top_sc_lost_large``)
      - Every word at its address, every reply matched to one request, every
        request ended once. The block read hit by the burst ends after its
        three words with ST_LINK_DOWN for a burst shorter than the window and
        with ST_TIMEOUT otherwise (slow control 5.2)
    * - ``top_sc_flood``
-     - Domain 1 reads single words every 16 frames, alone and then beside
-       domain 0 keeping twelve 16-word block reads open, 3,000 frames each,
-       uplink length from ``+uplink_m``
+     - Domain 1 reads single words, alone and then beside domain 0 flooding
+       16-word block reads with every link tag the parent grants, uplink
+       length from ``+uplink_m``
      - Rise of the 99th-percentile reply latency of domain 1 within 8
        frames, printed on a ``FLOOD_RISE`` line
    * - ``top_sc_uplink_short``, ``top_sc_uplink_long``
      - ``top_sc_flood`` at 1 m and at 100 m
      - As ``top_sc_flood``
+   * - ``top_sc_flood_weighted``
+     - ``top_sc_flood`` at 100 m with the flooding domain at weight 15 and
+       the victim at weight 1 (finding SC-2)
+     - As ``top_sc_flood``
+   * - ``top_sc_flood_start``
+     - The flood starts inside the measured window, on six ports of the
+       other staging group (SC-5)
+     - As ``top_sc_flood``
+   * - ``top_sc_flood_group``
+     - The victim's port shares its staging group with flooding ports
+     - As ``top_sc_flood``
+   * - ``top_sc_lost_uplink``
+     - Bursts of 1 to 33 reply heads lost on the uplink by the parent during
+       block reads
+     - Every word against the reference model; a burst below the window ends
+       with ST_LINK_DOWN at the parent, a burst of the window or more with
+       ST_TIMEOUT
+   * - ``top_sc_parent_window``
+     - A credit reset from the parent with a whole window of replies in
+       flight
+     - Every credit returns and the hub spends its whole window again
+   * - ``top_sc_few_credits``
+     - Endpoints that keep fewer replies in flight than they are granted
+     - Every reply matched, and the same endpoints use their whole window
+       afterwards
+   * - ``top_sc_reserve_drift``
+     - The request sequence of finding SC-1, then a flood of another domain
+       on every shared tag the parent allows
+     - No request dropped (``SC_REJECTS`` unchanged)
+   * - ``top_sc_parent_orphans``
+     - Sixteen requests outstanding on slow ports, a credit reset from the
+       parent, then a new request (SC-3)
+     - ``CREDIT_ACK`` only after the last orphan, and the new request
+       completes
+   * - ``top_fair_large``
+     - ``top_fair`` on the large build, weights 1 to 8, 20,000 frames
+     - Every share within 3% of its weight
 
 CI runs ``top_sc_flood`` on seed 1 at 20 m, 50 m and 73.5 m as
 ``top_sc_flood_20m``, ``top_sc_flood_50m`` and ``top_sc_flood_73m``, besides
