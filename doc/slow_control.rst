@@ -751,7 +751,8 @@ frames at every length, within the limit of 8 frames. The bound assumes that
 the victim's domain shares no downstream port, and no trunk to a child hub,
 with the flooding domain, because a far end answers its requests in order.
 It also assumes that the victim's port shares no staging group with a
-flooding port. The bound is not yet measured (Section 12). With the former
+flooding port. The rises measured on seed 1 are within it (Section 12),
+including one run with the victim's port in a flooding group. With the former
 window of 8 the uplink was credit-bound beyond about 17 m, and pacing with
 late binding still left a rise of 11 frames at 100 m.
 
@@ -1086,15 +1087,16 @@ flood           One domain flooding block reads, 99th-percentile latency of
 On the former format (window 8, sequence modulo 8, upstream pace) every
 test passed in both builds on its seed. The figures are given below (seed 1,
 20,000 frames for fairness, 6,000 frames per flood run). The last five rows
-belong to this revision. Their last two were measured by
-``dv/unit/sc/run.sh`` on seed 1, and the others are not yet measured. The
-shared-tag share fails in the large build, whose pool holds at most 12
+belong to this revision, on seed 1. The flood rises at 1 m and 100 m come
+from the top-level tests ``top_sc_uplink_short`` and ``top_sc_uplink_long``
+(the small build only), and the last two rows from ``dv/unit/sc/run.sh``.
+The shared-tag share fails in the large build, whose pool holds at most 12
 requests of four domains, too few to keep every domain FIFO backlogged. The
-flood rise at weights 15 to 1 fails, while the victims reach their endpoints
-within 4 frames at the 99th percentile, so the added latency lies on the
-reply side. The flood rise is expected to be at most 7 frames at every
-length (Section 8.3), and a backlogged uplink is expected to carry 0.5
-replies per frame.
+unit flood at weights 15 to 1 offers the three light domains 0.1 requests
+per frame, above their weighted share of 0.083 replies per frame, so their
+lists never empty and the rise has no bound. With one request in 20 frames
+(``flood_weighted_light``) it passes, and the top-level test at 15 to 1
+(``top_sc_flood_weighted``) gives 4 frames.
 
 =======================================  ======================  ======================
 Figure                                   Small build             Large build
@@ -1103,11 +1105,11 @@ Replies upstream in 20,000 frames        9,954                   9,965
 Largest share error over domains         under 0.1 %             0.2 %
 Reply latency p99, alone                 19 frames               19 frames
 Reply latency p99, with a flood          25 frames               23 frames
-Flood rise of domain 1 p99, 1 m          not yet measured        not yet measured
-Flood rise of domain 1 p99, 100 m        not yet measured        not yet measured
-Upstream replies per frame, 100 m        not yet measured        not yet measured
+Flood rise of domain 1 p99, 1 m          2 frames                not measured
+Flood rise of domain 1 p99, 100 m        3 frames                not measured
+Upstream replies per frame, 100 m        not measured            not measured
 Shared-tag share error, reserve_weights  2.6 %                   45 % (fails)
-Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not yet measured
+Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not measured
 =======================================  ======================  ======================
 
 The fairness and flood tests use a parent that returns credits at once, so the
