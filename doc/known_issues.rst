@@ -137,9 +137,15 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - ``flood_weighted`` of the slow-control unit bench (small build)
        offers three weight-1 domains 0.1 requests per frame against a
        weighted share of 0.083 replies per frame at 15 to 1, so their lists
-       never empty and their latency grows without bound. The case
-       ``flood_weighted_light`` (one request in 20 frames) passes in
-       ``sc_unit``.
+       never empty and their latency grows without bound. With one request
+       in 20 frames (``flood_weighted_light``) the p99 still rises from 19
+       to 100 frames. A light domain that holds two replies sends the
+       second only after the flooding domain's quantum, 15 replies or 30
+       frames at these weights, so the 8-frame limit cannot hold at unequal
+       weights unless a light domain never holds two replies at once. The
+       top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
+       reading single words) gives 4 frames. The limit at unequal weights
+       needs a decision of the specification.
    * - ``sc_unit_reserve_weights_large``
      - ``reserve_weights`` on the large build. Four domains hold at most 12
        pool entries (4 reserved and 8 shared), too few to keep every domain

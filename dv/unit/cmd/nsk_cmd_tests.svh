@@ -459,14 +459,14 @@ task automatic t_phase_step();
   int     moves;
   int     reloads;
 
-  reset_all(3 * 2048 - 40);
+  reset_all(3 * MSG_PERIOD - 40);
   strict_hub       = 1'b0;
   hub_codes        = {8'h3A, 8'h3B, 8'h3C};
   up_rx.cap_offset = 10'd123;
   time_sync_pulse();
-  time_loaded_at = 3 * 2048;
+  time_loaded_at = 3 * MSG_PERIOD;
   start_upstream();
-  while (ftime.frame_count < 3 * 2048 + 10) tick();
+  while (ftime.frame_count < 3 * MSG_PERIOD + 10) tick();
   if (stat.time_state != TIME_LOCKED) fail("time not locked after the message");
   moves   = n_moved;
   reloads = n_reload;
@@ -488,7 +488,7 @@ task automatic t_phase_step();
   check_counts_from(first);
 
   // The next time message matches
-  while (ftime.frame_count < 4 * 2048 + 10) tick();
+  while (ftime.frame_count < 4 * MSG_PERIOD + 10) tick();
   if (n_mismatch != 0) fail($sformatf("mismatch count %0d after the earlier move", n_mismatch));
 
   // Later capture: the held cycle matches the move and the count runs on
@@ -505,7 +505,7 @@ task automatic t_phase_step();
   if (n_tq_late != 1) fail($sformatf("late count %0d after the later move", n_tq_late));
   check_counts_from(first);
 
-  while (ftime.frame_count < 5 * 2048 + 10) tick();
+  while (ftime.frame_count < 5 * MSG_PERIOD + 10) tick();
   if (n_mismatch != 0) fail($sformatf("mismatch count %0d after the later move", n_mismatch));
   if (stat.time_state != TIME_LOCKED) fail("time not locked at the end");
 endtask
