@@ -644,9 +644,9 @@ Every fix is built. The tests named were run on one seed.
      - A list or admission FIFO that goes from empty to non-empty starts
        with a deficit of 16
      - ``top_sc_flood_weighted`` (4 frames at 15 to 1) and ``top_sc_flood``
-       at equal weights, passed. ``sc_unit`` ``flood_weighted_light``
-       passed. ``sc_unit_flood_weighted`` offers the light domains more
-       than their weighted share and fails (listed)
+       at equal weights, passed. ``sc_unit_flood_weighted`` fails (listed),
+       because a light domain that holds two replies waits a whole quantum
+       of the flooding domain
    * - SC-3
      - After a credit reset from the parent, orphans sent downstream still
        held every pool entry when the hub acknowledged, so the parent's next

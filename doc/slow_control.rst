@@ -1095,8 +1095,12 @@ requests of four domains, too few to keep every domain FIFO backlogged. The
 unit flood at weights 15 to 1 offers the three light domains 0.1 requests
 per frame, above their weighted share of 0.083 replies per frame, so their
 lists never empty and the rise has no bound. With one request in 20 frames
-(``flood_weighted_light``) it passes, and the top-level test at 15 to 1
-(``top_sc_flood_weighted``) gives 4 frames.
+(``flood_weighted_light``) the rise is 81 frames, because a light domain
+that holds two replies sends the second only after the flooding domain's
+quantum of 15 replies. The top-level test at 15 to 1
+(``top_sc_flood_weighted``), with one victim reading single words, gives 4
+frames. The bound of Section 8.3 therefore holds at unequal weights only
+while a light domain never holds two replies at once.
 
 =======================================  ======================  ======================
 Figure                                   Small build             Large build
