@@ -24,19 +24,6 @@ the best figure measured and the command that measured it.
    * - Target
      - Best figure
      - Reason and state
-   * - A flooding domain raises another domain's 99th-percentile reply
-       latency by at most 8 frames, uplinks of 1 m to 100 m
-     - Seed 1 on the small build, reply windows of 32 and no pace: 2, 2, 2,
-       3 and 3 frames at 1, 20, 50, 73.5 and 100 m (``top_sc_uplink_short``,
-       ``top_sc_flood``, ``top_sc_uplink_long``), 4 frames at weights 15 to
-       1 (``top_sc_flood_weighted``), 3 frames with the flood starting in
-       the window and with the victim in a flooding staging group
-       (``top_sc_flood_start``, ``top_sc_flood_group``)
-     - Met on seed 1. ``make flood_sweep`` over five seeds, the large build
-       at 100 m and the parent's longest staging time have not been run on
-       the new protocol. During a flood the victim holds one reserved link
-       tag, so each flooded window has about 35 victim replies and the 99th
-       percentile is close to the maximum.
    * - ``make pnr`` of the small build, whole
      - Three runs, none routed. The third synthesized 308,112 cells
        (145,294 without ABC buffers, 13 macros), placed the macros at
@@ -294,6 +281,14 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
+   * - Flood limit at a parent hub's longest staging time and at unequal
+       weights
+     - ``make flood_sweep`` passes on five seeds with the testbench parent's
+       staging time of 4 frames. The flood has not been run with the
+       parent's staging time at the longest a parent hub may take (slow
+       control Section 8.3). At unequal weights the limit holds only while
+       a light domain holds one reply at a time (``sc_unit_flood_weighted``,
+       Section 1.2).
    * - Slow-control tests of the specification not written
      - At the top level: ``reserve_weights``, ``reset_no_timeout``,
        ``expiry_lookup``, ``staging_group``, ``staging_overlap`` (model

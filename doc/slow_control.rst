@@ -751,8 +751,8 @@ frames at every length, within the limit of 8 frames. The bound assumes that
 the victim's domain shares no downstream port, and no trunk to a child hub,
 with the flooding domain, because a far end answers its requests in order.
 It also assumes that the victim's port shares no staging group with a
-flooding port. The rises measured on seed 1 are within it (Section 12),
-including one run with the victim's port in a flooding group. With the former
+flooding port. The rises measured over five seeds are within it (Section
+12), and so is one run with the victim's port in a flooding group. With the former
 window of 8 the uplink was credit-bound beyond about 17 m, and pacing with
 late binding still left a rise of 11 frames at 100 m.
 
@@ -1087,9 +1087,9 @@ flood           One domain flooding block reads, 99th-percentile latency of
 On the former format (window 8, sequence modulo 8, upstream pace) every
 test passed in both builds on its seed. The figures are given below (seed 1,
 20,000 frames for fairness, 6,000 frames per flood run). The last five rows
-belong to this revision, on seed 1. The flood rises at 1 m and 100 m come
-from the top-level tests ``top_sc_uplink_short`` and ``top_sc_uplink_long``
-(the small build only), and the last two rows from ``dv/unit/sc/run.sh``.
+belong to this revision. The flood rises at 1 m and 100 m are the worst of
+five seeds of the top-level test ``top_sc_flood`` (``make flood_sweep``), and
+the last two rows come from ``dv/unit/sc/run.sh`` on seed 1.
 The shared-tag share fails in the large build, whose pool holds at most 12
 requests of four domains, too few to keep every domain FIFO backlogged. The
 unit flood at weights 15 to 1 offers the three light domains 0.1 requests
@@ -1109,8 +1109,8 @@ Replies upstream in 20,000 frames        9,954                   9,965
 Largest share error over domains         under 0.1 %             0.2 %
 Reply latency p99, alone                 19 frames               19 frames
 Reply latency p99, with a flood          25 frames               23 frames
-Flood rise of domain 1 p99, 1 m          2 frames                not measured
-Flood rise of domain 1 p99, 100 m        3 frames                not measured
+Flood rise of domain 1 p99, 1 m          3 frames                not measured
+Flood rise of domain 1 p99, 100 m        3 frames                2 frames
 Upstream replies per frame, 100 m        not measured            not measured
 Shared-tag share error, reserve_weights  2.6 %                   45 % (fails)
 Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not measured
