@@ -1288,6 +1288,46 @@ Two runs of one build and seed never overlap, even with ``FLOOD_JOBS`` above
 1, because ``dv/tb/run.sh`` writes the same log file for every length and
 reads its verdict from it.
 
+With reply windows of 32 and no pace, ``make flood_sweep`` gave the rises
+below (frames, limit 8), every run with exit status 0.
+
+.. list-table:: Flood rise in frames with 32-reply windows
+   :header-rows: 1
+
+   * - Build
+     - Uplink
+     - Seeds 1 to 5
+     - Worst
+   * - Small
+     - 1 m
+     - 2, 3, 1, 0, 1
+     - 3
+   * - Small
+     - 20 m
+     - 2, 1, 2, 2, 2
+     - 2
+   * - Small
+     - 50 m
+     - 2, 1, 2, 1, 3
+     - 3
+   * - Small
+     - 73.5 m
+     - 3, 2, 1, 2, 3
+     - 3
+   * - Small
+     - 100 m
+     - 3, 1, 2, 2, 1
+     - 3
+   * - Large
+     - 100 m
+     - -1, -8, 1, 1, 2
+     - 2
+
+A negative rise means that the 99th percentile with the flood was below the
+one without it, which the small number of victim replies per window allows.
+The tables that follow were measured on the former format with a window of
+8.
+
 The rise measured on the small build is given below for each uplink length
 and seed. The runs used the testbench binary built from commit ``1c63c7d``
 (reply sequence modulo 4, ``REPLY_PACE`` set from the credit loop without
