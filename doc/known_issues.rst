@@ -25,9 +25,11 @@ the best figure measured and the command that measured it.
      - Best figure
      - Reason and state
    * - ``make pnr`` of the small build, whole
-     - Three runs, none routed. The third synthesized 308,112 cells
-       (145,294 without ABC buffers, 13 macros), placed the macros at
-       2400 x 2400 um and was stopped in global placement (overflow 0.19)
+     - Four runs, none routed. The fourth (340,143 cells, 162,904 without
+       ABC buffers, 13 macros) ended the setup repair of clock tree
+       synthesis at -0.73 ns (2,939 endpoints) and was in hold repair
+       (-0.56 ns) when it was stopped after about 3 h 40 min
+       (``syn/README.rst`` Section 7.2)
      - The first run stopped at macro placement at 1800 x 1800 um
        (``MPL-0065``). The second, on the design before the phase register
        copies, was in clock tree synthesis when stopped, with -19.15 ns
