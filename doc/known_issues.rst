@@ -291,6 +291,15 @@ The gaps in the verification are listed below.
        control Section 8.3). At unequal weights the limit holds only while
        a light domain holds one reply at a time (``sc_unit_flood_weighted``,
        Section 1.2).
+   * - Cover points not hit
+     - ``cg_sc_fwd_pool.cp_accept.dropped``: the parent model now follows
+       the reservation rule, so no top-level test drops a request, and a
+       test with a parent that breaks the rule is not written.
+       ``cg_time_move.cp_step.extra``: the time message comes every 8,192
+       frames, after the first relocks of ``top_latency_phase``, so the
+       counter is not loaded when the capture moves and the extra step is
+       not taken at the top level. The unit test ``cmd_unit`` ``phase_step``
+       takes it. Both bins are listed in ``dv/cov_known_unhit.txt``.
    * - Slow-control tests of the specification not written
      - At the top level: ``reserve_weights``, ``reset_no_timeout``,
        ``expiry_lookup``, ``staging_group``, ``staging_overlap`` (model
