@@ -24,3 +24,12 @@ export VERILOG_TOP_PARAMS      = NUM_PORTS 3 NUM_DOMAINS 4
 export DIE_AREA                = 0 0 2000 2000
 export CORE_AREA               = 20 20 1980 1980
 export PLACE_DENSITY           = 0.40
+
+# =============================================================================
+# Timing
+# =============================================================================
+
+# Full repair: the reduced build is the one signed off with no negative slack
+export TNS_END_PERCENT         = 100
+export SKIP_LAST_GASP          = 0
+export SKIP_INCREMENTAL_REPAIR = 0

@@ -70,3 +70,13 @@ export REMOVE_ABC_BUFFERS      = 1
 export CORNERS                 = slow fast
 export HOLD_SLACK_MARGIN       = 0.2
 export PRE_CTS_TCL             = $(NSK_ROOT)/syn/time_resets.tcl
+
+# Bounded repair for the whole small build. The run before this setting spent
+# over three hours in the setup and hold repair of clock tree synthesis and
+# did not reach routing. Setup repair now works on the worst 10 % of the
+# violating endpoints, without the last-gasp pass, and the repair after global
+# routing is left out, so the whole build reaches routing and its sign-off
+# slack is reported as it stands. The reduced build repairs in full.
+export TNS_END_PERCENT         = 10
+export SKIP_LAST_GASP          = 1
+export SKIP_INCREMENTAL_REPAIR = 1
