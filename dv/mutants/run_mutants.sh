@@ -42,9 +42,12 @@ run_one() {
   : >"$work/test.log"
   (cd "$work" && BUILD_DIR="$work/build" exec setsid timeout "${MUTANT_TIMEOUT:-900}" bash -c "$cmd") >"$work/test.log" 2>&1 &
   local pid=$! rc
-  while kill -0 "$pid" 2>/dev/null; do
+  local self=$BASHPID
+  # Bash reaps an ended job at once, so its id can be reused: the group is
+  # signalled only while the id still names this shell's own child
+  while [ "$(ps -o ppid= -p "$pid" 2>/dev/null | tr -d ' ')" = "$self" ]; do
     if grep -qE "$KILL_PATTERN" "$work/test.log"; then
-      kill -- -"$pid" 2>/dev/null
+      [ "$(ps -o ppid= -p "$pid" 2>/dev/null | tr -d ' ')" = "$self" ] && kill -- -"$pid" 2>/dev/null
       wait "$pid" 2>/dev/null
       break
     fi
