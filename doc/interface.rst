@@ -186,6 +186,18 @@ from each ``rx_clk`` to ``clk_core`` through registers (Section 5), never
 through a FIFO. ``clk_helper`` clocks the DDMTD samplers. Its results cross
 into ``clk_core`` through a four-phase handshake.
 
+In a child hub ``clk_core`` is derived from ``up_rx_clk`` by the board's PLL,
+so the core clock follows the upstream phase. The design assumes a
+first-order PLL of 100 kHz bandwidth, which has a time constant of 1.59 us
+(64 frames) and settles to within 1% of a phase step in 300 frames. When the
+parent takes an equalization step of s codes on the trunk port (Section 9.2),
+the upstream capture sees a phase error of at most s codes, which decays with
+that time constant. At the shortest step spacing of 128 frames the error
+just after a step stays below 1.16 x s codes. The upstream capture has at
+least T/8 of margin (Section 5.2), far more than the largest step of 3 codes
+(146 ps), so the upstream lane needs no follow window and the hub keeps its
+latency of 16 cycles through a parent's series of steps.
+
 3.2 Resets
 ----------
 
@@ -435,7 +447,7 @@ them (``doc/slow_control.rst``).
      - Zero
    * - 1
      - ``ECHO_REPLY``
-     - [21:18] echo identifier, [17:0] turnaround in T/256 units (Section 9.3)
+     - [21:18] echo identifier, [17:0] turnaround in T/256 units (Section 9.5)
    * - 2
      - ``REPLY_HEAD``
      - Slow-control reply head (``doc/slow_control.rst``)
@@ -570,13 +582,48 @@ chosen from the lane's averaged DDMTD phase when the lane first needs it
 after ``rst_core_n``, and is sticky. It is kept across relocks and changes
 only when the margin of the selected path falls below T/8 (the direct path's
 margin is min(phi, T - phi), the falling path's margin is the distance of its
-falling edge from r or r + T), by ``rst_core_n``, or by software. Near
-phi = T/4 the two paths differ by one cycle, so the selection decides the
-capture edge. The selection, the late flag (word taken at r + phi + T) and
-the averaged phase of every lane are readable in the registers.
+falling edge from r or r + T), ahead of a commanded arrival move
+(Section 5.4), by ``rst_core_n``, or by software. Near phi = T/4 the two
+paths differ by one cycle, so the selection decides the capture edge. The
+selection, the late flag (word taken at r + phi + T) and the averaged phase
+of every lane are readable in the registers.
 
-The capture offset of a lane is the delay from r to the capture edge in T/256
-units, phi x 256/T plus 256 when the word is taken at r + phi + T.
+Behind the two paths, each downstream lane has a holding register. While it
+is in use (``CAP_HOLD``), every word is delivered to the core one cycle after
+the edge that took it. The upstream lane has no holding register. The hold
+is new and not built.
+
+The capture offset of a lane is the delay from r to the core edge that
+delivers the word, in T/256 units. It is phi x 256/T, plus 256 when the word
+is taken at r + phi + T, plus 256 while the holding register is in use. The
+four selections and the offsets at which each keeps at least T/8 of margin
+are given in the table below. Two selections deliver a word at the same core
+edge exactly when their offsets are equal, so a lane can change between
+neighbours without losing or repeating a word while its offset lies in both
+ranges.
+
+.. list-table:: Selections and offset ranges
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Selection
+     - Offset at T/8 margin
+     - Overlap with the next selection
+   * - Direct
+     - 32 to 224
+     - 160 to 224
+   * - Falling edge
+     - 160 to 352
+     - 288 to 352
+   * - Direct, held
+     - 288 to 480
+     - 416 to 480
+   * - Falling edge, held
+     - 416 to 608
+     -
+
+The falling-edge path covers 160 to 352 without a break, because its capture
+edge stays the same when phi wraps from T to 0.
 
 5.3 Hub Latency
 ---------------
@@ -620,21 +667,72 @@ phase. Such a move steps the counter only if the offset reads lower. A count
 left one frame off the parent's is then reported as a mismatch by the next
 time message (Section 7).
 
-5.4 Arrival Move at a Fine-Code Change
---------------------------------------
+5.4 Arrival Move at an Equalization Step
+----------------------------------------
 
 An endpoint launches its upstream words from its recovered clock. When a
-port's fine code changes from F to F' at frame A (Section 9.2), the arrival
-of that port's upstream words at the hub moves by (F' - F) x T/256, about
-one round trip after word 0 of frame A leaves. The port's receive lane
-follows this move and stays ``UP``.
+port's transmit lane takes an equalization step of s codes (Section 9.2), the
+arrival of that port's upstream words at the hub moves by s x T/256, about
+one round trip after the step's word leaves, and the capture offset of its
+receive lane moves by -s. A step never moves it by more than 3 codes. The
+upstream lane sees no moves of this kind, because the hub commands only its
+downstream lanes.
 
-When the port's own transmit lane puts a new fine code in force, the receive
-lane of that port opens a follow window. The window closes when the lane has
-received its fourth averaged DDMTD phase after the change, or when the lane
-leaves ``UP``. A further change restarts it. The upstream lane never opens a
-follow window. While the window is open and the lane is ``UP``, the rules in
-the table below replace the corresponding rules of Sections 5.1 and 5.2.
+The hub knows every step it commands, so each downstream receive lane keeps
+a predicted phase. It is the latest averaged phase plus s x 239/256 DDMTD
+counts for every step taken since the samples of that average began, counted
+from the cycle in which the step takes effect at the port's transmit lane.
+The lane selects its capture from the predicted phase, ahead of the measured
+one, by the rules below. The prediction is new and not built.
+
+.. list-table:: Capture selection along a series
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Behaviour
+   * - Predicted offset reaches 192, 320 or 448
+     - The lane changes to the neighbouring selection of Section 5.2 in the
+       direction of the move, in the cycle in which the step takes effect.
+       The offset lies 32 codes inside both ranges before and after the
+       move, so no word is lost or repeated. Moving up, the change at 320
+       puts the holding register in use, and moving down it releases it
+   * - Predicted offset after a step would fall below 64 on the direct path
+     - The lane takes the word one cycle later, on the falling-edge path
+       with an offset 256 higher. The word delivered twice at the change is
+       discarded, and the lane moves its word parity by one word, so no
+       frame fails. The receive delay of the port rises by one cycle
+   * - Predicted offset after a step would rise above 608 on the held
+       falling-edge path
+     - The lane takes the word one cycle earlier, one word is lost, and
+       ``CAP_SWITCH`` is raised. This is outside the range of a series
+       (below)
+   * - Margin of the measured phase below T/8
+     - Ignored while the follow window is open. Outside it the rule of
+       Section 5.2 applies
+
+A word is taken at least T/4 after its launch at selection, so the offset
+starts between 64 and 320. The selections then cover a net move to an earlier
+arrival of at least 288 codes, and a move of any size to a later arrival,
+since the selection was made (at the first lock, by ``CAP_RESELECT`` or by
+``CAP_FORCE``). A series walks at most 256 codes except at depth 0 and 63
+(Section 9.2). The holding register is part of the selection, so it is kept
+across relocks like the path. It is released by a move back through offset
+320, by ``CAP_RESELECT``, ``CAP_FORCE`` or ``rst_core_n``.
+
+While the holding register is in use the port's words reach the core one
+cycle later than without it. The capture offset includes the held cycle, so
+the round trip of Section 9.5 and the calibration result do not change. The
+reaction figures of Section 8 count from the capture cycle c and are not
+affected, but the port's status reaches the core one cycle later after its
+launch.
+
+When the port's own transmit lane takes a step, the receive lane of that
+port opens a follow window. The window closes when the lane has received
+its fourth averaged DDMTD phase after the step, or when the lane leaves
+``UP``. A further step restarts it. The upstream lane never opens a follow
+window. While the window is open and the lane is ``UP``, the rules in the
+table below replace the corresponding rules of Sections 5.1 and 5.2.
 
 .. list-table:: Follow window rules
    :header-rows: 1
@@ -653,35 +751,20 @@ the table below replace the corresponding rules of Sections 5.1 and 5.2.
        that frame on in that cycle and stays ``UP``. A failed shifted check
        is not counted
    * - Late flag changes
-     - The lane stays ``UP`` instead of returning to ``CHECK``. A capture
-       edge moved by one cycle is taken up as a frame one word off
+     - The lane stays ``UP`` instead of returning to ``CHECK``
    * - Low capture margin
-     - The path is not switched before the third averaged phase after the
-       change, because an average whose samples span the move lies between
-       the old and the new phase
+     - The selection follows the predicted phase only, because an average
+       whose samples span the move lies between the old and the new phase
 
-The frame that straddles the move fails, so a lane follows a move only with
-``LOSS_BAD`` of 2 or more, and the register stores no smaller value
-(``doc/registers.rst``). The realigned frame has no start-of-frame
-pulse in the core. Slow control sees the reply frames before and after the
-move as consecutive frame ends, so a reply head and its body stay paired
-across a word captured twice.
+With the predicted selection no frame of a port fails at its own steps, so
+the first two rules act only on a move that the prediction did not give. A
+frame that fails in the window is not passed to the core, so slow control
+sees the reply frames before and after it as consecutive frame ends and a
+reply head and its body stay paired.
 
-A move that crosses the capture edge towards a later arrival captures one
-word twice and loses no frame. A move that crosses it towards an earlier
-arrival loses one word, and with it one upstream frame sent by the far end
-at the move. The quiet frames of Section 9.2 keep replies out of that frame.
-The limits below are not covered by the follow window.
-
-- A path switch from the falling-edge path to the direct path at a phase
-  between 3T/8 and T/2 skips one word and loses one frame, also when the
-  switch follows a move.
-- Until the third averaged phase the capture margin can be below T/8, down
-  to none for a move that ends on the capture edge.
-- A child hub as far end sees the move on its own upstream lane, which does
-  not follow it.
-- The capture offset read by calibration lags the move until the averaged
-  phase catches up, so an echo measured in the window carries that error.
+The built lane has the follow window but neither the prediction nor the
+holding register. It takes a fine-code change at once and has the limits
+listed in ``doc/known_issues.rst``.
 
 6 Fast Control
 ==============
@@ -873,64 +956,183 @@ delay.
 Each downstream transmit lane delays its frames by 2D + P core cycles (depth D
 0 to 63 frames, parity P 0 or 1) and its serializer by F x T/256 (fine code F
 0 to 255). At depth 0 the buffer is bypassed with the same base latency. The
-credit count is inserted after the buffer, so credits are not delayed.
+credit count is inserted after the buffer, so credits are not delayed. The
+delay of a port in codes of T/256 is
 
-9.2 Scheduled Update
---------------------
+    E = (2D + P) x 256 + F
 
-New settings take effect only at a scheduled frame A, given by frame count,
-at least 64 and less than 32,768 frames ahead of the frame being assembled
-when the update is requested. The frame being assembled is the frame whose
-slot the command selector decides in that cycle or, between two decisions,
-the next frame it decides. A request outside that range is cancelled and
-reported. Frames assembled before A keep the old delay and frames from A on
-use the new one. On an increase the lane inserts idle fill frames into the
-gap. On a decrease by k frames, the frames assembled in the k frames before A
-are never sent. The hub keeps those frames free of slow-control bytes and
-echo requests. If any command for the port's domains falls in that window,
-the update is cancelled and reported, so an update never drops or delays a
-command. A change of parity moves the port's frame boundary by one word and
-makes the far end realign. Such an update is disruptive.
+A change of depth moves whole frames and leaves the phase of the serial
+stream alone. A change of E by a step of s codes moves the phase by s codes.
+The far end's CDR follows a phase step only modulo one unit interval
+(UI = T/40 = 312.5 ps = 6.4 codes). A jump of half a UI (3.2 codes) or more
+makes it slip bits, so its header leaves the fixed position and the link
+relocks, and a child hub's board PLL is pulled with it. The lane therefore
+changes E in steps.
 
-A later request replaces the pending update of its port, and the replaced
-update is not reported. A request that is cancelled leaves the pending update
-in place. A reload of the frame counter that changes the count cancels the
-pending update of every port and reports it, because the frames counted
-before A would no longer be the frames assembled before A. The time unit
-raises a reload event for every load from a time message whose value is not
-the count that would have followed, whatever the difference, and for the
-extra step at a frame-phase move (Section 5.3), and the event
-reaches each transmit lane with the slot of the first frame of the new count.
-The lanes cancel on that event alone, so a reload by a multiple of 65,536
-frames cancels as well, and an upset of a lane's own frame count does not
-cancel. A reload that gives the count that would have followed cancels
-nothing. A reload while an increase inserts its fill frames loses the frames
-that the fill frames replaced.
+9.2 Scheduled Update and Series of Steps
+----------------------------------------
 
-An update whose fine code is lower than the one in force moves the port's
-upstream arrival earlier (Section 5.4) and can lose the upstream frame sent
-at the move. For such an update the hub also keeps the 32 frames assembled
-before the drop window (before A when the depth does not decrease) free of
-slow-control bytes (requests and ``CREDIT_RESET``) and echo requests. The
-bytes wait in the port's serializer and the echo requests in calibration,
-and both leave from frame A on. When the update is cancelled or replaced
-they leave from the next frame that the update then pending does not hold. A far end must send the last frame of
-its reply within 30 frames of the last frame of the request, so that no
-reply is sent at the move. Commands are not held and do not cancel the
-update.
+A request gives a setting (D', P', F') and a scheduled frame A, given by
+frame count, at least 64 and less than 32,768 frames ahead of the frame
+being assembled when the update is requested. The frame being assembled is
+the frame whose slot the command selector decides in that cycle or, between
+two decisions, the next frame it decides. A request outside that range is
+cancelled and reported.
 
-Every quiet frame of such an update must be held, so it is cancelled and
-reported when frame A is fewer than k + 33 frames ahead of the frame being
-assembled at its request (k the drop, 0 when the depth does not decrease).
-Calibration schedules its updates 104 frames ahead, which leaves room for
-the largest drop of 63 frames. A request held in the quiet frames and the
-drop window ages as usual. Frame A and the frames after it can carry a time
-message and an echo request ahead of the held bytes, so ``glb.sc_timeout``
-(register ``SC_TIMEOUT``) must exceed the longest round trip by 97 frames
-(194 core cycles) on a port whose fine code can decrease, plus the frames
-after A that carry commands.
+At frame A the lane changes its depth by whole frames. Frames assembled
+before A keep the old depth and frames from A on use the new one. On an
+increase the lane inserts idle fill frames into the gap. On a decrease by k
+frames, the frames assembled in the k frames before A are never sent. The
+hub keeps those frames free of slow-control bytes and echo requests. If any
+command for the port's domains falls in that window, the update is
+cancelled and reported, so an update never drops or delays a command.
 
-9.3 Echo and Round Trip
+The rest of the change, R = 256 x (P' - P) + F' - F, is carried out as a
+series of steps. The depth in force from A is D' + 1 when R is above 256 and
+D' is below 63, D' - 1 when R is below -256 and D' is above 0, and D'
+otherwise. R is then reduced by 512 in the first case and raised by 512
+in the second, and the walk crosses into D by a carry (Section 9.4). So a
+series walks at most 256 codes, or 511 at depth
+0 and 63, and ends exactly at (D', P', F'). The first step is taken at frame
+A and step i at frame A + i x ``SPACING``. Each step is ``SIZE`` codes in the
+direction of the move, and the last step carries the remainder, so a series
+has ceil(|R| / ``SIZE``) steps. A 255-code move at ``SIZE`` 3 takes 85 steps.
+A step takes effect in the cycle in which the lane presents word 0 of its
+frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
+request and hold for the whole series.
+
+``SIZE`` is 1 to 3 codes and resets to 2. A step of 3 codes (146 ps) leaves a
+far-end sampler about 10 ps from a bit edge, which is why the reset value is
+2. ``SPACING`` is at least 128 frames and resets to 1024 (25.6 us). It must
+cover the settling of the far end's CDR, assumed within 32 frames of a step,
+and of a child hub's board PLL (Section 3.1). The reset value is 16 time
+constants of that PLL, and the least value two.
+
+The final setting is in force from the frame of the last step, which
+``PORT_EQ_END`` shows. ``PORT_EQ_STEPS`` shows the steps not yet taken, and
+``PORT_EQ`` the setting in force after the latest step. ``EQ_DONE`` is raised
+when the last step is taken, and at frame A for a request that needs no
+step.
+
+A later request replaces the pending update or the remaining steps of its
+port, and the replaced update is not reported. The new series starts from
+the setting in force at its own frame A. Its first step is taken at A or
+``SPACING`` frames after the port's previous step, whichever is later, and
+its later steps keep their spacing from it. A request that is cancelled
+leaves the pending update or series in place.
+
+A reload of the frame counter that changes the count cancels the pending
+update of every port and stops every series at the setting in force, and
+reports it, because the frames counted before A would no longer be the
+frames assembled before A. The time unit raises a reload event for every
+load from a time message whose value is not the count that would have
+followed, whatever the difference, and for the extra step at a frame-phase
+move (Section 5.3), and the event reaches each transmit lane with the slot
+of the first frame of the new count. The lanes cancel on that event alone,
+so a reload by a multiple of 65,536 frames cancels as well, and an upset of
+a lane's own frame count does not cancel. A reload that gives the count
+that would have followed cancels nothing. A reload while an increase
+inserts its fill frames loses the frames that the fill frames replaced.
+
+A stopped series is reported by ``EQ_CANCEL`` and by ``STOPPED`` in
+``PORT_EQ_STEPS``. ``PORT_EQ`` then holds the setting in force,
+``PORT_EQ_STEPS`` reads 0 steps and ``PORT_EQ_END`` holds the frame of the
+last step taken.
+
+No frame, upstream or downstream, is lost to a step except the empty frame
+of a downward carry (Section 9.4), and no slow-control request fails because
+of one. The receive lane takes the arrival move of every step without loss
+(Section 5.4). The quiet frames, the reply bound of 30 frames and the
+cancel of an update with a lower fine code fewer than k + 33 frames ahead
+are therefore no longer part of the specification. The drop window of a
+depth decrease stays. Calibration schedules its updates 104 frames ahead.
+
+The series, ``EQ_STEP``, ``PORT_EQ_END`` and ``PORT_EQ_STEPS`` are new and
+not built. The built lane applies (D', P', F') at frame A at once, keeps 32
+quiet frames ahead of a lower fine code and has the limits listed in
+``doc/known_issues.rst``.
+
+9.3 Interpolator at a Step
+--------------------------
+
+The transmit interpolator and serializer are modelled as follows, and the
+testbench and the far end are checked against this model. A new fine code
+applies from the word presented in the cycle in which it changes. Bits
+serialized before that word keep the old code, so at the far end one bit
+period, the last before that word, is stretched by s codes for a step of +s
+and shortened by s codes for a step of -s. No bit is repeated or lost. The
+word boundary and the header position at the far end do not move, and the
+CDR sees a phase step of s codes. The carries of Section 9.4 change the
+code by 256 - s and the word delay by one word in the same cycle, which the
+model treats as follows.
+
+.. list-table:: Serializer at a carry
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Carry
+     - Serial output
+   * - Upward, +s
+     - The code falls by 256 - s. In the change cycle the lane presents the
+       word of the cycle before again (one extra word). The copy serialized
+       with the old code is cut s codes into its first bit and the extra
+       copy follows whole, so the far end sees one bit period stretched by
+       s codes and no word slip
+   * - Downward, -s
+     - The code rises by 256 - s. The lane skips one word index, so word 0
+       of the step's frame is never presented. The serializer repeats the
+       last word it holds for the 256 - s codes that are left open, so the
+       far end sees the step's frame fail its CRC and the word boundary
+       stay in place
+
+9.4 Steps Across the Fine-Code Wrap
+-----------------------------------
+
+A step that takes F across 255/0 changes F and P, or P and D, in the same
+scheduled frame, so that E moves by the step alone.
+
+.. list-table:: Carries
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Carry
+     - New setting
+     - Effect at the far end
+   * - Upward, +s
+     - F - 256 + s, and P + 1, or D + 1 with P 0 when P was 1
+     - None beyond the phase step. No frame is lost
+   * - Downward, -s
+     - F + 256 - s, and P - 1, or D - 1 with P 1 when P was 0
+     - The step's frame is lost, because with one word per core cycle at
+       the SerDes parallel interface the lane must skip one word index,
+       whatever the order of the parity and fine changes
+
+A downward carry is therefore taken only in a frame that carries nothing: no
+command in any position, an ``IDLE`` shared slot, and not a frame whose
+count bits [12:0] are zero. From the step's scheduled frame on, the hub
+keeps the port's shared slot free of slow-control bytes, ``CREDIT_RESET``
+and echo requests until the step is taken. The bytes wait in the port's
+serializer and the echo requests in calibration. The frame that is lost
+carries the credit count of the frame before it, and a grant that would
+have been counted in it is sent in the next frame. The step is postponed
+frame by frame until such a frame is assembled, for at most 64 frames. If
+none of those 64 frames is empty, the series stops at the setting in force
+and is reported as in Section 9.2. The later steps of a series keep their
+spacing from the postponed step, and ``PORT_EQ_END`` moves with them.
+``CARRY_WAIT`` in ``PORT_EQ_STEPS`` is set while the step waits.
+
+The far end sees one empty frame fail its CRC, which its lock state machine
+tolerates (``LOSS_BAD`` is at least 3). A series crosses the wrap at most
+twice. A held request waits at most 65 frames at each downward carry, so
+``glb.sc_timeout`` (register ``SC_TIMEOUT``) must exceed the longest round
+trip by 130 frames (260 core cycles) on a port whose series can carry
+downward.
+
+This lost frame is the one known cost of the series. Only a PHY that
+rotates its own load clock behind its FIFO would avoid it, and that is
+outside the block boundary.
+
+9.5 Echo and Round Trip
 -----------------------
 
 Calibration sends an ``ECHO_REQ`` with an identifier on one port. The far end
@@ -947,16 +1149,110 @@ The round trip of port p in T/256 units is
 
 where L is the cycle in which the request's word 0 was presented and F the
 fine code then applied, so 256 x L + F is the launch. C is the cycle in which
-the reply's word 0 was captured and X the port's capture offset (Section
-5.2), so 256 x C - X is the ``rx_clk`` edge that launched the reply into the
-hub. Y is the far end's reported turnaround. Fixed serializer and
-deserializer delays are common to all ports and are absorbed in the target.
-The one-way delay is (RTT + A) / 2, with A the port's signed asymmetry offset
-in units of T/4096, so that its rounding stays well inside the agreement budget.
-The equalization delay is the programmable target less the one-way delay,
-split into depth, parity and fine code. Each port is measured 16 times with
-its fine code stepped through 16 successive values, the known codes are
-subtracted and the results are averaged by shifting.
+the reply's word 0 was delivered to the core and X the port's capture offset
+(Section 5.2), including the held cycle, so 256 x C - X is the ``rx_clk``
+edge that launched the reply into the hub. Y is the far end's reported
+turnaround. Fixed serializer and deserializer delays are common to all ports
+and are absorbed in the target. The one-way delay is (RTT + A) / 2, with A
+the port's signed asymmetry offset in units of T/4096, so that its rounding
+stays well inside the agreement budget. The equalization delay is the
+programmable target less the one-way delay, split into depth, parity and
+fine code.
+
+An echo is measured on a port only once its receive lane has received its
+third averaged DDMTD phase after the port's latest step, which is 3,841 to
+5,760 frames after the step. Before that the capture offset lags the move.
+An average covers 16 beat periods (1,920 frames), and the move arrives
+within about one round trip of the step, so the third average holds no
+sample from before the move. An echo whose port takes a step before its
+reply is captured is discarded and measured again once that wait is over.
+The echo window is new. The built calibration waits for three averaged
+phases after each update but does not repeat an echo.
+
+9.6 Calibration
+---------------
+
+Calibration takes every selected port in rounds, one step of every port per
+round. Each port is measured 16 times with its fine code stepped through 16
+successive values, starting at the code in force or at 240 when that is
+higher, the known codes are subtracted and the results are averaged by
+shifting. The move to the first measurement code is a series, the move from
+one measurement code to the next is one step, and the final setting is
+reached by a series. Depth and parity stay as they are until the final
+setting. A round pushes one request per port 104 frames ahead, waits until
+every step of the round is taken and for the echo window of Section 9.5, and
+then measures the ports one at a time. The calibration ends when every
+final series has ended.
+
+A port whose update is cancelled, whose series stops, whose echo is lost or
+out of range, or whose result does not fit the delay range fails. It leaves
+the rounds, ``CAL_ERROR`` is raised, and ``CAL_STATUS`` records it in
+``ERROR`` and ``ERROR_PORT``.
+
+The time of a calibration of every port at reset values (``SIZE`` 2,
+``SPACING`` 1024), from the settings after ``rst_core_n`` and with fibers up
+to 100 m, is given in the table below. It is worked out from the rules of
+this section and has not been measured. An echo is taken to last at most
+128 frames, and the final series to walk at most 256 codes (128 steps).
+
+.. list-table:: Calibration time at reset values
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Large build (frames)
+     - Small build (frames)
+   * - One round: lead, echo window, echoes
+     - 104 + 5,760 + 47 x 128 = 11,880
+     - 104 + 5,760 + 11 x 128 = 7,272
+   * - 16 rounds
+     - 190,080
+     - 116,352
+   * - Final series: lead and 127 spacings
+     - 130,152
+     - 130,152
+   * - Total
+     - 320,232 (8.0 ms)
+     - 246,504 (6.2 ms)
+
+When the code in force is above 240, the move to the first measurement code
+adds up to 7 spacings (7,168 frames). The rounds, the echo window and the
+final series are new. The built calibration moves the code in one update per
+round and applies the final setting at once.
+
+9.7 Agreement Budget
+--------------------
+
+The 100 ps agreement of arrival times holds among the ports of one hub.
+Across two levels of hubs the rounding of each level adds, so endpoints
+under different child hubs agree within about 122 ps.
+
+9.8 Parts Not Built
+-------------------
+
+The parts of this specification that the RTL does not have yet are listed
+below.
+
+.. list-table:: Parts not built
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part
+     - Sections
+   * - Series of steps, ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``
+     - 9.2, 9.3
+   * - Carries across the fine-code wrap, postponement of a downward carry
+     - 9.4
+   * - Predicted capture selection, holding register, ``CAP_HOLD``
+     - 5.2, 5.4
+   * - Echo window and repeated echo
+     - 9.5
+   * - Calibration by series, ``ERROR`` and ``ERROR_PORT``
+     - 9.6
+   * - ``LOSS_BAD`` of at least 3
+     - 5.4 (``doc/registers.rst`` Section 4.2)
+   * - Removal of the quiet frames and of the k + 33 rule
+     - 9.2
 
 10 Slow Control
 ===============
