@@ -129,9 +129,10 @@ cycle in which the register is not written, each copy is rewritten from that
 vote, so an upset of one copy is repaired at the next clock edge and the
 voted value does not change. A write loads all three copies.
 
-The voted fields are listed in the table below. The block holds 15 global
+The voted fields are listed in the table below. The block holds 16 global
 voted registers, 4 per port, 1 for the upstream lane and 3 per domain, which
-is 228 registers in the large build and 72 in the small build.
+is 229 registers in the large build and 73 in the small build. The counts
+include ``EQ_STEP``, which is not built yet.
 
 .. list-table:: Voted fields
    :header-rows: 1
@@ -165,6 +166,8 @@ is 228 registers in the large build and 72 in the small build.
      - ``VALUE`` (one register of 48 bits)
    * - ``EQ_SETTING``
      - ``DEPTH``, ``PARITY``, ``FINE``
+   * - ``EQ_STEP``
+     - ``SIZE``, ``SPACING``
    * - ``POOL_CELLS``
      - ``CELLS``
    * - ``SC_TIMEOUT``
@@ -368,7 +371,7 @@ addresses.
      - ``CAL_STATUS``
      - RO
      - 0x00000000
-     - Calibration busy
+     - Calibration busy, failed port
    * - 0x06C
      - ``CAL_TARGET``
      - RW
@@ -446,6 +449,11 @@ addresses.
      - WC
      - 0x00000000
      - Upstream commands lost to a CRC error
+   * - 0x0B4
+     - ``EQ_STEP``
+     - RW
+     - 0x04000002
+     - Size and spacing of equalization steps
 
 4.2 Fields
 ----------
@@ -487,10 +495,11 @@ are not repeated here.
      - [15:8]
      - ``LOSS_BAD``
      - 4
-     - Consecutive bad frames for a lane to lose lock, 2 to 255. A write
-       of 0 or 1 stores 2, because the frame that straddles a fine-code
-       move fails and must not take a following lane out of ``UP``
-       (interface Section 5.4)
+     - Consecutive bad frames for a lane to lose lock, 3 to 255. A write
+       of 0 to 2 stores 3, so that the empty frame lost at a downward carry
+       (interface Section 9.4) and one random error in the next frame never
+       take the far end's lane out of ``UP``. The built RTL stores 2 for a
+       write of 0 or 1
    * - ``FC_CTRL``
      - [1:0]
      - ``POS_LIMIT``
@@ -584,6 +593,18 @@ are not repeated here.
      - ``BUSY``
      - 0
      - Calibration in progress
+   * - ``CAL_STATUS``
+     - [1]
+     - ``ERROR``
+     - 0
+     - A port failed in the last calibration. Cleared at ``START``. Not
+       built
+   * - ``CAL_STATUS``
+     - [13:8]
+     - ``ERROR_PORT``
+     - 0
+     - Lowest-numbered port that failed in the last calibration, valid
+       while ``ERROR`` is set. Not built
    * - ``CAL_TARGET``
      - [23:0]
      - ``VALUE``
@@ -614,7 +635,8 @@ are not repeated here.
      - [8]
      - ``PARITY``
      - 0
-     - One further core cycle of delay
+     - One further core cycle of delay, reached through a carry of the
+       series (interface Section 9.4)
    * - ``EQ_SETTING``
      - [23:16]
      - ``FINE``
@@ -625,6 +647,18 @@ are not repeated here.
      - ``PUSH``
      - 0
      - W1P. Requests the update for ``EQ_PORT`` at frame ``EQ_FRAME``
+   * - ``EQ_STEP``
+     - [1:0]
+     - ``SIZE``
+     - 2
+     - Largest step of a series in codes of T/256, 1 to 3. A write of 0
+       stores 1. Not built
+   * - ``EQ_STEP``
+     - [31:16]
+     - ``SPACING``
+     - 1024
+     - Frames between the steps of a series, 128 to 65,535. A write below
+       128 stores 128. Not built
    * - ``POOL_CELLS``
      - [11:0]
      - ``CELLS``
@@ -647,7 +681,8 @@ The values given as "47 or 11", "8 or 4" and "888 or 188" belong to the large
 and the small build. The pool reset value is the reply buffer's cells (1024 or
 256) less one tail cell and 16 reserved cells per domain. Offset 0x090, which
 held the upstream reply pace, is unmapped, because replies are no longer
-paced.
+paced. ``EQ_STEP`` takes offset 0x0B4, which was free. The free global
+offsets left are 0x03C, 0x05C, 0x078, 0x07C, 0x0B8 and 0x0BC.
 
 4.3 Timed Commands and Updates
 ------------------------------
@@ -669,6 +704,17 @@ cycle after its execution cycle, over APB and in-band alike. The lead of
 (interface Section 9.2). A write executed in a cycle in which the command
 selector decides frame N therefore counts from frame N + 1, and so does a
 write executed in the cycle before that decision.
+
+The request is carried out as a series of steps (interface Section 9.2) with
+the ``SIZE`` and ``SPACING`` of ``EQ_STEP`` at the request. A later write of
+``EQ_STEP`` applies to later requests only. While the series runs,
+``PORT_EQ`` of the port shows the setting in force, ``PORT_EQ_STEPS`` the
+steps left and ``PORT_EQ_END`` the frame from which the requested setting is
+in force. ``EQ_DONE`` is raised when the last step is taken. A request that
+is refused, and a series that a reload, a cancel or a downward carry with no
+empty frame stops, raise ``EQ_CANCEL``, and a stopped series also sets
+``STOPPED``. The series and its registers are not built. The built lane
+applies the whole setting at frame A.
 
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
@@ -719,7 +765,7 @@ cleared or disabled. The sources are listed in the table below.
      - A port was fenced automatically
    * - 6
      - ``EQ_CANCEL``
-     - An equalization update was cancelled
+     - An equalization update was cancelled, or a series of steps stopped
    * - 7
      - ``EQ_PARITY``
      - A parity error in an equalization buffer
@@ -728,7 +774,7 @@ cleared or disabled. The sources are listed in the table below.
      - Calibration finished
    * - 9
      - ``CAL_ERROR``
-     - An echo was lost or out of range during calibration
+     - A port failed during calibration (interface Section 9.6)
    * - 10
      - ``SC_TIMEOUT``
      - A slow-control request completed with a timeout
@@ -737,7 +783,8 @@ cleared or disabled. The sources are listed in the table below.
      - A lane changed its capture path on low margin
    * - 12
      - ``EQ_DONE``
-     - An equalization update was applied
+     - An equalization update was applied, or the last step of its series
+       was taken
    * - 13
      - ``VOTE_REPAIR``
      - A corrected upset in any group
@@ -936,7 +983,7 @@ registers marked in the last column are mapped.
      - ``PORT_EQ``
      - RO
      - 0x00000000
-     - Applied equalization
+     - Equalization in force
      - no
    * - 0x18
      - ``PORT_RTT``
@@ -974,6 +1021,21 @@ registers marked in the last column are mapped.
      - 0x00000000
      - Losses of lock
      - yes
+   * - 0x30
+     - ``PORT_EQ_END``
+     - RO
+     - 0x00000000
+     - Frame of the last step of the series
+     - no
+   * - 0x34
+     - ``PORT_EQ_STEPS``
+     - RO
+     - 0x00000000
+     - Steps left in the series
+     - no
+
+``PORT_EQ_END`` and ``PORT_EQ_STEPS`` take offsets 0x30 and 0x34 of the port
+block, which were free, and are not built. Offsets 0x38 and 0x3C stay free.
 
 The reset value of ``PORT_CTRL`` for port p is 0x00040001 with bit
 8 + (p mod ``NUM_DOMAINS``) also set, so every port is enabled, unfenced,
@@ -1051,6 +1113,12 @@ The fields of the port registers are given in the table below.
      - 0
      - Words are taken at the second core edge after launch
    * - ``PORT_STATUS``
+     - [6]
+     - ``CAP_HOLD``
+     - 0
+     - The holding register of the crossing is in use, so words reach the
+       core one cycle later (interface Section 5.2). Not built
+   * - ``PORT_STATUS``
      - [8]
      - ``FENCED``
      - 0
@@ -1059,7 +1127,8 @@ The fields of the port registers are given in the table below.
      - [9]
      - ``EQ_PENDING``
      - 0
-     - An equalization update waits for its frame
+     - An equalization update waits for its frame, or its series has steps
+       left
    * - ``PORT_PHASE``
      - [15:0]
      - ``VALUE``
@@ -1086,6 +1155,28 @@ The fields of the port registers are given in the table below.
      - ``FINE``
      - 0
      - Applied fine-phase code
+   * - ``PORT_EQ_END``
+     - [31:0]
+     - ``FRAME``
+     - 0
+     - Bits 31 to 0 of the frame count from which the requested setting is
+       in force. It moves with a postponed carry, and after a stopped series
+       it holds the frame of the last step taken
+   * - ``PORT_EQ_STEPS``
+     - [8:0]
+     - ``STEPS``
+     - 0
+     - Steps of the series not yet taken, 0 to 511
+   * - ``PORT_EQ_STEPS``
+     - [16]
+     - ``CARRY_WAIT``
+     - 0
+     - A downward carry waits for an empty frame (interface Section 9.4)
+   * - ``PORT_EQ_STEPS``
+     - [17]
+     - ``STOPPED``
+     - 0
+     - The last series stopped before its end. Cleared by the next request
    * - ``PORT_RTT``
      - [23:0]
      - ``VALUE``
