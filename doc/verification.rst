@@ -77,8 +77,11 @@ of the specification each one comes from.
    * - Exit cycle and fine code
      - Base plus 2D + P, fine code F, from frame A of a scheduled update on.
        A decrease with a command in the drop window, or a skipped frame A,
-       cancels the update
-     - 9.1, 9.2
+       cancels the update. This is the built rule. For the series the
+       model must predict the depth at A, every step and its frame, each
+       carry and the frame lost at a downward carry, and the postponement
+       and stop of a carry, and is not yet changed
+     - 9.1, 9.2, 9.4
    * - Update request
      - Cancelled, with the pending update kept, when frame A is fewer than
        64 or 32,768 or more frames ahead of the frame being assembled, or
@@ -91,7 +94,8 @@ of the specification each one comes from.
        the selector decides in the execution cycle, so the tests near the
        limits avoid that phase. A request through ``eq_update`` of the test
        base carries no cycle and is taken as made just after the latest
-       decision
+       decision. The k + 33 rule is that of the built lane and leaves the
+       model with the series
      - 9.2
    * - Time message
      - In every frame with count bits [12:0] zero whose positions 1 and 2
@@ -253,14 +257,15 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        numbered frames at the endpoints. With ``+helper_jitter_ps`` the
        samples straddle the wrap
    * - ``top_cal_spread``
-     - Requirement 1, Section 9.3
+     - Requirement 1, Section 9.5
      - Random fibers of 1 m to 100 m with a known skew each way, written to
        ``PORT_ASYM``. Calibration, then ``PORT_RTT``, ``PORT_ONEWAY`` and
        ``PORT_EQ`` against the fiber delays, the averaged phase of every
        lane, and the arrival spread of 200 tagged frames and one frame
        marker. A port's phase is read no earlier than five averaged phases
        (19,200 cycles) after its update was seen applied, because the
-       follow window of Section 5.4 closes at the fourth
+       follow window of Section 5.4 closes at the fourth. The spread must
+       stay at most 100 ps once calibration uses the series of Section 9.6
    * - ``top_cal_jitter``
      - Requirement 1
      - As ``top_cal_spread``, with 10 ps of jitter on every recovered clock
@@ -556,6 +561,73 @@ shortest reset, so ``top_reset_short`` takes one cycle of the reset's own
 clock. A lock low for one ``rx_clk`` cycle needs a change of the SerDes
 model and is not tested.
 
+The tests below cover the series of equalization steps of interface
+Section 9 and are not yet written, because the series is not built. They
+need two additions to the testbench. The SerDes model of each far end gets a
+CDR that follows a phase step below half a unit interval and slips bits on a
+larger one, so that the far end's header leaves its position and the link
+relocks. The child-hub bench gets a first-order PLL model of 100 kHz between
+the upstream recovered clock and ``clk_core``. Every test checks every
+command, slow-control reply and echo against the reference model, the frame
+lost at each downward carry and nothing else, the fine code at
+``dn_tx_fine`` in every step frame, and no slip of any CDR model.
+
+.. list-table:: Equalization series tests
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Test
+     - Feature
+     - Stimulus
+   * - ``top_eq_steps``
+     - Sections 9.2 and 9.3, both builds
+     - Increases and decreases of 1, 3, 128 and 255 codes at ``SIZE`` 1, 2
+       and 3 and ``SPACING`` 128 and 1024, under commands and slow control.
+       ``PORT_EQ``, ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are read after
+       every step, ``EQ_DONE`` must rise at the last. A new request in the
+       middle of a series, a cancelled request and a frame-counter reload
+       in the middle of a series, each checked for the setting in force,
+       ``STOPPED`` and ``EQ_CANCEL``. Writes of ``SIZE`` 0 and ``SPACING``
+       5 must read back 1 and 128. Run on the large build as
+       ``top_eq_steps_large``
+   * - ``top_eq_wrap``
+     - Sections 9.3 and 9.4
+     - Series across the fine-code wrap upward and downward, with carries
+       into parity and into depth. An upward carry must lose no frame. A
+       downward carry must lose exactly the step's frame, which must be
+       empty, and the far end must stay ``UP``. Commands for the port's
+       domain in the step's frame and in the next 10 frames must postpone
+       the carry by 11 frames, with ``CARRY_WAIT`` set and the later steps
+       moved with it. Commands in 64 frames in a row must stop the series
+       with ``EQ_CANCEL``
+   * - ``top_eq_scan``
+     - Sections 5.2 and 5.4
+     - Ports placed at capture offsets on both sides of 64, 192, 320 and
+       448 and at the edges of every range of Section 5.2, each taken
+       through series of 255 codes up and down. Each selection change must
+       fall at its offset with no word lost or repeated, ``CAP_HOLD`` must
+       read as predicted, and the round trip measured after each series
+       must not change by more than the DDMTD error
+   * - ``top_eq_load``
+     - Sections 9.2 and 9.4, slow control Section 8
+     - Full slow-control load on the ports in a series, 16-word block reads
+       waiting for credit, several requests outstanding per port, and a
+       command in every frame. No request may fail, and a downward carry
+       under commands in every frame must stop as specified
+   * - ``top_eq_parent``
+     - Section 3.1
+     - The hub as a child hub. The parent model steps the hub's upstream
+       phase through series of 255 codes both ways at ``SIZE`` 3 and
+       ``SPACING`` 128, with commands and slow control. No frame may be
+       lost and the latency must be 16 cycles on every frame
+   * - ``top_eq_jump``
+     - Section 9.1
+     - The testbench moves one port's serial stream by 4 codes at once,
+       above half a unit interval. The CDR model must slip, the far end
+       relock and the test see it, so that the checks of the other tests
+       are shown to catch a slip
+
+
 5 Cover Points
 ==============
 
@@ -593,6 +665,16 @@ These event checks are listed below.
    * - Frame phase moved
      - ``top_r1``
      - Bench and ``PHASE_MOVED``
+   * - Series of steps taken to its end, not yet written
+     - ``top_eq_steps``
+     - Model, ``EQ_DONE`` and ``PORT_EQ_STEPS``
+   * - Step across the fine-code wrap, upward and downward, not yet
+       written
+     - ``top_eq_wrap``
+     - Model, bench at the far end and ``CARRY_WAIT``
+   * - Holding register of the crossing in use, not yet written
+     - ``top_eq_scan``
+     - Model and ``CAP_HOLD``
    * - Upstream frame lost to a bit error
      - ``top_crc_fc``
      - Bench and ``UP_CMD_DROPS``
@@ -655,6 +737,16 @@ bins are listed below.
      - ``nsk_tx_lane``
      - Update that keeps, increases or decreases the depth, and one that
        changes the parity, each crossed with applied and cancelled
+   * - ``cg_tx_lane_series``
+     - ``nsk_tx_lane``
+     - Not yet written. Series of more than one step taken to its end,
+       replaced and stopped. Step with an upward carry, with a downward
+       carry taken at once and after a postponement, and a carry that
+       stopped the series
+   * - ``cg_rx_lane_hold``
+     - ``nsk_rx_lane``
+     - Not yet written. Holding register taken into use and released, and
+       each predicted selection change of interface Section 5.4
    * - ``cg_ddmtd_wrap``
      - ``nsk_ddmtd_avg``
      - Sample within 16 half counts below the 478 wrap or above 0, and
@@ -998,6 +1090,9 @@ The following parts of the plan do not exist yet:
   ``dv/tests/top_cal`` (DR-3, DR-4, R-2), which use the same model and bench
   and are listed in ``dv/tests.list``. Those that fail are listed in
   ``doc/known_issues.rst``;
+* the equalization series tests of Section 4 and the covergroups
+  ``cg_tx_lane_series`` and ``cg_rx_lane_hold``, with the CDR and PLL
+  models they need, which wait for the series in the RTL;
 * make targets that collect every figure. ``make latency``,
   ``make latency_large``, ``make flood_sweep`` and ``make cal_spread`` print
   theirs, the others are read from the test logs.
