@@ -296,8 +296,11 @@ by rejecting it.
 
 The review of the follow window at a fine-code change (``doc/interface.rst``
 Sections 5.4 and 9.2) gave the findings below. The lane now stays up through
-the change in ``top_eq_traffic``. The findings marked open are listed in
-``doc/known_issues.rst``.
+the change in ``top_eq_traffic``. The findings marked "Specified, not built"
+are fixed in the specification by the series of equalization steps
+(interface Sections 5.2, 5.4 and 9), which the RTL does not have yet, so they
+stay open in the design and are listed in ``doc/known_issues.rst``. Their
+tests are planned and not yet written.
 
 .. list-table:: Review of the follow window
    :header-rows: 1
@@ -314,32 +317,38 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
        child hub) sends a reply in the frame lost at a decrease, and the port
        fails with ``ST_LINK_DOWN``
      - High
-     - Open. The specification states that the far end must send its reply
-       within 30 frames. Steps of at most 16 codes, which would cross no
-       capture edge, conflict with a setting taking effect at frame A
-     - none yet
+     - Specified, not built. A change is a series of steps of at most 3
+       codes, and the receive lane takes each arrival move with a predicted
+       selection and a holding register, so no upstream frame is lost and
+       the 30-frame reply bound and the quiet frames are removed
+       (interface 5.4, 9.2)
+     - ``top_eq_load`` (planned)
    * - W2
      - A move that leaves the capture margin below T/8 is followed, about
        100 us later, by a path switch from the falling-edge to the direct
        path, which skips a word and loses a frame outside the quiet frames
      - High
-     - Open. Stated as a limit in Section 5.4
-     - none yet
+     - Specified, not built. The lane changes selection only where both
+       selections deliver at the same edge, at predicted offsets 192, 320
+       and 448 (interface 5.2, 5.4)
+     - ``top_eq_scan`` (planned)
    * - W3
      - A move that ends on the capture edge leaves the capture without margin
        until the third averaged phase, so frames can fail at random and the
        lane can fall to ``ALIGN``
      - High
-     - Open. Stated as a limit in Section 5.4. Selecting the path ahead of
-       the move was not done
-     - none yet
+     - Specified, not built. The selection follows the predicted phase,
+       the averaged phase plus every commanded step, ahead of the measured
+       one (interface 5.4)
+     - ``top_eq_scan`` (planned)
    * - W4
      - The quiet frames and the drop window together can reach 95 frames,
        more than the minimum lead of 64 frames
      - High
      - An update with a lower fine code is cancelled when frame A is fewer
        than k + 33 frames ahead at its request. Calibration schedules its
-       updates 104 frames ahead
+       updates 104 frames ahead. Specified, not built: the rule goes with
+       the quiet frames and the 104-frame lead stays (interface 9.2)
      - ``tx_lane_unit`` ``fine_down_lead`` with assertion
        ``a_quiet_frames_held``, ``cal_unit`` (lead of every push)
    * - W5
@@ -353,14 +362,19 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
      - A child hub's upstream lane opens no window, so a move on its upstream
        link can skip a parent word and a command in it
      - High
-     - Open. Stated as a limit in Section 5.4
-     - none yet
+     - Specified, not built. The parent's steps are at most 3 codes with at
+       least 128 frames between them, and the child's core clock follows
+       through its board PLL, so the upstream capture keeps more than T/8
+       of margin and needs no window (interface 3.1, 9.2)
+     - ``top_eq_parent`` (planned)
    * - W7
      - An echo measured in the window uses a capture offset that lags the
        move, so calibration steps can be off by up to 183 ps
      - High
-     - Open. Stated as a limit in Section 5.4
-     - none yet
+     - Specified, not built. No echo is measured before the third averaged
+       phase after the port's latest step, and an echo overtaken by a step
+       is measured again (interface 9.5)
+     - ``top_eq_steps``, ``top_cal_spread`` (planned with the series)
    * - W8
      - A lost or failed frame drops the port from one frame of aggregation,
        so an almost-full in it reaches the domain late or throttle toggles
@@ -374,25 +388,33 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
      - A fine code that crosses the wrap needs a parity change, which stays
        disruptive
      - High
-     - Open
-     - none yet
+     - Specified, not built. A step across the wrap changes F and P, or P
+       and D, in one frame. A downward carry loses one frame and is taken
+       only in an empty frame, postponed for up to 64 frames, after which
+       the series stops (interface 9.4)
+     - ``top_eq_wrap`` (planned)
    * - W10
      - Requests held in the forwarder during quiet frames keep ageing
      - Medium
-     - Stated. ``glb.sc_timeout`` must exceed the longest round trip by 97
-       frames plus the frames after A that carry commands (interface 9.2)
-     - none yet
+     - Specified, not built. With the quiet frames removed, requests wait
+       only at a downward carry, so ``glb.sc_timeout`` must exceed the
+       longest round trip by 130 frames (interface 9.4). The built lane
+       keeps the 97-frame rule
+     - ``top_eq_load`` (planned)
    * - W11
      - The 32-frame limit had no margin and no end point
      - Medium
-     - Stated as the last reply frame sent within 30 frames
-     - none yet
+     - Specified, not built. The bound is removed with the quiet frames
+       (interface 9.2)
+     - ``top_eq_load`` (planned)
    * - W12
      - How failures in the window count towards ``LOSS_BAD`` was open
      - Medium
-     - Only failures at the lane's parity count, a failed shifted check does
-       not, and ``LOSS_BAD`` must be 2 or more
-     - ``rx_lane_unit`` ``follow_fine_change``
+     - Only failures at the lane's parity count and a failed shifted check
+       does not. Specified, not built: ``LOSS_BAD`` is at least 3, so the
+       frame lost at a downward carry and one random error never take the
+       far end out of ``UP`` (registers 4.2)
+     - ``rx_lane_unit`` ``follow_fine_change``, ``top_eq_wrap`` (planned)
    * - W13
      - The rules referred to an ``UP`` to ``CHECK`` transition that the lock
        table did not define, and the window state at a relock was open
@@ -412,27 +434,36 @@ the change in ``top_eq_traffic``. The findings marked open are listed in
        defined
      - Medium
      - They leave from the next frame that the update then pending does not
-       hold. The hold is derived from the pending update alone
+       hold. The hold is derived from the pending update alone. Specified,
+       not built: the same holds for the bytes kept back at a downward
+       carry when its series is replaced or stopped (interface 9.4)
      - ``tx_lane_unit`` ``quiet_hold_release`` with assertions
        ``a_hold_ends_on_cancel`` and ``a_hold_follows_pending`` (the lane's
        hold signal, not the bytes at the top level)
    * - W16
      - Whether ``CREDIT_RESET`` is held in the quiet frames was open
      - Medium
-     - It is held, with slow-control bytes and echo requests
-     - none yet
+     - Specified, not built. The quiet frames are removed. It is held with
+       slow-control bytes and echo requests while a downward carry waits
+       (interface 9.4)
+     - ``top_eq_wrap`` (planned)
    * - W17
      - The interpolator at a code change was specified only as a static
        delay, so what the far end receives in frame A - 1 on a large
        decrease depends on the model
      - Medium
-     - Open
-     - none yet
+     - Specified, not built. The new code applies from the word presented
+       in the cycle of the change, bits already serialized keep the old
+       code, and a step of s codes stretches or shortens one bit period by
+       s codes. The carries are modelled as well (interface 9.3)
+     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_jump`` (planned)
    * - W18
      - The lost frame was named too narrowly
      - Low
-     - One upstream frame sent at the move is lost
-     - none yet
+     - Specified, not built. No upstream frame is lost at a step. The only
+       loss is the empty downstream frame of a downward carry
+       (interface 9.4)
+     - ``top_eq_steps``, ``top_eq_wrap`` (planned)
 
 The review of the status hold in aggregation (``doc/interface.rst`` Section
 8), made on the changed specification before the RTL, gave the findings
@@ -534,14 +565,14 @@ before the RTL, gave the findings below.
    * - Q5
      - A child hub as far end cannot answer within 30 frames
      - Low
-     - Open, as W1
-     - none
+     - Specified, not built, as W1
+     - ``top_eq_parent`` (planned)
    * - Q6
      - A fine-code wrap also changes parity, which the quiet-frame rule
        ignores
      - Low
-     - Open, as W9
-     - none
+     - Specified, not built, as W9
+     - ``top_eq_wrap`` (planned)
    * - Q7
      - The 95-frame timeout margin left out frame A, a time message and an
        echo sent ahead of the held bytes
@@ -606,11 +637,11 @@ window and the steps are not built yet, so their tests do not exist, and
        stream by several unit intervals, so the far end's CDR slips bits and
        relocks and a child hub's board PLL is pulled
      - High
-     - Steps below half a unit interval, spaced for CDR and board-PLL
-       settling, and a SerDes model that slips bits on a larger jump. Not
-       built
-     - Calibration and equalization-change tests with the slipping CDR
-       model (not yet written)
+     - Steps of 1 to 3 codes, ``SPACING`` frames apart for CDR and
+       board-PLL settling, and a SerDes model that slips bits on a larger
+       jump (interface 9.2). Specified, not built
+     - ``top_eq_steps``, ``top_eq_jump`` and the other planned series
+       tests (``doc/verification.rst`` Section 4)
 
 The review of the slow-control specification for the reply window of 32,
 made on the specification before any of its RTL, gave the findings below.
