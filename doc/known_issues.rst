@@ -206,20 +206,39 @@ The limitations below are known in the design as it stands.
        upset only moves a repeat. Counters, measured values and the
        calibration accumulators are single, as they hold no setting.
    * - Equalization update during traffic
-     - A port's receive lane follows the arrival move of its own fine-code
-       change (``doc/interface.rst`` Section 5.4), but several cases of the
-       review in ``doc/design_review.rst`` (W1 to W3, W6 to W9, W17) are
-       open. A decrease that crosses the capture edge loses one
-       upstream frame, which the quiet frames keep free of replies only for
-       far ends that reply within 30 frames. A path switch after a move can
-       lose a frame, the capture margin can be below T/8 until the third
-       averaged phase, a child hub does not follow a move on its upstream
-       link, an echo measured in the window carries the phase lag, and a
-       fine code that crosses the wrap still needs a disruptive parity
-       change. A held request that has already completed with
-       ``ST_TIMEOUT`` or ``ST_LINK_DOWN`` stays in the serializer and can be
-       sent after A, and a far end's late ``CREDIT_ACK`` or echo reply can
-       fall in the lost frame.
+     - The specification carries out a change as a series of steps of at
+       most 3 codes (``doc/interface.rst`` Sections 5.2, 5.4 and 9), which
+       closes W1 to W3, W6, W7, W9 and W17 of ``doc/design_review.rst``.
+       None of it is built (interface Section 9.8). The built lane applies
+       a fine-code change at once at frame A, and its receive lane follows
+       the move with the follow window only, so these limits remain in the
+       design. A decrease that crosses the capture edge loses one upstream
+       frame, which the quiet frames keep free of replies only for far ends
+       that reply within 30 frames. A path switch after a move can lose a
+       frame, the capture margin can be below T/8 until the third averaged
+       phase, a child hub does not follow a move on its upstream link, an
+       echo measured in the window can be off by up to 183 ps, a move of
+       several unit intervals makes the far end's CDR slip, and a fine code
+       that crosses the wrap still needs a disruptive parity change. A held
+       request that has already completed with ``ST_TIMEOUT`` or
+       ``ST_LINK_DOWN`` stays in the serializer and can be sent after A, and
+       a far end's late ``CREDIT_ACK`` or echo reply can fall in the lost
+       frame.
+   * - Equalization series as specified
+     - A downward carry across the fine-code wrap loses one empty frame at
+       the far end, because the lane must skip one word index. Only a PHY
+       that rotates its own load clock behind its FIFO would avoid it. Under
+       commands for the port's domains in 64 frames in a row the carry
+       stops its series. The holding register covers one cycle, so a net
+       move to an earlier arrival of more than 288 codes since the lane's
+       selection was made loses one upstream word. The 100 ps agreement
+       holds per hub, and across two levels of hubs endpoints agree within
+       about 122 ps. ``LOSS_BAD`` of 3 or more, the removal of the quiet
+       frames and the calibration time of interface Section 9.6 (8.0 ms on
+       the large build, worked out, not measured) belong to the same
+       unbuilt design. ``sw/nsk_regs.h`` does not yet have ``EQ_STEP``,
+       ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD`` or the
+       ``CAL_STATUS`` error fields.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration
@@ -327,6 +346,14 @@ The gaps in the verification are listed below.
        without the bound checkers, coverage collectors and upset hook. No
        other top-level test has run on a netlist, and the run is outside
        continuous integration.
+   * - Equalization series tests
+     - ``top_eq_steps`` (both builds), ``top_eq_wrap``, ``top_eq_scan``,
+       ``top_eq_load``, ``top_eq_parent`` and ``top_eq_jump``, the CDR and
+       PLL models they need, and the covergroups ``cg_tx_lane_series`` and
+       ``cg_rx_lane_hold`` are specified in ``doc/verification.rst`` and not
+       written, because the series is not built. They are not in
+       ``dv/tests.list``. ``top_cal_spread`` has not been run with
+       calibration by series.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
@@ -339,7 +366,9 @@ The gaps in the verification are listed below.
        ahead, and one with a lower fine code less than k + 33 frames ahead,
        counting from the frame being assembled two cycles after the
        execution cycle of the ``EQ_SETTING`` write. It does not model the
-       holding of quiet frames. The testbench endpoint loads its frame count
+       holding of quiet frames. It follows the built lane and does not
+       model the series of steps, the carries or the frame lost at a
+       downward carry. The testbench endpoint loads its frame count
        only after a time sync, but ``top_fc_rules`` still works out endpoint
        time from the message logs with a load at every message.
    * - Lost lanes in the reference model
