@@ -675,15 +675,17 @@ port's transmit lane takes an equalization step of s codes (Section 9.2), the
 arrival of that port's upstream words at the hub moves by s x T/256, about
 one round trip after the step's word leaves, and the capture offset of its
 receive lane moves by -s. A step never moves it by more than 3 codes. The
-upstream lane sees no moves of this kind, because the hub commands only its
-downstream lanes.
+hub commands steps only on its downstream lanes. A parent's steps on the
+upstream link are treated in Section 3.1.
 
 The hub knows every step it commands, so each downstream receive lane keeps
-a predicted phase. It is the latest averaged phase plus s x 239/256 DDMTD
-counts for every step taken since the samples of that average began, counted
-from the cycle in which the step takes effect at the port's transmit lane.
-The lane selects its capture from the predicted phase, ahead of the measured
-one, by the rules below. The prediction is new and not built.
+a predicted phase. It is the latest averaged phase less s x 239/256 DDMTD
+counts for every step of s codes taken since the samples of that average
+began, counted from the cycle in which the step takes effect at the port's
+transmit lane. A step of +s delays the far end's launch, so it lowers the
+phase and the capture offset. The lane selects its capture from the
+predicted phase, ahead of the measured one, by the rules below. The
+prediction is new and not built.
 
 .. list-table:: Capture selection along a series
    :header-rows: 1
@@ -990,13 +992,13 @@ cancelled and reported, so an update never drops or delays a command.
 The rest of the change, R = 256 x (P' - P) + F' - F, is carried out as a
 series of steps. The depth in force from A is D' + 1 when R is above 256 and
 D' is below 63, D' - 1 when R is below -256 and D' is above 0, and D'
-otherwise. R is then reduced by 512 in the first case and raised by 512
-in the second, and the walk crosses into D by a carry (Section 9.4). So a
-series walks at most 256 codes, or 511 at depth
-0 and 63, and ends exactly at (D', P', F'). The first step is taken at frame
+otherwise. R is then reduced by 512 in the first case and raised by 512 in
+the second, and the walk crosses into D by a carry (Section 9.4). So a
+series walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly
+at (D', P', F'). The first step is taken at frame
 A and step i at frame A + i x ``SPACING``. Each step is ``SIZE`` codes in the
 direction of the move, and the last step carries the remainder, so a series
-has ceil(|R| / ``SIZE``) steps. A 255-code move at ``SIZE`` 3 takes 85 steps.
+has as many steps as the size of R divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85 steps.
 A step takes effect in the cycle in which the lane presents word 0 of its
 frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
 request and hold for the whole series.
@@ -1015,8 +1017,9 @@ when the last step is taken, and at frame A for a request that needs no
 step.
 
 A later request replaces the pending update or the remaining steps of its
-port, and the replaced update is not reported. The new series starts from
-the setting in force at its own frame A. Its first step is taken at A or
+port, and the replaced update is not reported. No step of the replaced
+series is taken after the request, and the new series starts from the
+setting in force at its own frame A. Its first step is taken at A or
 ``SPACING`` frames after the port's previous step, whichever is later, and
 its later steps keep their spacing from it. A request that is cancelled
 leaves the pending update or series in place.
