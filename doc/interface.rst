@@ -992,15 +992,15 @@ cancelled and reported, so an update never drops or delays a command.
 The rest of the change, R = 256 x (P' - P) + F' - F, is carried out as a
 series of steps. The depth in force from A is D' + 1 when R is above 256 and
 D' is below 63, D' - 1 when R is below -256 and D' is above 0, and D'
-otherwise. R is then reduced by 512 in the first case and raised by 512 in
-the second, and the walk crosses into D by a carry (Section 9.4). So a
-series walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly
-at (D', P', F'). The first step is taken at frame
-A and step i at frame A + i x ``SPACING``. Each step is ``SIZE`` codes in the
-direction of the move, and the last step carries the remainder, so a series
-has as many steps as the size of R divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85 steps.
-A step takes effect in the cycle in which the lane presents word 0 of its
-frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
+otherwise. R is then reduced by 512 in the first case and raised by 512 in the
+second, and the walk crosses into D by a carry (Section 9.4). So a series
+walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly at (D',
+P', F'). The first step is taken at frame A and step i at frame A + i x
+``SPACING``. Each step is ``SIZE`` codes in the direction of the move, and the
+last step carries the remainder, so a series has as many steps as the size of
+R divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85
+steps. A step takes effect in the cycle in which the lane presents word 0 of
+its frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
 request and hold for the whole series.
 
 ``SIZE`` is 1 to 3 codes and resets to 2. A step of 3 codes (146 ps) leaves a
