@@ -193,9 +193,9 @@ first-order PLL of 100 kHz bandwidth, which has a time constant of 1.59 us
 parent takes an equalization step of s codes on the trunk port (Section 9.2),
 the upstream capture sees a phase error of at most s codes, which decays with
 that time constant. At the shortest step spacing of 128 frames the error
-just after a step stays below 1.16 x s codes. The upstream capture has at
-least T/8 of margin (Section 5.2), far more than the largest step of 3 codes
-(146 ps), so the upstream lane needs no follow window and the hub keeps its
+just after a step stays below 1.16 x s codes. The upstream capture has T/4
+of margin at selection and at least T/8 before a path change (Section 5.2),
+far more than the largest step of 3 codes (146 ps), so the upstream lane needs no follow window and the hub keeps its
 latency of 16 cycles through a parent's series of steps.
 
 3.2 Resets
@@ -994,8 +994,8 @@ series of steps. The depth in force from A is D' + 1 when R is above 256 and
 D' is below 63, D' - 1 when R is below -256 and D' is above 0, and D'
 otherwise. R is then reduced by 512 in the first case and raised by 512 in the
 second, and the walk crosses into D by a carry (Section 9.4). So a series
-walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly at (D',
-P', F'). The first step is taken at frame A and step i at frame A + i x
+walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly at
+(D', P', F'). The first step is taken at frame A and step i at frame A + i x
 ``SPACING``. Each step is ``SIZE`` codes in the direction of the move, and the
 last step carries the remainder, so a series has as many steps as the size of
 R divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85
