@@ -187,16 +187,17 @@ through a FIFO. ``clk_helper`` clocks the DDMTD samplers. Its results cross
 into ``clk_core`` through a four-phase handshake.
 
 In a child hub ``clk_core`` is derived from ``up_rx_clk`` by the board's PLL,
-so the core clock follows the upstream phase. The design assumes a
-first-order PLL of 100 kHz bandwidth, which has a time constant of 1.59 us
-(64 frames) and settles to within 1% of a phase step in 300 frames. When the
-parent takes an equalization step of s codes on the trunk port (Section 9.2),
-the upstream capture sees a phase error of at most s codes, which decays with
-that time constant. At the shortest step spacing of 128 frames the error
-just after a step stays below 1.16 x s codes. The upstream capture has T/4
-of margin at selection and at least T/8 before a path change (Section 5.2),
-far more than the largest step of 3 codes (146 ps), so the upstream lane needs no follow window and the hub keeps its
-latency of 16 cycles through a parent's series of steps.
+so the core clock follows the upstream phase. The design assumes a first-order
+PLL of 100 kHz bandwidth, which has a time constant of 1.59 us (64 frames) and
+settles to within 1% of a phase step in 300 frames. When the parent takes an
+equalization step of s codes on the trunk port (Section 9.2), the upstream
+capture sees a phase error of at most s codes, which decays with that time
+constant. At the shortest step spacing of 128 frames the error just after a
+step stays below 1.16 x s codes. The upstream capture has T/4 of margin at
+selection and at least T/8 before a path change (Section 5.2), far more than
+the largest step of 3 codes (146 ps), so the upstream lane needs no follow
+window and the hub keeps its latency of 16 cycles through a parent's series of
+steps.
 
 3.2 Resets
 ----------
