@@ -59,10 +59,12 @@ cal_spread:
 latency:
 	dv/tb/run.sh top_latency 1 +relocks=200 +watchdog=100000000 +new_phase=1
 
-# Eight runs of 25 relocks on seeds 1 to 8, two at a time, which add up to
-# 200 upstream relocks and 200 relocks of every downstream port
+# Eight runs of 25 relocks on seeds 1 to 8, LATENCY_JOBS at a time, which
+# add up to 200 upstream relocks and 200 relocks of every downstream port
+LATENCY_JOBS ?= 2
+
 latency_large:
-	dv/tests/top/latency_runs.sh --large 8 25 2 +new_phase=1
+	dv/tests/top/latency_runs.sh --large 8 25 $(LATENCY_JOBS) +new_phase=1
 
 synth:
 	syn/synth.sh large
