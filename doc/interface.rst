@@ -199,6 +199,10 @@ the largest step of 3 codes (146 ps), so the upstream lane needs no follow
 window and the hub keeps its latency of 16 cycles through a parent's series of
 steps.
 
+The same ramp reaches the far ends of the child hub's own ports, where it
+adds to the child's own steps. This limits both levels to ``SIZE`` 2
+(Section 9.2).
+
 3.2 Resets
 ----------
 
@@ -688,6 +692,29 @@ phase and the capture offset. The lane selects its capture from the
 predicted phase, ahead of the measured one, by the rules below. The
 prediction is new and not built.
 
+An average whose samples span a step already holds part of its move, and a
+step counts from its transmit cycle while its move arrives about one round
+trip later, so the predicted offset runs ahead of the true one. The
+overshoot is a budget item of the capture margin, given in the table below
+for the worst phase of the steps against the average.
+
+.. list-table:: Overshoot of the predicted offset
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Series
+     - Overshoot
+     - True offset at a selection change
+   * - ``SIZE`` 3, ``SPACING`` 128
+     - 27 codes
+     - At least 5 codes inside both ranges
+   * - ``SIZE`` 2, ``SPACING`` 1024 (reset values)
+     - 5 codes
+     - At least 27 codes inside both ranges
+
+At reset values an average spans at most two steps, whose held shares add up
+to 1.47 steps, and one more step may not have arrived.
+
 .. list-table:: Capture selection along a series
    :header-rows: 1
    :widths: 30 70
@@ -708,18 +735,20 @@ prediction is new and not built.
    * - Predicted offset after a step would rise above 608 on the held
        falling-edge path
      - The lane takes the word one cycle earlier, one word is lost, and
-       ``CAP_SWITCH`` is raised. This is outside the range of a series
-       (below)
+       ``CAP_SWITCH`` is raised. The depth choice of Section 9.2 keeps every
+       series at or below 576, so only a drift can reach it
    * - Margin of the measured phase below T/8
      - Ignored while the follow window is open. Outside it the rule of
        Section 5.2 applies
 
 A word is taken at least T/4 after its launch at selection, so the offset
-starts between 64 and 320. The selections then cover a net move to an earlier
-arrival of at least 288 codes, and a move of any size to a later arrival,
-since the selection was made (at the first lock, by ``CAP_RESELECT`` or by
-``CAP_FORCE``). A series walks at most 256 codes except at depth 0 and 63
-(Section 9.2). The holding register is part of the selection, so it is kept
+starts between 64 and 320. Since the selection was made (at the first lock,
+by ``CAP_RESELECT`` or by ``CAP_FORCE``), the net move of a port to an
+earlier arrival is bounded by 576 less its offset at selection, which is at
+least 256 codes, and a move to a later arrival is not bounded. The bound
+keeps 32 codes to the end of the held falling-edge range. It is kept by the
+depth choice of Section 9.2, which refuses a request that would pass it. A
+series walks at most 511 codes. The holding register is part of the selection, so it is kept
 across relocks like the path. It is released by a move back through offset
 320, by ``CAP_RESELECT``, ``CAP_FORCE`` or ``rst_core_n``.
 
@@ -731,7 +760,10 @@ affected, but the port's status reaches the core one cycle later after its
 launch.
 
 When the port's own transmit lane takes a step, the receive lane of that
-port opens a follow window. The window closes when the lane has received
+port opens a follow window in the cycle in which the step takes effect. A
+selection change at 320 or the jump at 64 changes the late flag in that same
+cycle, so the change falls inside the window and the lane stays ``UP``. The
+window closes when the lane has received
 its fourth averaged DDMTD phase after the step, or when the lane leaves
 ``UP``. A further step restarts it. The upstream lane never opens a follow
 window. While the window is open and the lane is ``UP``, the rules in the
@@ -764,6 +796,10 @@ the first two rules act only on a move that the prediction did not give. A
 frame that fails in the window is not passed to the core, so slow control
 sees the reply frames before and after it as consecutive frame ends and a
 reply head and its body stay paired.
+
+``CAP_FORCE`` holds the forced path during a series, and the prediction does
+not override it, so words can be lost. Software must not force a path on a
+port whose series is running or pending.
 
 The built lane has the follow window but neither the prediction nor the
 holding register. It takes a fine-code change at once and has the limits
@@ -991,11 +1027,27 @@ command for the port's domains falls in that window, the update is
 cancelled and reported, so an update never drops or delays a command.
 
 The rest of the change, R = 256 x (P' - P) + F' - F, is carried out as a
-series of steps. The depth in force from A is D' + 1 when R is above 256 and
-D' is below 63, D' - 1 when R is below -256 and D' is above 0, and D'
-otherwise. R is then reduced by 512 in the first case and raised by 512 in the
-second, and the walk crosses into D by a carry (Section 9.4). So a series
-walks at most 256 codes, or 511 at depth 0 and 63, and ends exactly at
+series of steps. The depth in force from A is chosen in the request cycle
+among D' - 1, D' and D' + 1 (within 0 to 63), which give walks of R + 512,
+R and R - 512 codes. A positive walk moves the far end's arrival later. The
+choice is made from the port's predicted capture offset (Section 5.4), moved
+by every step of a frame already assembled, which is still taken. The rules
+are the following:
+
+1. Only a choice whose walk keeps the predicted offset at or below 576
+   through the whole walk is allowed. A walk of W codes ends at an offset
+   W lower.
+2. Among the allowed choices a walk to a later arrival (W of 0 or more) is
+   preferred, because the selections cover it at any size and it needs no
+   downward carry.
+3. Among the preferred choices the shortest walk is taken.
+4. Where no choice is allowed (final depth 0, R negative and the offset too
+   high), the request is cancelled and reported, with ``RANGE`` set in
+   ``PORT_EQ_STEPS``.
+
+A walk to an earlier arrival is therefore taken only at final depth 0, and
+only there can a series carry downward (Section 9.4). The walk crosses into
+D by carries, so a series walks at most 511 codes and ends exactly at
 (D', P', F'). The first step is taken at frame A and step i at frame A + i x
 ``SPACING``. Each step is ``SIZE`` codes in the direction of the move, and the
 last step carries the remainder, so a series has as many steps as the size of
@@ -1004,9 +1056,36 @@ steps. A step takes effect in the cycle in which the lane presents word 0 of
 its frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
 request and hold for the whole series.
 
-``SIZE`` is 1 to 3 codes and resets to 2. A step of 3 codes (146 ps) leaves a
-far-end sampler about 10 ps from a bit edge, which is why the reset value is
-2. ``SPACING`` is at least 128 frames and resets to 1024 (25.6 us). It must
+``SIZE`` is 1 to 3 codes and resets to 2. A far-end CDR slips at half a UI
+(156.25 ps, 3.2 codes), so the phase that a step leaves for it is given in
+the table below. A hub whose ``clk_core`` follows a parent that steps (a
+child hub) can take a step while its core clock still follows the parent's
+step on the trunk port. Through the board PLL that ramp reaches 0.047 codes
+per frame at ``SIZE`` 3, and a far-end CDR that settles within 32 frames lags
+it by 0.33 codes, or by 0.22 codes at ``SIZE`` 2. A child hub must therefore
+use ``SIZE`` 2 or less, and so must its parent on the trunk port.
+
+.. list-table:: Far-end phase budget per step
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Step seen by the far end
+     - Phase step
+     - Left to half a UI
+   * - ``SIZE`` 1
+     - 48.8 ps
+     - 107.4 ps
+   * - ``SIZE`` 2
+     - 97.7 ps
+     - 58.6 ps
+   * - ``SIZE`` 3
+     - 146.5 ps
+     - 9.8 ps
+   * - ``SIZE`` 2 at both levels, coincident with the parent's ramp
+     - 2.22 codes, 108.4 ps
+     - 47.9 ps
+
+``SPACING`` is at least 128 frames and resets to 1024 (25.6 us). It must
 cover the settling of the far end's CDR, assumed within 32 frames of a step,
 and of a child hub's board PLL (Section 3.1). The reset value is 16 time
 constants of that PLL, and the least value two.
@@ -1017,13 +1096,26 @@ The final setting is in force from the frame of the last step, which
 when the last step is taken, and at frame A for a request that needs no
 step.
 
+A step belongs to its scheduled frame. A step whose frame has been assembled
+when a request, a stop or a reload arrives is still taken when that frame is
+presented, and ``PORT_EQ`` and the predicted phase count it then. Since A is
+at least 64 frames ahead and the depth at most 63, every such step is taken
+before frame A of the new request is assembled.
+
 A later request replaces the pending update or the remaining steps of its
 port, and the replaced update is not reported. No step of the replaced
-series is taken after the request, and the new series starts from the
-setting in force at its own frame A. Its first step is taken at A or
-``SPACING`` frames after the port's previous step, whichever is later, and
-its later steps keep their spacing from it. A request that is cancelled
-leaves the pending update or series in place.
+series is taken in a frame assembled after the request, and the new series
+starts from the setting in force at its own frame A. Its first step is taken
+at A or at the new request's ``SPACING`` after the port's previous step,
+whichever is later, and its later steps keep their spacing from it. A
+request refused in its request cycle (lead out of range, or ``RANGE``)
+leaves the pending update or series in place. An accepted request that is
+cancelled later by a command in its drop window has already replaced the
+previous update or series, so the port stays at the setting in force. That
+cancel is reported by ``EQ_CANCEL`` with ``STOPPED`` set.
+
+No cancel stops a series. A series stops only at a reload (below) or at a
+downward carry whose wait ends without an empty frame (Section 9.4).
 
 A reload of the frame counter that changes the count cancels the pending
 update of every port and stops every series at the setting in force, and
@@ -1045,14 +1137,15 @@ last step taken.
 
 No frame, upstream or downstream, is lost to a step except the empty frame
 of a downward carry (Section 9.4), and no slow-control request fails because
-of one. The receive lane takes the arrival move of every step without loss
+of one. The depth choice above keeps every series inside the selections of
+Section 5.4. The receive lane takes the arrival move of every step without loss
 (Section 5.4). The quiet frames, the reply bound of 30 frames and the
 cancel of an update with a lower fine code fewer than k + 33 frames ahead
 are therefore no longer part of the specification. The drop window of a
 depth decrease stays. Calibration schedules its updates 104 frames ahead.
 
-The series, ``EQ_STEP``, ``PORT_EQ_END`` and ``PORT_EQ_STEPS`` are new and
-not built. The built lane applies (D', P', F') at frame A at once, keeps 32
+The series, the depth choice, ``EQ_STEP``, ``PORT_EQ_END`` and
+``PORT_EQ_STEPS`` are new and not built. The built lane applies (D', P', F') at frame A at once, keeps 32
 quiet frames ahead of a lower fine code and has the limits listed in
 ``doc/known_issues.rst``.
 
@@ -1111,11 +1204,14 @@ scheduled frame, so that E moves by the step alone.
        the SerDes parallel interface the lane must skip one word index,
        whatever the order of the parity and fine changes
 
-A downward carry is therefore taken only in a frame that carries nothing: no
-command in any position, an ``IDLE`` shared slot, and not a frame whose
-count bits [12:0] are zero. From the step's scheduled frame on, the hub
-keeps the port's shared slot free of slow-control bytes, ``CREDIT_RESET``
-and echo requests until the step is taken. The bytes wait in the port's
+A downward carry is therefore taken only in a frame that carries nothing on
+its own port: no command in any position of the port's contents after
+masking (Section 6.3), an ``IDLE`` shared slot, and not a frame whose count
+bits [12:0] are zero. From the step's scheduled frame on, the hub keeps the
+port's shared slot free of slow-control bytes, ``CREDIT_RESET`` and echo
+requests. The hold ends in the frame in which the step is taken, its series
+stops or is replaced, or a reload event (Section 9.2) arrives, and held
+bytes leave from the next frame that no other hold covers. The bytes wait in the port's
 serializer and the echo requests in calibration. The frame that is lost
 carries the credit count of the frame before it, and a grant that would
 have been counted in it is sent in the next frame. The step is postponed
@@ -1126,11 +1222,36 @@ spacing from the postponed step, and ``PORT_EQ_END`` moves with them.
 ``CARRY_WAIT`` in ``PORT_EQ_STEPS`` is set while the step waits.
 
 The far end sees one empty frame fail its CRC, which its lock state machine
-tolerates (``LOSS_BAD`` is at least 3). A series crosses the wrap at most
-twice. A held request waits at most 65 frames at each downward carry, so
+tolerates (``LOSS_BAD`` is at least 3). During a series that carries
+downward, software must leave one frame in every 64 free of commands for the
+port's domains, or the carry stops its series.
+
 ``glb.sc_timeout`` (register ``SC_TIMEOUT``) must exceed the longest round
-trip by 130 frames (260 core cycles) on a port whose series can carry
-downward.
+trip by the longest run of held frames, on a port whose series can carry
+downward. The worst run is a replacement made in the last frame of a carry
+wait, with the lead of 64 frames and a drop window of 63 frames, followed by
+a downward carry at the new frame A. The runs held are listed in the table
+below, and the margin is 192 frames (384 core cycles). It covers one
+replacement during a carry wait, so a request made during a wait must not
+itself be replaced during the wait of its own first carry.
+
+.. list-table:: Longest run of held frames
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Part
+     - Frames
+   * - Carry wait of the replaced series, up to the replacement
+     - 64
+   * - Drop window of the replacing request, next to the wait
+     - 63
+   * - Carry wait at the replacing request's frame A, step frame included
+     - 65
+   * - Total
+     - 192
+
+A series crosses the wrap at most twice, and its two carries are at least
+``SPACING`` frames apart, so their holds never join.
 
 This lost frame is the one known cost of the series. Only a PHY that
 rotates its own load clock behind its FIFO would avoid it, and that is
@@ -1178,18 +1299,20 @@ phases after each update but does not repeat an echo.
 
 Calibration takes every selected port in rounds, one step of every port per
 round. Each port is measured 16 times with its fine code stepped through 16
-successive values, starting at the code in force or at 240 when that is
-higher, the known codes are subtracted and the results are averaged by
-shifting. The move to the first measurement code is a series, the move from
-one measurement code to the next is one step, and the final setting is
-reached by a series. Depth and parity stay as they are until the final
-setting. A round pushes one request per port 104 frames ahead, waits until
+successive values, starting at the smaller of the code in force and 240, the
+known codes are subtracted and the results are averaged by shifting. The move
+to the first measurement code is a series, the move from one measurement
+code to the next is one step, and the final setting is reached by a series.
+Every measurement is made at the depth and parity in force at the start. A
+round pushes one request per port 104 frames ahead, waits until
 every step of the round is taken and for the echo window of Section 9.5, and
 then measures the ports one at a time. The calibration ends when every
 final series has ended.
 
-A port whose update is cancelled, whose series stops, whose echo is lost or
-out of range, or whose result does not fit the delay range fails. It leaves
+A port whose update is cancelled or replaced, whose series stops, whose echo
+is lost or out of range, or whose result does not fit the delay range fails.
+A calibration request replaced by a software request fails its port in the
+same way, so the round and the calibration still end. It leaves
 the rounds, ``CAL_ERROR`` is raised, and ``CAL_STATUS`` records it in
 ``ERROR`` and ``ERROR_PORT``.
 
@@ -1197,7 +1320,8 @@ The time of a calibration of every port at reset values (``SIZE`` 2,
 ``SPACING`` 1024), from the settings after ``rst_core_n`` and with fibers up
 to 100 m, is given in the table below. It is worked out from the rules of
 this section and has not been measured. An echo is taken to last at most
-128 frames, and the final series to walk at most 256 codes (128 steps).
+128 frames, and the final series to walk at most 511 codes (256 steps), as
+the depth choice of Section 9.2 allows.
 
 .. list-table:: Calibration time at reset values
    :header-rows: 1
@@ -1212,24 +1336,66 @@ this section and has not been measured. An echo is taken to last at most
    * - 16 rounds
      - 190,080
      - 116,352
-   * - Final series: lead and 127 spacings
-     - 130,152
-     - 130,152
+   * - Final series: lead and 255 spacings
+     - 261,224
+     - 261,224
    * - Total
-     - 320,232 (8.0 ms)
-     - 246,504 (6.2 ms)
+     - 451,304 (11.3 ms)
+     - 377,576 (9.4 ms)
 
-When the code in force is above 240, the move to the first measurement code
-adds up to 7 spacings (7,168 frames). The rounds, the echo window and the
+A final series of at most 256 codes, which most ports walk, takes 130,152
+frames. When the code in force is above 240, the move to the first
+measurement code is an earlier move of up to 15 codes. At depth 0 it is
+walked as such and adds up to 7 spacings (7,168 frames). At any other depth
+the depth choice walks it to a later arrival of 497 to 511 codes from one
+frame less depth, which adds up to 255 spacings (261,120 frames). The rounds, the echo window and the
 final series are new. The built calibration moves the code in one update per
 round and applies the final setting at once.
 
 9.7 Agreement Budget
 --------------------
 
-The 100 ps agreement of arrival times holds among the ports of one hub.
-Across two levels of hubs the rounding of each level adds, so endpoints
-under different child hubs agree within about 122 ps.
+The arrival times of all endpoints of a tree of two hub levels agree within
+100 ps. Each level rounds the equalization of a port to one code, so the
+rounding of the trunk port is passed down. ``PORT_ONEWAY`` of the parent
+shows the one-way delay with a fraction in T/4096 (``FRACTION``), and
+software adds the trunk port's residual, the rounded setting less the exact
+one, to ``CAL_TARGET`` of the child hub, which accepts four fraction bits.
+The parent must be calibrated before its children.
+
+The terms of one endpoint's arrival error are given per level in the table
+below. The rounding and resolution terms follow from the register units. The
+averaged-phase and interpolator terms are allocations that the DDMTD
+averaging and the PHY must meet.
+
+.. list-table:: Agreement budget per endpoint
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Term
+     - Parent level (trunk port)
+     - Child level (endpoint port)
+   * - Rounding of the setting to one code
+     - +/-1.5 ps (residual passed down in T/4096)
+     - +/-24.4 ps
+   * - Averaged phase, on the one-way delay
+     - +/-6.0 ps
+     - +/-6.0 ps
+   * - Asymmetry resolution (T/4096)
+     - +/-1.5 ps
+     - +/-1.5 ps
+   * - Interpolator model (deviation from F x T/256)
+     - +/-3.0 ps
+     - +/-3.0 ps
+   * - Sum
+     - +/-12.0 ps
+     - +/-34.9 ps
+
+An endpoint under a child hub therefore arrives within +/-46.9 ps of the
+target, and two endpoints agree within 93.8 ps. Endpoints of one hub agree
+within 69.8 ps. The fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET`` are
+new and not built. The built hub rounds at each level, which adds up to
+48.8 ps between endpoints under different child hubs.
 
 9.8 Parts Not Built
 -------------------
@@ -1249,10 +1415,15 @@ below.
      - 9.4
    * - Predicted capture selection, holding register, ``CAP_HOLD``
      - 5.2, 5.4
+   * - Depth choice from the predicted offset, ``RANGE``
+     - 9.2
    * - Echo window and repeated echo
      - 9.5
-   * - Calibration by series, ``ERROR`` and ``ERROR_PORT``
+   * - Calibration by series, ``ERROR`` and ``ERROR_PORT``, failure of a
+       replaced calibration request
      - 9.6
+   * - Fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET``
+     - 9.7
    * - ``LOSS_BAD`` of at least 3
      - 5.4 (``doc/registers.rst`` Section 4.2)
    * - Removal of the quiet frames and of the k + 33 rule
@@ -1324,5 +1495,6 @@ in the table below.
    * - Two timed inserts with equal fire frames
      - The second is rejected
    * - Software and calibration updates for one port
-     - The later request replaces a pending one. The order of requests in
-       one cycle is free
+     - The later request replaces a pending one, and a replaced calibration
+       request fails its port (Section 9.6). The order of requests in one
+       cycle is free

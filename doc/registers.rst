@@ -157,7 +157,7 @@ include ``EQ_STEP``, which is not built yet.
    * - ``DDMTD_OFFSET``
      - ``VALUE``
    * - ``CAL_TARGET``
-     - ``VALUE``
+     - ``VALUE``, ``FRACTION``
    * - ``CAL_PORTS_LO``, ``CAL_PORTS_HI``
      - ``MASK`` (one register of ``NUM_PORTS`` bits)
    * - ``EQ_PORT``
@@ -611,6 +611,13 @@ are not repeated here.
      - 16384
      - Arrival target in units of T/256 (T = 12.5 ns). The equalization delay
        of a port is this value less its one-way delay
+   * - ``CAL_TARGET``
+     - [27:24]
+     - ``FRACTION``
+     - 0
+     - Fraction of the target in units of T/4096, added to ``VALUE``. A
+       child hub takes the residual of its trunk port here (interface
+       Section 9.7). Not built
    * - ``CAL_PORTS_LO``
      - [31:0]
      - ``MASK``
@@ -652,7 +659,8 @@ are not repeated here.
      - ``SIZE``
      - 2
      - Largest step of a series in codes of T/256, 1 to 3. A write of 0
-       stores 1. Not built
+       stores 1. A child hub must use 2 or less (interface Section 9.2).
+       Not built
    * - ``EQ_STEP``
      - [31:16]
      - ``SPACING``
@@ -711,10 +719,13 @@ the ``SIZE`` and ``SPACING`` of ``EQ_STEP`` at the request. A later write of
 ``PORT_EQ`` of the port shows the setting in force, ``PORT_EQ_STEPS`` the
 steps left and ``PORT_EQ_END`` the frame from which the requested setting is
 in force. ``EQ_DONE`` is raised when the last step is taken. A request that
-is refused, and a series that a reload, a cancel or a downward carry with no
-empty frame stops, raise ``EQ_CANCEL``, and a stopped series also sets
-``STOPPED``. The series and its registers are not built. The built lane
-applies the whole setting at frame A.
+is refused, an update cancelled by a command in its drop window, and a
+series that a reload or a downward carry with no empty frame stops, raise
+``EQ_CANCEL``. No cancel stops a series. A stopped series and a cancelled
+replacing update set ``STOPPED``, and a request refused because no depth
+keeps the capture offset in range sets ``RANGE``. The series and its
+registers are not built. The built lane applies the whole setting at frame
+A.
 
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
@@ -765,7 +776,8 @@ cleared or disabled. The sources are listed in the table below.
      - A port was fenced automatically
    * - 6
      - ``EQ_CANCEL``
-     - An equalization update was cancelled, or a series of steps stopped
+     - An equalization request was refused, an update was cancelled, or a
+       series of steps stopped
    * - 7
      - ``EQ_PARITY``
      - A parity error in an equalization buffer
@@ -1081,7 +1093,9 @@ The fields of the port registers are given in the table below.
      - [24]
      - ``CAP_FORCE``
      - 0
-     - The capture path is set by ``CAP_FALL`` instead of the phase
+     - The capture path is set by ``CAP_FALL`` instead of the phase, also
+       during a series. Software must not set it on a port whose series is
+       running or pending (interface Section 5.4)
    * - ``PORT_CTRL``
      - [25]
      - ``CAP_FALL``
@@ -1176,7 +1190,16 @@ The fields of the port registers are given in the table below.
      - [17]
      - ``STOPPED``
      - 0
-     - The last series stopped before its end. Cleared by the next request
+     - The last series stopped before its end, or the last request was
+       cancelled in its drop window after replacing an update or series.
+       Cleared by the next request
+   * - ``PORT_EQ_STEPS``
+     - [18]
+     - ``RANGE``
+     - 0
+     - The last request was refused because no depth keeps the predicted
+       capture offset at or below 576 (interface Section 9.2). Cleared by
+       the next request. Not built
    * - ``PORT_RTT``
      - [23:0]
      - ``VALUE``
@@ -1187,6 +1210,12 @@ The fields of the port registers are given in the table below.
      - ``VALUE``
      - 0
      - One-way delay of the last calibration in units of T/256
+   * - ``PORT_ONEWAY``
+     - [27:24]
+     - ``FRACTION``
+     - 0
+     - Four fraction bits of the one-way delay, below ``VALUE``, in units
+       of T/4096 (interface Section 9.7). Not built
 
 In the upstream block the fields of ``PORT_STATUS`` above bit 5 read zero.
 The four lane counters hold 8 bits in [7:0] and stop at 0xFF, and a write
