@@ -78,7 +78,8 @@ of the specification each one comes from.
      - Base plus 2D + P, fine code F, from frame A of a scheduled update on.
        A decrease with a command in the drop window, or a skipped frame A,
        cancels the update. This is the built rule. For the series the
-       model must predict the depth at A, every step and its frame, each
+       model must predict the depth chosen at the request and a refusal
+       with ``RANGE``, every step and its frame, each
        carry and the frame lost at a downward carry, and the postponement
        and stop of a carry, and is not yet changed
      - 9.1, 9.2, 9.4
@@ -627,6 +628,81 @@ lost at each downward carry and nothing else, the fine code at
        relock and the test see it, so that the checks of the other tests
        are shown to catch a slip
 
+The review of equalization in steps and of the ordered lost-reply failure
+named the tests below, which are not written either. Four are cases of the unit benches, where the cycle of an
+event can be set exactly. The others run at the top level, because they need
+the transmit and receive lanes of a port, a far end that answers requests or
+a tree of two hubs. The top-level tests need the CDR and PLL models above,
+and ``top_eq_tree`` and ``top_eq_tree_steps`` also need a bench with a child
+hub under the hub.
+
+.. list-table:: Tests of the review of equalization in steps and lost replies
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Test
+     - Level
+     - Stimulus and checks
+   * - ``eq_ladder``
+     - Top level
+     - A port selected at capture offsets 100, 200 and 300 takes a request
+       from (0, 0, 0) to (0, 1, 44), then one to (1, 0, 88), then one to
+       (0, 0, 0), with replies flowing. No ``CAP_SWITCH``, no upstream frame
+       lost and no ``ST_LINK_DOWN``. A request that no depth keeps in range
+       must be refused with ``EQ_CANCEL`` and ``RANGE``, leaving the series
+       in force. A cover point records a candidate walk whose predicted
+       offset passes 576 (interface Sections 5.4 and 9.2)
+   * - ``eq_carry_hold``
+     - Top level
+     - Commands for the port's domain in every frame across a downward carry
+       until its series stops, then the same with a replacing request and
+       with a reload during ``CARRY_WAIT``, and the worst run of 192 held
+       frames with ``SC_TIMEOUT`` at the longest round trip plus 384 cycles.
+       Slow-control frames must resume in the next free frame and every
+       request must complete without ``ST_TIMEOUT`` (interface Section 9.4)
+   * - ``cal_replace``
+     - Unit, ``cal_unit``
+     - A software request on one port during a round, and another during the
+       final series. ``CAL_DONE`` must follow, with that port in ``ERROR``
+       and ``ERROR_PORT`` and every other port calibrated (interface
+       Section 9.6)
+   * - ``top_eq_tree``
+     - Top level
+     - Two levels of hubs with fibers drawn from 1 m to 100 m at both levels,
+       the parent calibrated first and the trunk residual written to the
+       child's ``CAL_TARGET``. Every endpoint's modelled marker arrival must
+       lie within 100 ps of every other (interface Section 9.7)
+   * - ``top_eq_tree_steps``
+     - Top level
+     - Parent and child series at ``SIZE`` 2, coincident steps of one sign
+       and a CDR model that settles in 32 frames. No far-end bit slip is
+       allowed. A run at ``SIZE`` 3 on the child must show the slip that the
+       rule avoids (interface Section 9.2)
+   * - ``eq_predict``
+     - Unit, ``rx_lane_unit``
+     - A series at ``SIZE`` 3 and ``SPACING`` 128, and one at reset values,
+       through every threshold of Section 5.4 and the jump at 64. The true
+       offset from the bench must lie at least 5 codes inside both ranges at
+       each change at ``SIZE`` 3 and 27 codes at reset values
+   * - ``eq_carry_busy``
+     - Top level
+     - Calibration of a port whose final series carries downward under a
+       command for its domain in every frame, which must stop with
+       ``CAL_ERROR`` and ``ERROR_PORT``, then the same with one frame in 64
+       free of commands, which must complete (interface Section 9.4)
+   * - ``sc_loss_order``
+     - Unit, ``sc_unit``, both builds
+     - The lost word of a 16-word block read and the cycle of the last
+       select before the loss swept over eight cycles, some runs with the
+       select stage stalled by hub completions. Every word before the loss
+       in its place, no later word accepted, and the port failed once the
+       counted replies have drained (slow control Section 5.2)
+   * - ``sc_loss_expiry``
+     - Unit, ``sc_unit``, both builds
+     - An expiry and a link loss swept across the wait of a lost-reply
+       failure. Both builds must deliver the same words, with one generation
+       step and one credit reset (slow control Sections 5.2 and 7.3)
+
 
 5 Cover Points
 ==============
@@ -1090,6 +1166,8 @@ The following parts of the plan do not exist yet:
   ``dv/tests/top_cal`` (DR-3, DR-4, R-2), which use the same model and bench
   and are listed in ``dv/tests.list``. Those that fail are listed in
   ``doc/known_issues.rst``;
+* the tests of the review of equalization in steps and of the ordered
+  lost-reply failure (Section 4);
 * the equalization series tests of Section 4 and the covergroups
   ``cg_tx_lane_series`` and ``cg_rx_lane_hold``, with the CDR and PLL
   models they need, which wait for the series in the RTL;
