@@ -227,18 +227,30 @@ The limitations below are known in the design as it stands.
    * - Equalization series as specified
      - A downward carry across the fine-code wrap loses one empty frame at
        the far end, because the lane must skip one word index. Only a PHY
-       that rotates its own load clock behind its FIFO would avoid it. Under
-       commands for the port's domains in 64 frames in a row the carry
-       stops its series. The holding register covers one cycle, so a net
-       move to an earlier arrival of more than 288 codes since the lane's
-       selection was made loses one upstream word. The 100 ps agreement
-       holds per hub, and across two levels of hubs endpoints agree within
-       about 122 ps. ``LOSS_BAD`` of 3 or more, the removal of the quiet
-       frames and the calibration time of interface Section 9.6 (8.0 ms on
-       the large build, worked out, not measured) belong to the same
-       unbuilt design. ``sw/nsk_regs.h`` does not yet have ``EQ_STEP``,
-       ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD`` or the
-       ``CAL_STATUS`` error fields.
+       that rotates its own load clock behind its FIFO would avoid it. The
+       depth choice of interface Section 9.2 walks every move to a later
+       arrival except at final depth 0, so only a series that ends at depth
+       0 can carry downward. During such a series the port's domains must
+       leave one frame in 64 free of commands, or the carry stops its
+       series and calibration fails the port. At final depth 0 a move to an
+       earlier arrival that would take the predicted capture offset above
+       576 is refused (``RANGE``). Slow control held at a carry needs
+       ``SC_TIMEOUT`` 192 frames above the longest round trip, and only one
+       replacement during a carry wait is covered. A hub whose core clock
+       follows a stepping parent must use ``SIZE`` 2 or less, and
+       ``CAP_FORCE`` must not be set on a port with a series. The 100 ps
+       agreement across two levels needs the trunk residual passed to the
+       child's ``CAL_TARGET`` through the new fraction bits, and its
+       averaged-phase and interpolator terms (interface Section 9.7) are
+       allocations, not measured. The predicted offset runs up to 27 codes
+       ahead of the true one at ``SIZE`` 3 and ``SPACING`` 128, which leaves
+       5 codes of the 32 inside each range. ``LOSS_BAD`` of 3 or more, the
+       removal of the quiet frames and the calibration time of interface
+       Section 9.6 (11.3 ms on the large build, worked out, not measured)
+       belong to the same unbuilt design. ``sw/nsk_regs.h`` does not yet
+       have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD``,
+       the ``CAL_STATUS`` error fields or the ``FRACTION`` fields of
+       ``CAL_TARGET`` and ``PORT_ONEWAY``.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration
@@ -247,8 +259,10 @@ The limitations below are known in the design as it stands.
        reload while an increase inserts its fill frames loses the frames
        those fill frames replaced. The time unit's reload event is held in
        two unvoted registers, so an upset of either cancels every pending
-       update, which is reported. ``EQ_CANCEL`` does not tell a refused
-       request from a cancelled pending update.
+       update, which is reported. ``EQ_CANCEL`` does not tell a request
+       refused for its lead from a cancelled pending update. ``RANGE`` and
+       ``STOPPED`` in ``PORT_EQ_STEPS`` mark a refusal for the capture
+       range and a cancelled replacing update (not built).
    * - Status of a lost port
      - A port whose lane leaves ``UP``, for example after ``LOSS_BAD``
        failed frames in a row, drops out of status aggregation, so its
@@ -283,8 +297,9 @@ The limitations below are known in the design as it stands.
        averaged phases.
    * - Calibration and software updates
      - Software must not schedule its own equalization updates on ports that
-       are being calibrated. Their steps are then cancelled and reported as
-       calibration errors.
+       are being calibrated. A software request replaces the calibration's
+       request, and the port fails with ``CAL_ERROR`` and ``ERROR_PORT``
+       (interface Section 9.6, not built).
    * - Area
      - The small build has 145,294 cells without ABC buffers and 13 macros
        with every setting and link state machine triplicated (``make pnr``,
@@ -351,9 +366,16 @@ The gaps in the verification are listed below.
        ``top_eq_load``, ``top_eq_parent`` and ``top_eq_jump``, the CDR and
        PLL models they need, and the covergroups ``cg_tx_lane_series`` and
        ``cg_rx_lane_hold`` are specified in ``doc/verification.rst`` and not
-       written, because the series is not built. They are not in
+       written, because the series is not built. The same holds for the
+       tests of the review of equalization in steps, ``eq_ladder``,
+       ``eq_carry_hold``, ``cal_replace``, ``top_eq_tree``,
+       ``top_eq_tree_steps``, ``eq_predict`` and ``eq_carry_busy``, and
+       ``top_eq_tree`` also needs a bench with a child hub. They are not in
        ``dv/tests.list``. ``top_cal_spread`` has not been run with
        calibration by series.
+   * - Ordered lost-reply failure
+     - ``sc_loss_order`` and ``sc_loss_expiry`` (``sc_unit``, both builds)
+       are specified in ``doc/verification.rst`` and not written.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
