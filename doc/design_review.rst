@@ -398,7 +398,7 @@ tests are planned and not yet written.
      - Medium
      - Specified, not built. With the quiet frames removed, requests wait
        only at a downward carry, so ``glb.sc_timeout`` must exceed the
-       longest round trip by 130 frames (interface 9.4). The built lane
+       longest round trip by 192 frames (interface 9.4, EQ-2). The built lane
        keeps the 97-frame rule
      - ``top_eq_load`` (planned)
    * - W11
@@ -719,3 +719,132 @@ Every fix is built. The tests named were run on one seed.
      - Low
      - One history line, a window of 8 with a sequence modulo 8
      - none
+
+The review of the change to equalization in steps and of the ordered
+lost-reply failure, made on the changed specification before its RTL, gave
+the findings below.
+
+.. list-table:: Review of equalization in steps and the ordered lost-reply failure
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - EQ-1
+     - A port at offset 200 on depth 0 walks -511 codes to (0, 0, 0), or
+       takes two later moves that the depth rule turned into walks of -212
+       codes each, and its offset passes 608, so one upstream word and a
+       reply are lost and the port fails
+     - High
+     - The depth from A is chosen among D' - 1, D' and D' + 1 from the
+       predicted offset. A walk must keep it at or below 576, a walk to a
+       later arrival is preferred, then the shortest. Otherwise the request
+       is refused with ``EQ_CANCEL`` and ``RANGE``. The limit is a bound on
+       the net earlier move since the selection (interface 5.4, 9.2)
+     - ``eq_ladder``, not written. Not built
+   * - EQ-2
+     - A downward carry that finds no empty frame stops its series, and the
+       hold "until the step is taken" never ends, so the port's slow
+       control stays dead until ``rst_core_n``. The same after a
+       replacement or a reload in the wait
+     - Medium
+     - The hold ends in the frame in which the step is taken, its series
+       stops or is replaced, or a reload event arrives. ``SC_TIMEOUT`` must
+       exceed the longest round trip by 192 frames, the longest run with a
+       replacement during a wait (interface 9.4)
+     - ``eq_carry_hold``, not written. Not built
+   * - EQ-3
+     - A software push during a calibration round replaces the
+       calibration's request, so the round never completes and ``BUSY``
+       stays set
+     - Medium
+     - A replaced calibration request fails its port with ``CAL_ERROR``
+       and ``ERROR_PORT`` (interface 9.6, 11)
+     - ``cal_replace`` (``cal_unit``), not written. Not built
+   * - EQ-4
+     - Endpoints under different child hubs agree within about 122 ps
+       against the 100 ps required, and the budget gave no terms
+     - High
+     - The trunk residual is passed down through the fraction bits of
+       ``PORT_ONEWAY`` (T/4096) and ``CAL_TARGET``, and the budget is a
+       table per level, giving 93.8 ps across two levels (interface 9.7)
+     - ``top_eq_tree``, not written. Fraction bits not built
+   * - EQ-5
+     - A child hub's +3 step that falls in its core clock's ramp after the
+       parent's +3 step gives the far end 3.33 codes, above half a UI, so
+       its CDR slips
+     - Medium
+     - ``SIZE`` stays 1 to 3 with reset 2, with a far-end phase budget per
+       size. A hub whose core clock follows a stepping parent uses
+       ``SIZE`` 2 or less (interface 3.1, 9.2)
+     - ``top_eq_tree_steps``, not written. Not built
+   * - EQ-6
+     - At ``SIZE`` 3 and ``SPACING`` 128 the predicted offset runs 27 codes
+       ahead of the true one, so a selection change leaves 5 codes inside
+       the range instead of 32
+     - Low
+     - The overshoot is stated as a budget item, 27 codes at ``SIZE`` 3 and
+       ``SPACING`` 128 and 5 codes at reset values (interface 5.4)
+     - ``eq_predict`` (``rx_lane_unit``), not written. Not built
+   * - EQ-7
+     - Under a command in every frame a downward carry never finds an empty
+       frame, so its series stops and calibration fails the port
+     - Low
+     - A software rule: during a series that carries downward the port's
+       domains leave one frame in 64 free of commands. Listed as a limit
+       (interface 9.4, ``doc/known_issues.rst``)
+     - ``eq_carry_busy``, not written. Not built
+   * - EQ-8
+     - Eight rules of the series read two ways: the calibration start code,
+       steps of frames already assembled at a request, stop or reload, the
+       ``SPACING`` of a replacing series, the commands that bar a carry
+       frame, whether a cancel stops a series, a replacing request
+       cancelled in its drop window, the follow window at a late-flag
+       change, and ``CAP_FORCE`` during a series
+     - Low
+     - Each now reads one way. The start is the smaller of the code in force
+       and 240. A step belongs to its scheduled frame and is still taken.
+       The new request's ``SPACING`` applies. A carry frame is judged on the
+       port's own contents after masking. No cancel stops a series. A
+       cancelled replacing request leaves the setting in force with
+       ``EQ_CANCEL`` and ``STOPPED``. The window opens in the step's cycle
+       and the lane stays ``UP``. ``CAP_FORCE`` holds the path, and
+       software must not force a port with a series (interface 5.4, 9.2,
+       9.4, 9.6, registers 4.3)
+     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_scan``, not written.
+       Not built
+   * - SL-1
+     - The count of staged replies loaded at a loss includes a reply that
+       the select stage took in the cycle before, so word 6 of a block read
+       is accepted in the place of word 5, or the count never reaches zero
+     - High
+     - The count is the port's replies that the select stage has not yet
+       taken, after any take in the loss cycle, and "nothing is staged"
+       uses the same count. Failing one cycle after the last take is safe,
+       because a port's next reply reaches the select stage two cycles
+       after the previous one at the earliest (slow control 5.2)
+     - ``sc_loss_order`` (``sc_unit``, both builds), not written. Not built
+   * - SL-2
+     - An expiry during the wait makes the staged words stale, and the
+       large build looks up fewer of 20 staged words than the small build
+       before it, so the builds deliver different words
+     - Low
+     - An expiry or link loss during the wait takes effect when the count
+       reaches zero, which adds the drain of up to 32 replies to the bound
+       of slow control 7.3
+     - ``sc_loss_expiry`` (``sc_unit``, both builds), not written. Not
+       built
+   * - SL-3
+     - Three slow-control rules read two ways: how long a reply head is
+       held, an expiry or link loss while a lost-reply failure waits, and a
+       discarded head or full staging during a credit reset
+     - Low
+     - A head is held until the next frame end. An expiry or link loss in
+       the wait joins that failure, with one generation step and one credit
+       reset. A discarded head or full staging during a credit reset joins
+       the reset in progress
+     - ``sc_loss_expiry`` for the second, not written. None for the
+       others
