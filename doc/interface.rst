@@ -1042,7 +1042,7 @@ are the following:
    downward carry.
 3. Among the preferred choices the shortest walk is taken.
 4. Where no choice is allowed (final depth 0, R negative and the offset too
-   high), the request is cancelled and reported, with ``RANGE`` set in
+   high), the request is refused and reported, with ``RANGE`` set in
    ``PORT_EQ_STEPS``.
 
 A walk to an earlier arrival is therefore taken only at final depth 0, and
@@ -1051,7 +1051,7 @@ D by carries, so a series walks at most 511 codes and ends exactly at
 (D', P', F'). The first step is taken at frame A and step i at frame A + i x
 ``SPACING``. Each step is ``SIZE`` codes in the direction of the move, and the
 last step carries the remainder, so a series has as many steps as the size of
-R divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85
+its walk divided by ``SIZE``, rounded up. A 255-code move at ``SIZE`` 3 takes 85
 steps. A step takes effect in the cycle in which the lane presents word 0 of
 its frame. ``SIZE`` and ``SPACING`` (register ``EQ_STEP``) are taken at the
 request and hold for the whole series.
@@ -1103,7 +1103,7 @@ at least 64 frames ahead and the depth at most 63, every such step is taken
 before frame A of the new request is assembled.
 
 A later request replaces the pending update or the remaining steps of its
-port, and the replaced update is not reported. No step of the replaced
+port, and the replaced update raises no ``EQ_CANCEL``. No step of the replaced
 series is taken in a frame assembled after the request, and the new series
 starts from the setting in force at its own frame A. Its first step is taken
 at A or at the new request's ``SPACING`` after the port's previous step,
@@ -1343,13 +1343,13 @@ the depth choice of Section 9.2 allows.
      - 451,304 (11.3 ms)
      - 377,576 (9.4 ms)
 
-A final series of at most 256 codes, which most ports walk, takes 130,152
-frames. When the code in force is above 240, the move to the first
-measurement code is an earlier move of up to 15 codes. At depth 0 it is
-walked as such and adds up to 7 spacings (7,168 frames). At any other depth
-the depth choice walks it to a later arrival of 497 to 511 codes from one
-frame less depth, which adds up to 255 spacings (261,120 frames). The rounds, the echo window and the
-final series are new. The built calibration moves the code in one update per
+A final series of at most 256 codes takes 130,152 frames. When the code in
+force is above 240, the move to the first measurement code is an earlier
+move of up to 15 codes. At depth 0 it is walked as such and adds up to 7
+spacings (7,168 frames). At any other depth the depth choice walks it to a
+later arrival of 497 to 511 codes from one frame less depth, which adds up
+to 255 spacings (261,120 frames). The rounds, the echo window and the final
+series are new. The built calibration moves the code in one update per
 round and applies the final setting at once.
 
 9.7 Agreement Budget
