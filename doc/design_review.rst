@@ -740,8 +740,8 @@ the findings below.
        reply are lost and the port fails
      - High
      - The depth from A is chosen among D' - 1, D' and D' + 1 from the
-       predicted offset. A walk must keep it at or below 576, a walk to a
-       later arrival is preferred, then the shortest. Otherwise the request
+       predicted offset. A walk must keep it at or below 576, and the shortest
+       such walk is taken, the later of two equal ones. Otherwise the request
        is refused with ``EQ_CANCEL`` and ``RANGE``. The limit is a bound on
        the net earlier move since the selection (interface 5.4, 9.2)
      - ``eq_ladder``, not written. Not built

@@ -1037,17 +1037,16 @@ are the following:
 1. Only a choice whose walk keeps the predicted offset at or below 576
    through the whole walk is allowed. A walk of W codes ends at an offset
    W lower.
-2. Among the allowed choices a walk to a later arrival (W of 0 or more) is
-   preferred, because the selections cover it at any size and it needs no
-   downward carry.
-3. Among the preferred choices the shortest walk is taken.
-4. Where no choice is allowed (final depth 0, R negative and the offset too
+2. Among the allowed choices the shortest walk is taken, and of two
+   allowed walks of the same length the one to a later arrival.
+3. Where no choice is allowed (final depth 0, R negative and the offset too
    high), the request is refused and reported, with ``RANGE`` set in
    ``PORT_EQ_STEPS``.
 
-A walk to an earlier arrival is therefore taken only at final depth 0, and
-only there can a series carry downward (Section 9.4). The walk crosses into
-D by carries, so a series walks at most 511 codes and ends exactly at
+A series therefore walks at most 256 codes, unless rule 1 or the depth
+limits 0 and 63 leave only a longer walk, which is at most 511 codes. A walk
+to an earlier arrival can carry downward (Section 9.4). The walk crosses
+into D by carries and ends exactly at
 (D', P', F'). The first step is taken at frame A and step i at frame A + i x
 ``SPACING``. Each step is ``SIZE`` codes in the direction of the move, and the
 last step carries the remainder, so a series has as many steps as the size of
@@ -1320,8 +1319,7 @@ The time of a calibration of every port at reset values (``SIZE`` 2,
 ``SPACING`` 1024), from the settings after ``rst_core_n`` and with fibers up
 to 100 m, is given in the table below. It is worked out from the rules of
 this section and has not been measured. An echo is taken to last at most
-128 frames, and the final series to walk at most 511 codes (256 steps), as
-the depth choice of Section 9.2 allows.
+128 frames, and the final series to walk at most 256 codes (128 steps).
 
 .. list-table:: Calibration time at reset values
    :header-rows: 1
@@ -1336,21 +1334,19 @@ the depth choice of Section 9.2 allows.
    * - 16 rounds
      - 190,080
      - 116,352
-   * - Final series: lead and 255 spacings
-     - 261,224
-     - 261,224
+   * - Final series: lead and 127 spacings
+     - 130,152
+     - 130,152
    * - Total
-     - 451,304 (11.3 ms)
-     - 377,576 (9.4 ms)
+     - 320,232 (8.0 ms)
+     - 246,504 (6.2 ms)
 
-A final series of at most 256 codes takes 130,152 frames. When the code in
-force is above 240, the move to the first measurement code is an earlier
-move of up to 15 codes. At depth 0 it is walked as such and adds up to 7
-spacings (7,168 frames). At any other depth the depth choice walks it to a
-later arrival of 497 to 511 codes from one frame less depth, which adds up
-to 255 spacings (261,120 frames). The rounds, the echo window and the final
-series are new. The built calibration moves the code in one update per
-round and applies the final setting at once.
+Where rule 1 of Section 9.2 leaves only a longer walk, a series of up to 511
+codes adds up to 128 spacings (131,072 frames). When the code in force is
+above 240, the move to the first measurement code is an earlier move of up
+to 15 codes, which adds up to 7 spacings (7,168 frames). The rounds, the
+echo window and the final series are new. The built calibration moves the
+code in one update per round and applies the final setting at once.
 
 9.7 Agreement Budget
 --------------------

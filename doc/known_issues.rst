@@ -227,13 +227,11 @@ The limitations below are known in the design as it stands.
    * - Equalization series as specified
      - A downward carry across the fine-code wrap loses one empty frame at
        the far end, because the lane must skip one word index. Only a PHY
-       that rotates its own load clock behind its FIFO would avoid it. The
-       depth choice of interface Section 9.2 walks every move to a later
-       arrival except at final depth 0, so only a series that ends at depth
-       0 can carry downward. During such a series the port's domains must
-       leave one frame in 64 free of commands, or the carry stops its
-       series and calibration fails the port. At final depth 0 a move to an
-       earlier arrival that would take the predicted capture offset above
+       that rotates its own load clock behind its FIFO would avoid it. During
+       a series that carries downward the port's domains must leave one
+       frame in 64 free of commands, or the carry stops its series and
+       calibration fails the port. A move for which no depth choice of
+       interface Section 9.2 keeps the predicted capture offset at or below
        576 is refused (``RANGE``). Slow control held at a carry needs
        ``SC_TIMEOUT`` 192 frames above the longest round trip, and only one
        replacement during a carry wait is covered. A hub whose core clock
@@ -246,7 +244,7 @@ The limitations below are known in the design as it stands.
        ahead of the true one at ``SIZE`` 3 and ``SPACING`` 128, which leaves
        5 codes of the 32 inside each range. ``LOSS_BAD`` of 3 or more, the
        removal of the quiet frames and the calibration time of interface
-       Section 9.6 (11.3 ms on the large build, worked out, not measured)
+       Section 9.6 (8.0 ms on the large build, worked out, not measured)
        belong to the same unbuilt design. ``sw/nsk_regs.h`` does not yet
        have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD``,
        the ``CAL_STATUS`` error fields or the ``FRACTION`` fields of
