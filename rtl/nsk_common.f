@@ -5,6 +5,7 @@ rtl/lib/nsk_sync_handshake.sv
 rtl/lib/nsk_ram_sp.sv
 rtl/lib/nsk_ram_dp.sv
 rtl/lib/nsk_tmr_reg.sv
+rtl/lib/nsk_reset_reg.sv
 rtl/if/nsk_cfg_if.sv
 rtl/if/nsk_stat_if.sv
 rtl/if/nsk_phase_if.sv

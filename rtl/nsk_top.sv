@@ -82,6 +82,111 @@ module nsk_top
   nsk_sc_alloc_if #(.NUM_PORTS(NUM_PORTS))                             alloc ();
 
   // ===========================================================================
+  // Reset tree
+  // ===========================================================================
+
+  // Every unit takes its reset from its own leaf register, RESET_DELAY core
+  // cycles after the pin, so that no reset net is driven from the pin.
+  localparam int RESET_DELAY   = 3;
+  localparam int BRANCH_LEAVES = 8;
+
+  // Leaf of each unit
+  localparam int LEAF_RX       = 0;
+  localparam int LEAF_TX       = NUM_PORTS;
+  localparam int LEAF_UP_RX    = 2 * NUM_PORTS;
+  localparam int LEAF_UP_TX    = LEAF_UP_RX + 1;
+  localparam int LEAF_DDMTD    = LEAF_UP_RX + 2;
+  localparam int LEAF_CAL      = LEAF_UP_RX + 3;
+  localparam int LEAF_TIME     = LEAF_UP_RX + 4;
+  localparam int LEAF_FC_ARB   = LEAF_UP_RX + 5;
+  localparam int LEAF_DOM      = LEAF_UP_RX + 6;
+  localparam int LEAF_AGG      = LEAF_UP_RX + 7;
+  localparam int LEAF_SC_FWD   = LEAF_UP_RX + 8;
+  localparam int LEAF_SC_MERGE = LEAF_UP_RX + 9;
+  localparam int LEAF_REGS     = LEAF_UP_RX + 10;
+  localparam int NUM_LEAVES    = LEAF_UP_RX + 11;
+  localparam int NUM_BRANCHES  = (NUM_LEAVES + BRANCH_LEAVES - 1) / BRANCH_LEAVES;
+
+  // Output enables, one per transmit lane and one for the APB port
+  localparam int APB_ENABLE    = NUM_LANES;
+  localparam int NUM_ENABLES   = NUM_LANES + 1;
+
+  logic                    rst_root_n;
+  logic [NUM_BRANCHES-1:0] rst_branch_n;
+  logic [NUM_BRANCHES-1:0] rst_branch_d;
+  logic [  NUM_LEAVES-1:0] rst_leaf_n;
+  logic [  NUM_LEAVES-1:0] rst_leaf_d;
+  logic [ NUM_ENABLES-1:0] out_enable;
+  logic [ NUM_ENABLES-1:0] out_enable_d;
+
+  nsk_reset_reg #(
+    .WIDTH(1)
+  ) u_rst_root (
+    .clk(clk_core),
+    .d  (rst_core_n),
+    .q  (rst_root_n)
+  );
+
+  assign rst_branch_d = {NUM_BRANCHES{rst_root_n}};
+
+  nsk_reset_reg #(
+    .WIDTH(NUM_BRANCHES)
+  ) u_rst_branch (
+    .clk(clk_core),
+    .d  (rst_branch_d),
+    .q  (rst_branch_n)
+  );
+
+  for (genvar leaf = 0; leaf < NUM_LEAVES; leaf++) begin : g_leaf
+    assign rst_leaf_d[leaf] = rst_branch_n[leaf / BRANCH_LEAVES];
+  end
+
+  nsk_reset_reg #(
+    .WIDTH(NUM_LEAVES)
+  ) u_rst_leaf (
+    .clk(clk_core),
+    .d  (rst_leaf_d),
+    .q  (rst_leaf_n)
+  );
+
+  // The units act on the pin only RESET_DELAY cycles later, so the outputs
+  // are forced quiet from the first low edge of the pin until the leaves
+  // have been high for one edge. A transfer is then never accepted and no
+  // word leaves while any unit is still running towards its reset or in it.
+  for (genvar enable = 0; enable < NUM_ENABLES; enable++) begin : g_enable
+    assign out_enable_d[enable] = rst_core_n && rst_root_n && rst_branch_n[enable % NUM_BRANCHES];
+  end
+
+  nsk_reset_reg #(
+    .WIDTH(NUM_ENABLES)
+  ) u_out_enable (
+    .clk(clk_core),
+    .d  (out_enable_d),
+    .q  (out_enable)
+  );
+
+  // Helper domain, the same depth in helper cycles
+  logic [RESET_DELAY-1:0] rst_helper_q;
+
+  nsk_reset_reg #(
+    .WIDTH(1)
+  ) u_helper_root (
+    .clk(clk_helper),
+    .d  (rst_helper_n),
+    .q  (rst_helper_q[0])
+  );
+
+  for (genvar level = 1; level < RESET_DELAY; level++) begin : g_helper
+    nsk_reset_reg #(
+      .WIDTH(1)
+    ) u_helper_level (
+      .clk(clk_helper),
+      .d  (rst_helper_q[level-1]),
+      .q  (rst_helper_q[level])
+    );
+  end
+
+  // ===========================================================================
   // Frame grid copies, one per transmit lane
   // ===========================================================================
 
@@ -106,13 +211,16 @@ module nsk_top
   // Upstream lane
   // ===========================================================================
 
+  logic [WORD_W-1:0] up_tx_word_lane;
+  logic [FINE_W-1:0] up_tx_fine_lane;
+
   nsk_rx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
     .UPLINK   (1'b1)
   ) u_up_rx (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_UP_RX]),
     .rx_clk    (up_rx_clk),
     .rx_lock   (up_rx_lock),
     .rx_word   (up_rx_word),
@@ -128,14 +236,16 @@ module nsk_top
     .UPLINK   (1'b1)
   ) u_up_tx (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
-    .tx_word   (up_tx_word),
-    .tx_fine   (up_tx_fine),
+    .rst_core_n(rst_leaf_n[LEAF_UP_TX]),
+    .tx_word   (up_tx_word_lane),
+    .tx_fine   (up_tx_fine_lane),
     .ftime     (lane_time[UP_LANE]),
     .tx        (up_tx)
   );
 
   assign up_rx.tx_fine = '0;
+  assign up_tx_word    = out_enable[UP_LANE] ? up_tx_word_lane : '0;
+  assign up_tx_fine    = out_enable[UP_LANE] ? up_tx_fine_lane : '0;
 
   assign stat.lane_state[UP_LANE]      = up_rx.state;
   assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
@@ -157,13 +267,16 @@ module nsk_top
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
 
+    logic [WORD_W-1:0] tx_word_lane;
+    logic [FINE_W-1:0] tx_fine_lane;
+
     nsk_rx_lane #(
       .LANE     (p),
       .NUM_PORTS(NUM_PORTS),
       .UPLINK   (1'b0)
     ) u_rx (
       .clk_core  (clk_core),
-      .rst_core_n(rst_core_n),
+      .rst_core_n(rst_leaf_n[LEAF_RX + p]),
       .rx_clk    (dn_rx_clk[p]),
       .rx_lock   (dn_rx_lock[p]),
       .rx_word   (dn_rx_word[p]),
@@ -179,12 +292,15 @@ module nsk_top
       .UPLINK   (1'b0)
     ) u_tx (
       .clk_core  (clk_core),
-      .rst_core_n(rst_core_n),
-      .tx_word   (dn_tx_word[p]),
-      .tx_fine   (dn_tx_fine[p]),
+      .rst_core_n(rst_leaf_n[LEAF_TX + p]),
+      .tx_word   (tx_word_lane),
+      .tx_fine   (tx_fine_lane),
       .ftime     (lane_time[p]),
       .tx        (tx)
     );
+
+    assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
+    assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
 
     // Received frames
     assign rx.tx_fine          = tx.applied_fine;
@@ -255,9 +371,9 @@ module nsk_top
     .NUM_LANES(NUM_LANES)
   ) u_ddmtd (
     .clk_core    (clk_core),
-    .rst_core_n  (rst_core_n),
+    .rst_core_n  (rst_leaf_n[LEAF_DDMTD]),
     .clk_helper  (clk_helper),
-    .rst_helper_n(rst_helper_n),
+    .rst_helper_n(rst_helper_q[RESET_DELAY-1]),
     .rx_clk      ({up_rx_clk, dn_rx_clk}),
     .cfg         (cfg),
     .phase       (phases)
@@ -268,7 +384,7 @@ module nsk_top
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_cal (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_CAL]),
     .cfg       (cfg),
     .phase     (phases),
     .dn_rx     (dn_rx),
@@ -288,7 +404,7 @@ module nsk_top
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_time (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_TIME]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .ftime     (ftime),
@@ -300,7 +416,7 @@ module nsk_top
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_fc_arb (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_FC_ARB]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .ftime     (ftime),
@@ -316,7 +432,7 @@ module nsk_top
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_dom (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_DOM]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .dn_rx     (dn_rx),
@@ -332,7 +448,7 @@ module nsk_top
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_agg (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_AGG]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .dn_rx     (dn_rx),
@@ -354,7 +470,7 @@ module nsk_top
     .CELL_W     (CELL_W)
   ) u_sc_fwd (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_SC_FWD]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .dn_rx     (dn_rx),
@@ -374,7 +490,7 @@ module nsk_top
     .CELL_W      (CELL_W)
   ) u_sc_merge (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_SC_MERGE]),
     .cfg       (cfg),
     .up_rx     (up_rx),
     .dn_rx     (dn_rx),
@@ -389,12 +505,16 @@ module nsk_top
   // Registers
   // ===========================================================================
 
+  logic regs_ready;
+  logic regs_error;
+  logic regs_irq;
+
   nsk_regs #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_DOMAINS(NUM_DOMAINS)
   ) u_regs (
     .clk_core  (clk_core),
-    .rst_core_n(rst_core_n),
+    .rst_core_n(rst_leaf_n[LEAF_REGS]),
     .PSEL      (PSEL),
     .PENABLE   (PENABLE),
     .PWRITE    (PWRITE),
@@ -403,9 +523,9 @@ module nsk_top
     .PSTRB     (PSTRB),
     .PPROT     (PPROT),
     .PRDATA    (PRDATA),
-    .PREADY    (PREADY),
-    .PSLVERR   (PSLVERR),
-    .irq       (irq),
+    .PREADY    (regs_ready),
+    .PSLVERR   (regs_error),
+    .irq       (regs_irq),
     .cfg       (cfg),
     .stat      (stat),
     .phase     (phases),
@@ -413,5 +533,10 @@ module nsk_top
     .ftime     (ftime),
     .inband    (inband)
   );
+
+
+  assign PREADY  = regs_ready && out_enable[APB_ENABLE];
+  assign PSLVERR = regs_error && out_enable[APB_ENABLE];
+  assign irq     = regs_irq && out_enable[APB_ENABLE];
 
 endmodule

@@ -23,3 +23,14 @@ select -set phase_copies {nsk_time*/w:phase_q} {nsk_time*/w:*phase_copy_q} %u {%
 setattr -set keep 1 @phase_copies
 tee -o $::env(REPORTS_DIR)/phase_keep.txt select -count @phase_copies
 select -clear
+
+# =============================================================================
+# Reset tree
+# =============================================================================
+
+# The branch, leaf and output enable registers of nsk_reset_reg share their
+# inputs level by level and would merge back into one net per level.
+select -set reset_copies {nsk_reset_reg*/t:$*dff*}
+setattr -set keep 1 @reset_copies
+tee -o $::env(REPORTS_DIR)/reset_keep.txt select -count @reset_copies
+select -clear

@@ -113,10 +113,9 @@ set_false_path -to $sync_reset
 set_false_path -from $hold_word -to $dst_word
 
 # =============================================================================
-# Resets before placement
+# Resets
 # =============================================================================
 
-# The reset nets are buffered only after placement, so their paths are left out
-# until then. syn/time_resets.tcl removes this exception before clock tree
-# synthesis.
-set_false_path -from [get_ports {rst_core_n rst_helper_n}]
+# No exception. Each reset pin drives only the first registers of its reset
+# tree (nsk_reset_reg in nsk_top), and every unit reset is launched by a leaf
+# register, so the reset paths are ordinary synchronous paths from the start.

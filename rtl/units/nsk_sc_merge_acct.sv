@@ -55,7 +55,7 @@ module nsk_sc_merge_acct
   // Counts per domain
   // ===========================================================================
 
-  logic [CELLS_W-1:0] pool_delta[NUM_DOMAINS];
+  logic [CELLS_W-1:0] pool_release[NUM_DOMAINS];
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_acct
     logic [CELLS_W-1:0] release_cells;
@@ -80,15 +80,18 @@ module nsk_sc_merge_acct
       end
     end
 
-    assign pool_delta[d] = take_pool - release_pool;
+    assign pool_release[d] = release_pool;
 
+    // The releases come from registers and the takes from the reservation,
+    // which arrives late through the forwarder's admission. The releases are
+    // therefore subtracted first and the take is added last.
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
         min_used[d]  <= '0;
         pool_used[d] <= '0;
       end else begin
-        min_used[d]  <= min_used[d] + take_min - (release_cells - release_pool);
-        pool_used[d] <= pool_used[d] + take_pool - release_pool;
+        min_used[d]  <= (min_used[d] - (release_cells - release_pool)) + take_min;
+        pool_used[d] <= (pool_used[d] - release_pool) + take_pool;
       end
     end
 
@@ -99,14 +102,30 @@ module nsk_sc_merge_acct
   // Pool total
   // ===========================================================================
 
+  // At most one domain takes in a cycle, so the take enters once, after the
+  // releases of every domain. A take never exceeds rsv_cells, so it is added
+  // in the low WORDS_W bits and the carry selects a high part computed early.
+  localparam int HIGH_W = CELLS_W - WORDS_W;
+
+  logic [CELLS_W-1:0] pool_kept;
+  logic [ HIGH_W-1:0] kept_high_next;
+  logic [WORDS_W-1:0] pool_take;
+  logic [  WORDS_W:0] low_sum;
   logic [CELLS_W-1:0] pool_total_next;
 
   always_comb begin
-    pool_total_next = pool_total;
+    pool_kept = pool_total;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      pool_total_next = pool_total_next + pool_delta[d];
+      pool_kept = pool_kept - pool_release[d];
     end
   end
+
+  assign kept_high_next = pool_kept[CELLS_W-1:WORDS_W] + 1'b1;
+  assign pool_take = rsv_ready ? rsv_take_pool[WORDS_W-1:0] : '0;
+  assign low_sum = {1'b0, pool_kept[WORDS_W-1:0]} + {1'b0, pool_take};
+  assign pool_total_next = {
+    low_sum[WORDS_W] ? kept_high_next : pool_kept[CELLS_W-1:WORDS_W], low_sum[WORDS_W-1:0]
+  };
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
