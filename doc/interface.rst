@@ -229,10 +229,39 @@ shortest reset. A lock input is asserted asynchronously into the lane's
 receive domain, so any low time, however short, resets that domain and is a
 relock.
 
-An APB transfer whose setup phase or access phase is in the first cycle
-after ``rst_core_n`` is released completes normally (``doc/registers.rst``,
-Section 2.1). A lane that relocks passes on the first frame that follows its
-lock sequence (Section 5.1).
+Each reset pin is registered and distributed to the units through a tree of
+three register levels, so every unit is reset exactly three cycles of its
+clock after the pin and for as many cycles as the pin was low. The figures
+of the core reset are given below, for ``rst_core_n`` low at N rising edges
+from edge k on.
+
+.. list-table:: Core reset timing
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Edge or cycles
+   * - Every unit reset
+     - Edges k+3 to k+N+2
+   * - First edge at which a unit runs again
+     - k+N+3
+   * - ``PREADY``, ``PSLVERR`` and ``irq`` low, every transmit word and fine
+       code zero
+     - From edge k for N+3 cycles
+   * - First edge at which an APB access phase is taken
+     - k+N+3, in the fourth cycle after the release
+
+The outputs are held quiet from the first low edge of the pin, because the
+units act on the reset only three cycles later. A one-cycle reset therefore
+resets every unit for one cycle and keeps the outputs quiet for four cycles.
+An APB transfer whose setup phase or access phase falls in the three cycles
+after the release is held with ``PREADY`` low and then completes normally,
+with three wait states more than usual. A transfer whose access phase is
+present in the first cycle after the last unit leaves reset completes
+normally (``doc/registers.rst``, Section 2.1). ``rst_helper_n`` reaches the
+DDMTD samplers three ``clk_helper`` cycles after the pin in the same way. A
+lane that relocks passes on the first frame that follows its lock sequence
+(Section 5.1).
 
 4 Frames
 ========

@@ -86,10 +86,13 @@ writes and for unmapped reads.
 nothing. A write to a read-only register does not raise ``PSLVERR``. ``PPROT``
 is ignored.
 
-From the first clock edge at which ``rst_core_n`` is low until its release,
-``PREADY`` is low and no transfer is taken. A transfer whose access phase is
-present in the first cycle after ``rst_core_n`` is released is taken in that
-cycle and completes normally, with every register at its reset value.
+From the first clock edge at which ``rst_core_n`` is low until the register
+block leaves reset, three cycles after the release (``doc/interface.rst``,
+Section 3.2), ``PREADY`` is low and no transfer is taken. A transfer whose
+access phase is present in the first cycle after the block leaves reset is
+taken in that cycle and completes normally, with every register at its reset
+value. A transfer begun earlier waits with ``PREADY`` low and is taken in that
+same cycle.
 
 2.2 In-Band Access
 ------------------

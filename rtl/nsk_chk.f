@@ -11,6 +11,7 @@ rtl/chk/nsk_agg_chk.sv
 rtl/chk/nsk_regs_chk.sv
 rtl/chk/nsk_sc_fwd_chk.sv
 rtl/chk/nsk_sc_merge_chk.sv
+rtl/chk/nsk_reset_tree_chk.sv
 rtl/chk/nsk_cov_rx_lane.sv
 rtl/chk/nsk_cov_tx_lane.sv
 rtl/chk/nsk_cov_ddmtd.sv
