@@ -149,10 +149,10 @@ module nsk_top
     .q  (rst_leaf_n)
   );
 
-  // The units act on the pin only RESET_DELAY cycles later, so the outputs
-  // are forced quiet from the first low edge of the pin until the leaves
-  // have been high for one edge. A transfer is then never accepted and no
-  // word leaves while any unit is still running towards its reset or in it.
+  // The units see the pin RESET_DELAY cycles late, so the outputs are held
+  // quiet from the first low edge of the pin until the leaves rise, a cycle
+  // in which the units still hold their reset values. No transfer is taken
+  // and no word leaves while a unit runs towards its reset or is in it.
   for (genvar enable = 0; enable < NUM_ENABLES; enable++) begin : g_enable
     assign out_enable_d[enable] = rst_core_n && rst_root_n && rst_branch_n[enable % NUM_BRANCHES];
   end
