@@ -19,7 +19,9 @@ while read -r sby_file task; do
   fi
   if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$(basename "$sby_file")" "$task") >"$out/${name}_$task.log" 2>&1 \
      && grep -q 'DONE (PASS' "$out/${name}_$task.log"; then
-    echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log")"
+    wall=$(grep -m1 -oE 'Elapsed clock time .* \(([0-9]+)\)' "$out/${name}_$task.log" | grep -oE '[0-9]+\)$' | tr -d ')')
+    cpu=$(grep -m1 -oE 'Elapsed process time .* \(([0-9]+)\)' "$out/${name}_$task.log" | grep -oE '[0-9]+\)$' | tr -d ')')
+    echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log"), ${wall:-?} s wall, ${cpu:-?} s process"
     pass=$((pass + 1))
   else
     echo "FAIL  $name $task (log $out/${name}_$task.log)"
@@ -33,10 +35,11 @@ for sim_file in formal/*/*_sim.sv; do
   dir=$(dirname "$sim_file")
   top=$(basename "$sim_file" .sv)
   files=$(cat "$dir/sim_files.f")
-  if verilator --binary --timing --assert -Wno-fatal -j 0 -Mdir "$out/$top" --top-module "$top" \
+  start=$SECONDS
+  if verilator --binary --timing --assert -Wno-fatal -j 2 -Mdir "$out/$top" --top-module "$top" \
        $files "$sim_file" >"$out/$top.build.log" 2>&1 \
      && "$out/$top/V$top" >"$out/$top.log" 2>&1 && grep -q '^PASS' "$out/$top.log"; then
-    echo "PASS  $top: $(grep -m1 '^PASS' "$out/$top.log")"
+    echo "PASS  $top: $(grep -m1 '^PASS' "$out/$top.log"), $((SECONDS - start)) s wall with its build"
     pass=$((pass + 1))
   else
     echo "FAIL  $top (log $out/$top.log)"

@@ -156,6 +156,36 @@ module nsk_sc_merge_fv
     end
   end
 
+`ifndef FORMAL
+  // Same properties as concurrent SVA, for the simulation twin
+  default clocking cb @(posedge clk_core);
+  endclocking
+
+  default disable iff (!rst_core_n);
+
+  s_cells_conserved : assert property (cells_seen == 32'(NUM_CELLS));
+  s_queue_apart :
+  assert property ((queued & free_map) == '0 && 32'($countones(queued)) == 32'(queue_count));
+  s_free_cell : assert property (write_now |-> queue_count != '0);
+  s_return_held : assert property (rd_pend |-> !(queued[rd_cell] || free_map[rd_cell]));
+  s_cells_reserved : assert property (cells_held <= cells_reserved);
+  s_write_room : assert property (write_now |-> cells_held < cells_reserved);
+  s_pool_bound : assert property (pool_sum <= 32'(pool_cells));
+  s_min_kept : assert property (min_kept);
+  s_owned_once : assert property (owned_once);
+  s_list_length : assert property (lengths_fit);
+  s_list_tail : assert property (tails_found);
+  s_read_head : assert property (rd_pend |-> rd_cell == list_head[rd_dom] && rd_next == next_of[rd_cell]);
+  s_read_alone : assert property (!(rd_pend && rd_want));
+  s_read_backlog : assert property (rd_want |-> list_count[rd_dom] != '0);
+  s_take_head : assert property (free_cell == free_queue[0]);
+  s_queue_bound : assert property (32'(queue_count) + 32'(search_valid) <= QUEUE_DEPTH);
+  s_search_group : assert property (search_valid |-> search_group_any);
+  s_queue_ahead :
+  assert property (free_map != '0 || search_valid |-> 32'(queue_count) + 32'(search_valid) >= 2);
+  s_pool_total : assert property (pool_sum == 32'(pool_total));
+`endif
+
 endmodule
 
 bind nsk_sc_merge nsk_sc_merge_fv #(
