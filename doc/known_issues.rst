@@ -185,10 +185,15 @@ The state of the required proofs is given below.
        model of the small build, with every cell owned exactly once and a
        write always finding a cell. The free-cell supply is proved without
        bound at 16 and 64 cells (``nsk_sc_free``), and at 256 cells its
-       induction step did not finish in 15 minutes. The staging overflow
-       check (``a_no_overflow``) is not in the proof, because the harness has
-       no far-end credit model. Reply contents, the discard of stale replies
-       and the sender are outside the proof.
+       induction step did not finish in 15 minutes. With a far end on every
+       port that keeps the credit rule and leaves reset with the hub, the
+       staging never overflows (``prove_far`` at a window of 2 and
+       ``prove_far_32`` at 32). A far end that keeps its counts over a core
+       reset of the hub overflows the staging in the first credit reset
+       (``bmc_kept``, listed in ``formal/known_failures.txt``). The reply is
+       dropped and no count moves, but the bound of the checker does not
+       hold then. Reply contents, the discard of stale replies and the sender
+       are outside the proof.
 
 1.4 Design Limitations
 ----------------------

@@ -975,7 +975,8 @@ are still those of the earlier run.
 ``make formal`` runs the SymbiYosys proofs and their simulation twins. The
 harnesses, properties, sizes and methods are given in ``formal/README.rst``.
 The proofs cover the bounded wait of the command selector, the alignment of
-a receive lane, and the reply buffer bookkeeping of the merger.
+a receive lane, the reply buffer bookkeeping of the merger, and the staging
+of the merger against a far end that keeps the credit rule.
 
 The alignment proof holds without a bound in time for one lane of a
 4-port configuration, at every bit offset and every phase, with the idle
@@ -988,6 +989,16 @@ induction over bitslips from two bounded lemmas of depth 66, one from reset
 and one from the state that every bitslip leaves. The cycle relation is
 checked modulo one frame, because the idle stream repeats. The argument and
 what the proof leaves out are given in ``formal/README.rst``.
+
+The reply buffer proofs hold without a bound in time at 4 ports, 2 domains
+and 8 cells, by k-induction at depth 2. With a far end on every port that
+starts a reply only while it holds a credit and answers every credit reset,
+no reply finds the staging full and every holding register is written out
+before the port's next reply. This holds at a staging window of 2 and of 32,
+with the grant count modulo 64 and the sequence number modulo 32, from a
+core reset through the double credit reset that follows it. The staging
+runs as one group of four ports. The far end, its link and the cases left
+out are given in ``formal/README.rst`` Section 3.
 
 9 Not Yet Written
 =================

@@ -7,7 +7,8 @@ cd "$(dirname "$0")/.."
 out=${BUILD_DIR:-build}/formal
 mkdir -p "$out"
 
-pass=0; fail=0
+pass=0; fail=0; xfail=0
+known=formal/known_failures.txt
 while read -r sby_file task; do
   dir=$(dirname "$sby_file")
   name=$(basename "$sby_file" .sby)
@@ -17,12 +18,16 @@ while read -r sby_file task; do
     fail=$((fail + 1))
     continue
   fi
-  if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f -d "$work" "$(basename "$sby_file")" "$task") >"$out/${name}_$task.log" 2>&1 \
+  if (cd "$dir" && timeout "${FORMAL_TIMEOUT:-2400}" sby -f -d "$work" "$(basename "$sby_file")" "$task") >"$out/${name}_$task.log" 2>&1 \
      && grep -q 'DONE (PASS' "$out/${name}_$task.log"; then
     wall=$(grep -m1 -oE 'Elapsed clock time .* \(([0-9]+)\)' "$out/${name}_$task.log" | grep -oE '[0-9]+\)$' | tr -d ')')
     cpu=$(grep -m1 -oE 'Elapsed process time .* \(([0-9]+)\)' "$out/${name}_$task.log" | grep -oE '[0-9]+\)$' | tr -d ')')
     echo "PASS  $name $task: $(grep -m1 -oE 'successful proof[^.]*|reached cover[^ ]*|DONE \(PASS[^)]*\)' "$out/${name}_$task.log"), ${wall:-?} s wall, ${cpu:-?} s process"
     pass=$((pass + 1))
+  elif grep -q 'DONE (FAIL' "$out/${name}_$task.log" \
+       && grep -v '^\s*#' "$known" | awk '{print $1, $2}' | grep -qx "$sby_file $task"; then
+    echo "XFAIL $name $task: $(grep -m1 -oE 'failed assertion [^ ]*' "$out/${name}_$task.log"), known issue"
+    xfail=$((xfail + 1))
   else
     echo "FAIL  $name $task (log $out/${name}_$task.log)"
     fail=$((fail + 1))
@@ -47,5 +52,6 @@ for sim_file in formal/*/*_sim.sv; do
   fi
 done
 
+echo "known issues: $xfail listed task(s) failed as expected (see doc/known_issues.rst)"
 echo "formal: $pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]

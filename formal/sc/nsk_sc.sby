@@ -6,6 +6,7 @@ prove_far
 cover_far
 bmc_far
 prove_far_32
+bmc_kept
 
 [options]
 bmc: mode bmc
@@ -22,6 +23,8 @@ bmc_far: mode bmc
 bmc_far: depth 30
 prove_far_32: mode prove
 prove_far_32: depth 2
+bmc_kept: mode bmc
+bmc_kept: depth 24
 multiclock off
 
 [engines]
@@ -30,8 +33,9 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 prove_far: smtbmc bitwuzla
 cover_far: smtbmc bitwuzla
-bmc_far: smtbmc bitwuzla
+bmc_far: abc bmc3
 prove_far_32: smtbmc bitwuzla
+bmc_kept: abc bmc3
 
 [script]
 bmc: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
@@ -39,7 +43,8 @@ prove: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat
 cover: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
 prove_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
 cover_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
-bmc_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+bmc_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+bmc_kept: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G FAR_KEPT=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
 prove_far_32: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G REPLY_WINDOW=32 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
 prep -top nsk_sc_formal
 

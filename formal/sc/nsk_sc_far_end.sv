@@ -6,10 +6,15 @@ module nsk_sc_far_end
   import nsk_pkg::*;
 #(
     parameter int REPLY_WINDOW = 2,
+    parameter bit KEPT         = 1'b0,
     parameter int COUNT_W      = $clog2(REPLY_WINDOW + 1) + 1
 ) (
     input  logic                     clk_core,
     input  logic                     rst_core_n,
+    // State kept over a core reset of the hub, used with KEPT set
+    input  logic      [CREDIT_W-1:0] kept_sent,
+    input  logic      [CREDIT_W-1:0] kept_grant,
+    input  logic                     kept_id,
     // Choices of the far end
     input  logic                     start,
     input  logic                     send_head,
@@ -111,16 +116,16 @@ module nsk_sc_far_end
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      fresh     <= 1'b1;
-      sent      <= '0;
-      grant     <= '0;
+      fresh     <= !KEPT;
+      sent      <= KEPT ? kept_sent : '0;
+      grant     <= KEPT ? kept_grant : '0;
       pending   <= '0;
       old_left  <= '0;
       seq       <= '0;
       body_next <= 1'b0;
       ack_owed  <= 1'b0;
       ack_id    <= 1'b0;
-      last_id   <= 1'b0;
+      last_id   <= KEPT && kept_id;
     end else begin
       pending   <= pending_next;
       old_left  <= old_left_next;

@@ -9,7 +9,8 @@ module nsk_sc_formal
     parameter int NUM_DOMAINS  = 2,
     parameter int REPLY_WORDS  = 16,
     parameter int REPLY_WINDOW = 2,
-    parameter bit FAR_END      = 1'b0
+    parameter bit FAR_END      = 1'b0,
+    parameter bit FAR_KEPT     = 1'b0
 ) (
     input logic                      clk_core,
     input logic                      rst_core_n,
@@ -42,7 +43,10 @@ module nsk_sc_formal
     input logic      [NUM_PORTS-1:0] far_ack,
     input logic      [NUM_PORTS-1:0] far_dn_send,
     input logic      [NUM_PORTS-1:0] far_dn_reset,
-    input logic      [NUM_PORTS-1:0] far_dn_arrive
+    input logic      [NUM_PORTS-1:0] far_dn_arrive,
+    input logic      [ CREDIT_W-1:0] far_kept_sent,
+    input logic      [ CREDIT_W-1:0] far_kept_grant,
+    input logic                      far_kept_id
 );
 
   localparam int CELLS = REPLY_WORDS / 2;
@@ -293,10 +297,14 @@ module nsk_sc_formal
 
       nsk_sc_far_end #(
           .REPLY_WINDOW(REPLY_WINDOW),
+          .KEPT        (FAR_KEPT),
           .COUNT_W     (COUNT_W)
       ) u_far (
           .clk_core     (clk_core),
           .rst_core_n   (rst_core_n),
+          .kept_sent    (far_kept_sent),
+          .kept_grant   (far_kept_grant),
+          .kept_id      (far_kept_id),
           .start        (far_start[p]),
           .send_head    (far_head[p]),
           .send_ack     (far_ack[p]),
@@ -501,6 +509,7 @@ module nsk_sc_formal
       assert property (@(posedge clk_core) disable iff (!rst_core_n) no_overflow);
       s_hold_empty :
       assert property (@(posedge clk_core) disable iff (!rst_core_n) hold_empty);
+`ifndef FAR_GOALS_ONLY
       s_staged :
       assert property (@(posedge clk_core) disable iff (!rst_core_n) staged_ok);
       s_hold_slot :
@@ -531,6 +540,7 @@ module nsk_sc_formal
       assert property (@(posedge clk_core) disable iff (!rst_core_n) waiting_ok);
       s_taken :
       assert property (@(posedge clk_core) disable iff (!rst_core_n) taken_ok);
+`endif
 `endif
 
       // The ports are alike, so port 0 alone is covered

@@ -24,18 +24,18 @@ module nsk_sc_merge_fv
     input logic     [   CELL_W-1:0] rd_next,
     input logic     [   CELL_W-1:0] free_cell,
     input logic     [NUM_CELLS-1:0] free_map,
-    input logic     [   CELL_W-1:0] free_queue [QUEUE_DEPTH],
+    input logic     [   CELL_W-1:0] free_queue  [QUEUE_DEPTH],
     input logic     [  COUNT_W-1:0] queue_count,
     input logic                     search_valid,
     input logic     [  INDEX_W-1:0] search_group,
-    input logic     [   CELL_W-1:0] list_head  [NUM_DOMAINS],
-    input logic     [   CELL_W-1:0] list_tail  [NUM_DOMAINS],
-    input logic     [         11:0] list_count [NUM_DOMAINS],
-    input logic     [         31:0] ram_word   [2*NUM_CELLS],
-    input logic     [         11:0] min_used   [NUM_DOMAINS],
-    input logic     [         11:0] pool_used  [NUM_DOMAINS],
+    input logic     [   CELL_W-1:0] list_head   [NUM_DOMAINS],
+    input logic     [   CELL_W-1:0] list_tail   [NUM_DOMAINS],
+    input logic     [         11:0] list_count  [NUM_DOMAINS],
+    input logic     [         31:0] ram_word    [2*NUM_CELLS],
+    input logic     [         11:0] min_used    [NUM_DOMAINS],
+    input logic     [         11:0] pool_used   [NUM_DOMAINS],
     input logic     [         11:0] pool_total,
-    input dom_cfg_t                 dom_cfg    [NUM_DOMAINS],
+    input dom_cfg_t                 dom_cfg     [NUM_DOMAINS],
     input logic     [         11:0] pool_cells
 );
 
@@ -71,10 +71,10 @@ module nsk_sc_merge_fv
   // Lists walked through the next pointers in the RAM
   // ===========================================================================
 
-  logic [CELL_W-1:0] next_of  [NUM_CELLS];
-  logic [CELL_W-1:0] walk     [NUM_DOMAINS][NUM_CELLS];
-  logic [      31:0] length   [NUM_DOMAINS];
-  logic [      31:0] owners   [NUM_CELLS];
+  logic [CELL_W-1:0] next_of     [  NUM_CELLS];
+  logic [CELL_W-1:0] walk        [NUM_DOMAINS] [NUM_CELLS];
+  logic [      31:0] length      [NUM_DOMAINS];
+  logic [      31:0] owners      [  NUM_CELLS];
   logic              owned_once;
   logic              tails_found;
   logic              lengths_fit;
@@ -142,7 +142,8 @@ module nsk_sc_merge_fv
       a_owned_once : assert (owned_once);
       a_list_length : assert (lengths_fit);
       a_list_tail : assert (tails_found);
-      a_read_head : assert (!rd_pend || (rd_cell == list_head[rd_dom] && rd_next == next_of[rd_cell]));
+      a_read_head :
+      assert (!rd_pend || (rd_cell == list_head[rd_dom] && rd_next == next_of[rd_cell]));
       a_read_alone : assert (!(rd_pend && rd_want));
       a_read_backlog : assert (!rd_want || list_count[rd_dom] != '0);
 
@@ -161,29 +162,44 @@ module nsk_sc_merge_fv
   default clocking cb @(posedge clk_core);
   endclocking
 
-  default disable iff (!rst_core_n);
-
-  s_cells_conserved : assert property (cells_seen == 32'(NUM_CELLS));
+  default disable iff (!rst_core_n); s_cells_conserved :
+  assert property (cells_seen == 32'(NUM_CELLS));
   s_queue_apart :
   assert property ((queued & free_map) == '0 && 32'($countones(queued)) == 32'(queue_count));
-  s_free_cell : assert property (write_now |-> queue_count != '0);
-  s_return_held : assert property (rd_pend |-> !(queued[rd_cell] || free_map[rd_cell]));
-  s_cells_reserved : assert property (cells_held <= cells_reserved);
-  s_write_room : assert property (write_now |-> cells_held < cells_reserved);
-  s_pool_bound : assert property (pool_sum <= 32'(pool_cells));
-  s_min_kept : assert property (min_kept);
-  s_owned_once : assert property (owned_once);
-  s_list_length : assert property (lengths_fit);
-  s_list_tail : assert property (tails_found);
-  s_read_head : assert property (rd_pend |-> rd_cell == list_head[rd_dom] && rd_next == next_of[rd_cell]);
-  s_read_alone : assert property (!(rd_pend && rd_want));
-  s_read_backlog : assert property (rd_want |-> list_count[rd_dom] != '0);
-  s_take_head : assert property (free_cell == free_queue[0]);
-  s_queue_bound : assert property (32'(queue_count) + 32'(search_valid) <= QUEUE_DEPTH);
-  s_search_group : assert property (search_valid |-> search_group_any);
+  s_free_cell :
+  assert property (write_now |-> queue_count != '0);
+  s_return_held :
+  assert property (rd_pend |-> !(queued[rd_cell] || free_map[rd_cell]));
+  s_cells_reserved :
+  assert property (cells_held <= cells_reserved);
+  s_write_room :
+  assert property (write_now |-> cells_held < cells_reserved);
+  s_pool_bound :
+  assert property (pool_sum <= 32'(pool_cells));
+  s_min_kept :
+  assert property (min_kept);
+  s_owned_once :
+  assert property (owned_once);
+  s_list_length :
+  assert property (lengths_fit);
+  s_list_tail :
+  assert property (tails_found);
+  s_read_head :
+  assert property (rd_pend |-> rd_cell == list_head[rd_dom] && rd_next == next_of[rd_cell]);
+  s_read_alone :
+  assert property (!(rd_pend && rd_want));
+  s_read_backlog :
+  assert property (rd_want |-> list_count[rd_dom] != '0);
+  s_take_head :
+  assert property (free_cell == free_queue[0]);
+  s_queue_bound :
+  assert property (32'(queue_count) + 32'(search_valid) <= QUEUE_DEPTH);
+  s_search_group :
+  assert property (search_valid |-> search_group_any);
   s_queue_ahead :
   assert property (free_map != '0 || search_valid |-> 32'(queue_count) + 32'(search_valid) >= 2);
-  s_pool_total : assert property (pool_sum == 32'(pool_total));
+  s_pool_total :
+  assert property (pool_sum == 32'(pool_total));
 `endif
 
 endmodule

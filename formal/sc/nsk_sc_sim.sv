@@ -79,7 +79,10 @@ module nsk_sc_sim;
       .far_ack         (far_ack),
       .far_dn_send     (far_dn_send),
       .far_dn_reset    (far_dn_reset),
-      .far_dn_arrive   (far_dn_arrive)
+      .far_dn_arrive   (far_dn_arrive),
+      .far_kept_sent   ('0),
+      .far_kept_grant  ('0),
+      .far_kept_id     (1'b0)
   );
 
   always #5 clk_core = !clk_core;
