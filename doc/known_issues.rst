@@ -176,8 +176,8 @@ The state of the required proofs is given below.
        covered. It runs ``rx_clk`` and ``clk_core`` as one clock with a
        harness model of the falling-edge flop, has no upsets and no reset
        after start. The uplink search lemmas pass but are not in ``make
-       formal``. The proof was run before the follow window was added to the
-       lane and is rerun by ``make formal``.
+       formal``. The proof passes on the lane as it stands, with the follow
+       window closed because the harness makes no fine-code change.
    * - Reply buffer loses and duplicates nothing and keeps every reserved
        minimum, 4 ports
      - Proved without bound by k-induction at depth 2 (``formal/sc/nsk_sc.sby
