@@ -26,7 +26,8 @@ while read -r sby_file task; do
     pass=$((pass + 1))
   elif grep -q 'DONE (FAIL' "$out/${name}_$task.log" \
        && grep -v '^\s*#' "$known" | awk '{print $1, $2}' | grep -qx "$sby_file $task"; then
-    echo "XFAIL $name $task: $(grep -m1 -oE 'failed assertion [^ ]*' "$out/${name}_$task.log"), known issue"
+    wall=$(grep -m1 -oE 'Elapsed clock time .* \(([0-9]+)\)' "$out/${name}_$task.log" | grep -oE '[0-9]+\)$' | tr -d ')')
+    echo "XFAIL $name $task: $(grep -m1 -oE 'failed assertion [^ ]*' "$out/${name}_$task.log"), known issue, ${wall:-?} s wall"
     xfail=$((xfail + 1))
   else
     echo "FAIL  $name $task (log $out/${name}_$task.log)"
