@@ -176,8 +176,8 @@ The state of the required proofs is given below.
        covered. It runs ``rx_clk`` and ``clk_core`` as one clock with a
        harness model of the falling-edge flop, has no upsets and no reset
        after start. The uplink search lemmas pass but are not in ``make
-       formal``. The proof was run before the follow window was added to the
-       lane and is rerun by ``make formal``.
+       formal``. The proof passes on the lane as it stands, with the follow
+       window closed because the harness makes no fine-code change.
    * - Reply buffer loses and duplicates nothing and keeps every reserved
        minimum, 4 ports
      - Proved without bound by k-induction at depth 2 (``formal/sc/nsk_sc.sby
@@ -185,10 +185,15 @@ The state of the required proofs is given below.
        model of the small build, with every cell owned exactly once and a
        write always finding a cell. The free-cell supply is proved without
        bound at 16 and 64 cells (``nsk_sc_free``), and at 256 cells its
-       induction step did not finish in 15 minutes. The staging overflow
-       check (``a_no_overflow``) is not in the proof, because the harness has
-       no far-end credit model. Reply contents, the discard of stale replies
-       and the sender are outside the proof.
+       induction step did not finish in 15 minutes. With a far end on every
+       port that keeps the credit rule and leaves reset with the hub, the
+       staging never overflows (``prove_far`` at a window of 2 and
+       ``prove_far_32`` at 32). A far end that keeps its counts over a core
+       reset of the hub overflows the staging in the first credit reset
+       (``bmc_kept``, listed in ``formal/known_failures.txt``). The reply is
+       dropped and no count moves, but the bound of the checker does not
+       hold then. Reply contents, the discard of stale replies and the sender
+       are outside the proof.
 
 1.4 Design Limitations
 ----------------------
