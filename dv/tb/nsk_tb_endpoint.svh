@@ -131,6 +131,16 @@ class nsk_tb_endpoint;
   // Grants more than a window ahead, which a conforming hub never sends
   longint         grant_overruns;
 
+  // Replies held back until released, so that several ports start together
+  bit             hold_replies;
+
+  // CREDIT_ACK frames sent with a broken CRC
+  int             drop_acks;
+  longint         acks_dropped;
+
+  // Replies sent and not yet credited when the last new CREDIT_RESET came
+  int             in_flight_at_reset;
+
   function new(int port, int num_domains, nsk_tb_fiber from_hub, nsk_tb_fiber to_hub);
     this.port        = port;
     this.num_domains = num_domains;
@@ -191,6 +201,10 @@ class nsk_tb_endpoint;
     most_in_flight   = 0;
     credit_waits     = 0;
     grant_overruns   = 0;
+    hold_replies     = 0;
+    drop_acks        = 0;
+    acks_dropped     = 0;
+    in_flight_at_reset = 0;
   endfunction
 
   // Random transmit phase, a multiple of T/256
@@ -364,6 +378,7 @@ class nsk_tb_endpoint;
   // model's own start is new whatever its identifier.
   function void credit_reset(bit id, logic [5:0] base);
     if (!reset_taken || id != reset_id) begin
+      in_flight_at_reset = reset_taken ? window_seen - credits_held(base, replies_sent) : 0;
       reset_taken        = 1;
       reset_id           = id;
       requests_discarded += executing.size() + (request_part != 0);
@@ -517,6 +532,11 @@ class nsk_tb_endpoint;
       fields.payload = {reset_id, 21'd0};
       ack_pending    = 0;
       ack_sent       = 1;
+      if (drop_acks > 0) begin
+        drop_acks--;
+        acks_dropped++;
+        corrupt = 1;
+      end
     end else if (mode == EP_UNSOLICITED) begin
       body_reply     = '{default: '0};
       body_reply.tag = 4'($urandom);
@@ -525,7 +545,7 @@ class nsk_tb_endpoint;
       fields.kind    = 3'(UP_REPLY_HEAD);
       fields.payload = reply_head_payload(body_reply);
       body_pending   = 1;
-    end else if (replies.size() > 0 && !(echo_pending && echo_due <= frame_index + 2)) begin
+    end else if (replies.size() > 0 && !hold_replies && !(echo_pending && echo_due <= frame_index + 2)) begin
       if (credit_available()) begin
         body_reply     = replies.pop_front();
         body_reply.seq = reply_seq;
@@ -547,8 +567,8 @@ class nsk_tb_endpoint;
       end
     end
 
-    // Only the head is broken. Its body then arrives without a held head and
-    // is ignored, and the lane never sees four bad frames in a row.
+    // Only the head or the ack is broken. A body then arrives without a held
+    // head and is ignored, and the lane never sees four bad frames in a row.
     frame = up_encode(fields);
     if (corrupt) frame[0] = !frame[0];
     return frame;
