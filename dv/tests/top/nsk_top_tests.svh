@@ -37,6 +37,7 @@
 `include "nsk_sc_tests.svh"
 `include "nsk_sc_uplink.svh"
 `include "nsk_sc_review.svh"
+`include "nsk_sc_staging.svh"
 `endif
 
 // The upset tests need the injection hook of the bound checkers
@@ -182,6 +183,34 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_sc_flood_group": begin
       nsk_sc_flood_start test = new(env, "top_sc_flood_group", 1);
+      return test;
+    end
+    "top_sc_staging_overlap": begin
+      nsk_sc_staging_overlap test = new(env);
+      return test;
+    end
+    "top_sc_reserve_weights": begin
+      nsk_sc_reserve_weights test = new(env);
+      return test;
+    end
+    "top_sc_reset_no_timeout": begin
+      nsk_sc_reset_no_timeout test = new(env);
+      return test;
+    end
+    "top_sc_expiry_lookup": begin
+      nsk_sc_expiry_lookup test = new(env);
+      return test;
+    end
+    "top_sc_staging_group": begin
+      nsk_sc_staging_group test = new(env);
+      return test;
+    end
+    "top_sc_window_reset": begin
+      nsk_sc_window_reset test = new(env);
+      return test;
+    end
+    "top_sc_flood_staging": begin
+      nsk_sc_flood_staging test = new(env);
       return test;
     end
 `endif
