@@ -31,10 +31,18 @@ test:
 # Flood sweep: reply latency rise per uplink length, outside CI
 # =============================================================================
 
-.PHONY: flood_sweep
+.PHONY: flood_sweep flood_staging top_sc_large
 
 flood_sweep:
 	dv/tests/top_sc/flood_sweep.sh
+
+# The same at 100 m with the parent's staging at its longest, small build
+flood_staging:
+	dv/tests/top_sc/flood_staging.sh
+
+# Slow-control top-level test on the large build
+top_sc_large:
+	dv/tb/run.sh --large top_sc 1
 
 # =============================================================================
 # Elaboration: latches, loops, undriven and multiply driven nets
