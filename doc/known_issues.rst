@@ -300,14 +300,19 @@ The gaps in the verification are listed below.
        counter is not loaded when the capture moves and the extra step is
        not taken at the top level. The unit test ``cmd_unit`` ``phase_step``
        takes it. Both bins are listed in ``dv/cov_known_unhit.txt``.
-   * - Slow-control tests of the specification not written
-     - At the top level: ``reserve_weights``, ``reset_no_timeout``,
-       ``expiry_lookup``, ``staging_group``, ``staging_overlap`` (model
-       counterexample 5, which the chosen staging shape cannot reach) and
-       the downstream ``window_reset``. ``top_sc_reserve_drift`` (SC-1) has
-       run on the small build only. The unit bench ``sc_unit`` covers
-       reservation weights, the repeat without a timeout and the window
-       reset at unit level.
+   * - Slow-control tests of the specification at the top level
+     - Every test of slow control Section 12 now has a top-level form, but
+       ``top_sc_staging_overlap`` reaches only the surroundings of model
+       counterexample 5, because shape B never has a staging read in flight
+       at a read slot. The unit test ``staging_overlap`` that slow control
+       Section 11 names is not in ``dv/unit/sc``. ``top_sc_expiry_lookup``
+       cannot tell at the pins which of its stale rounds were staged before
+       the expiry. ``top_sc_reserve_weights`` and ``top_sc_reserve_drift``
+       run on the small build only, since the large-build share waits on a
+       design decision (``sc_unit_reserve_weights_large``). The cover bins
+       for a full port staging, a reserved pool entry or tag in use and a
+       credit reset with a whole window in flight are not yet in the
+       covergroups.
    * - Covergroups of many instances
      - In Verilator 5.052 a covergroup in a module with several instances
        reads the signals of one fixed instance. The lane and DDMTD
@@ -362,7 +367,8 @@ The gaps in the verification are listed below.
        hit the header bits of three or more of the six word 0s the lane
        stays in ``CHECK`` as specified and the check fails. Seed 1 is used.
    * - Slow control on the large build
-     - ``top_sc`` (2557 checks) and ``top_fair`` with ``+flood=1`` pass on
-       the large build but took 349 s and 957 s on a loaded machine, so they
+     - ``top_sc`` (2557 checks, ``make top_sc_large``) and ``top_fair``
+       with ``+flood=1`` pass on the large build but took 122 s of CPU on a
+       built testbench and 957 s of wall time on a loaded machine, so they
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.

@@ -820,11 +820,14 @@ stood while this plan was written. The results are listed below.
      - pass
      - 2462 checks without ``+babbler_sc=1``, and 2468 checks with it
        (``top_isolation_large``, 121 requests and 121 replies)
-   * - ``top_sc`` on the large build
+   * - ``top_sc`` on the large build (``make top_sc_large``)
      - pass
-     - 2557 checks in 349 s of wall time (160 s CPU) on a loaded machine.
-       It is not in ``dv/tests.list``, because it takes more than
-       3 minutes there
+     - 2557 checks in 141.6 s of wall time and 121.7 s of CPU on a built
+       testbench, and 616 s of wall time and 650 s of CPU with the build
+       of the large testbench, measured with ``/usr/bin/time`` on two
+       cores of a loaded machine. It is not in ``dv/tests.list``, because
+       continuous integration already spends about 1,300 s of CPU on the
+       large build
    * - ``top_fair`` on the large build
      - stopped
      - Stopped after 282 s of wall time, still before the share window
@@ -1242,6 +1245,65 @@ The slow-control tests are listed below. Each is run with
        parent, then a new request (SC-3)
      - ``CREDIT_ACK`` only after the last orphan, and the new request
        completes
+   * - ``top_sc_staging_overlap``
+     - One read on every port of staging group 0 (ports 0 to 5), all
+       answered in the same frame, beside a read on port 7 that its
+       endpoint drops. ``SC_TIMEOUT`` steps by one cycle per round, so the
+       expiry falls from 8 cycles before to 31 cycles after the first reply
+       of the group at the hub's pins (40 rounds). Then 14 rounds with a
+       read on port 9 released up to 3 frames before or after the group,
+       the last 7 with the parent holding its whole window so that the
+       upstream reader waits
+     - Every read ends once with ``ST_OK`` and its data, every dropped read
+       with ``ST_TIMEOUT``, and ``SC_TIMEOUTS`` counts 40
+   * - ``top_sc_reserve_weights``
+     - Port 1 with all four domains in its mask and a quota of 6, weights
+       1, 3, 5 and 7. One read of each domain is never answered, so every
+       domain holds its reserved tag for the whole run, and the parent
+       keeps its pool as full as its rule allows with reads of port 1,
+       fewest held first. Small build only
+     - Every request head at the port's pins after the four held reads
+       takes a shared tag. Shares of the shared tags over 20,000 frames
+       within 3 % of the weights, at most 6 tags and 2 shared tags in use
+       at the pins, ``SC_REJECTS`` unchanged
+   * - ``top_sc_reset_no_timeout``
+     - ``SC_TIMEOUT`` at 0, a relock of port 3 and its endpoint's first
+       ``CREDIT_ACK`` sent with a bad CRC, a read sent during the reset
+     - ``CREDIT_RESET`` repeated 4,096 to 4,120 cycles after the first with
+       the same identifier and base, the read answered after the repeat,
+       ``SC_TIMEOUTS`` unchanged, then twice the window of reads
+   * - ``top_sc_expiry_lookup``
+     - Port 8 at 10 m with a reply delay of 20 frames. The time from the
+       request head to the reply body at the pins is measured once, and
+       ``SC_TIMEOUT`` is then set to it plus -6 to 28 cycles, one round each
+     - Each read ends once, with ``ST_OK`` and its data and no count, or
+       with ``ST_TIMEOUT``, ``SC_STALE`` and ``SC_TIMEOUTS`` one higher and
+       a ``CREDIT_RESET``. One change from stale to accepted over the
+       sweep, and at least one accepted round in which the port still fails
+   * - ``top_sc_staging_group``
+     - Every port of staging group 0 at 1 m holds two 16-word block reads,
+       and port 0 four, with the replies held at the endpoints and then
+       released together
+     - The first 32 replies of every port arrive at line rate, port 0 runs
+       out of credit with 32 replies in flight, no port of the group fails,
+       every reply reaches the uplink with heads at least 4 cycles apart,
+       and ``SC_LINK_DOWNS``, ``SC_STALE`` and ``SC_TIMEOUTS`` stay 0
+   * - ``top_sc_window_reset``
+     - Port 2 at 100 m holds four 16-word block reads while the other ports
+       of its group reply beside it. Once its endpoint has 32 replies in
+       flight, a credit reset is started by a timeout (``SC_TIMEOUT`` from
+       0 to a value that only port 2's requests exceed) and, in a second
+       round, by a relock
+     - The endpoint has 32 replies in flight at the timeout reset (31 is
+       accepted, see Section 11.5) and 32 at the relock, holds at most 32
+       credits after the ack and exactly 32 once the staging is empty, one
+       new reset identifier per round, no other port fails, then twice the
+       window of reads
+   * - ``top_sc_flood_staging``
+     - ``top_sc_flood`` at 100 m with the parent freeing each staged reply
+       17 frames after it arrives instead of 2 (``free_delay``), so that
+       the credit loop is 64 frames (Section 11.3)
+     - As ``top_sc_flood``
    * - ``top_fair_large``
      - ``top_fair`` on the large build, weights 1 to 8, 20,000 frames
      - Every share within 3% of its weight
@@ -1249,6 +1311,25 @@ The slow-control tests are listed below. Each is run with
 CI runs ``top_sc_flood`` on seed 1 at 20 m, 50 m and 73.5 m as
 ``top_sc_flood_20m``, ``top_sc_flood_50m`` and ``top_sc_flood_73m``, besides
 the 1 m and 100 m cases above.
+
+Model counterexample 5 (slow control Section 11) cannot occur in the built
+staging shape. Shape B gives a group its read slots two cycles apart, so no
+read is in flight at the next read slot, and the pins cannot show a staging
+read. ``top_sc_staging_overlap`` therefore reaches only the surroundings of
+the case: back-to-back replies on every port of one group, a completion by
+the hub swept over every cycle from 8 cycles before to 31 cycles after the
+group's first reply at the pins (the expiry is taken as the request head at
+the pins plus ``SC_TIMEOUT``, so it lies a few cycles earlier), a reply of
+another group up to 3 frames either side, and the same with the upstream
+reader held by the parent's credits. The bound checker of ``nsk_sc_merge`` runs throughout. Slow control
+Section 11 places the check of the case itself in the unit testbench
+(``staging_overlap``), which ``dv/unit/sc`` does not contain yet.
+
+``top_sc_expiry_lookup`` cannot see the staging or the lookup cycle either.
+It sweeps the expiry in steps of one cycle across the reply's arrival, so
+the rounds just after the change from stale to accepted include those
+whose reply was staged before the expiry and looked up after it, but which
+of them these are is not known at the pins.
 
 11.3 Flood Sweep
 ----------------
@@ -1585,6 +1666,22 @@ The tests rest on the readings below where slow control leaves room.
      - The bound of slow control 7.3 ends at the reply buffer. The test
        measures to ``up_tx_word`` on a quiet hub and allows 64 cycles for
        assembly, admission, the reader and the lane
+   * - Longest staging time of a parent hub
+     - Slow control 8.3 gives no figure. It is taken as the staging time at
+       which the credit loop of a 100 m uplink reaches the 64 frames that a
+       window of 32 covers, 15 frames above the testbench's 4, so the
+       parent model frees a staged reply 17 frames after it arrives instead
+       of 2 (``top_sc_flood_staging``)
+   * - Replies in flight at a credit reset under traffic
+     - A credit granted in the frame in which the hub starts the reset
+       reaches the far end with ``CREDIT_RESET`` and is never used, so
+       ``top_sc_window_reset`` accepts 31 replies in flight at its timeout
+       reset. The relock round must see 32
+   * - Stale replies of a credit reset with a window in flight
+     - Slow control 9 calls them discarded and uncounted, and Section 3.2
+       counts every stale reply in ``sc_stale_reply``. The test takes
+       "uncounted" to mean their credits and reads ``SC_STALE`` without
+       checking it
 
 12 Continuous Integration
 =========================

@@ -529,6 +529,7 @@ class nsk_sc_reserve_weights extends nsk_sc_window_base;
     real          deviation;
     real          worst;
     int           frames;
+    longint       deadline;
     fibers(64'd1 << PORT, 1.0);
     bring_up(ok);
     if (!ok) return;
@@ -538,8 +539,10 @@ class nsk_sc_reserve_weights extends nsk_sc_window_base;
     for (int d = 0; d < 4; d++) domain_weight(d, weight[d]);
     port_ctrl(PORT, 8'h0F, QUOTA);
 
-    // Reserved tags held for the run
+    // Reserved tags held for the run. The parent's own timer is stopped too,
+    // because it would end the held reads and reset the uplink.
     write_timeout(0);
+    env.parent.timeout_frames = 0;
     env.endpoints[PORT].ignore_requests = 4;
     for (int d = 0; d < 4; d++) begin
       status_request(PORT, SC_HOP_HUB, d, OP_READ, 32'h0810_0000 + 32'(4 * d), 0, SC_ST_TIMEOUT,
@@ -562,9 +565,11 @@ class nsk_sc_reserve_weights extends nsk_sc_window_base;
     running = 0;
 
     // The held reads end by a timeout once the rest have completed
-    while (open_requests.size() > 4 && core_cycle < 2 * frames + 40000) env.wait_cycles(50);
+    deadline = core_cycle + 40000;
+    while (open_requests.size() > 4 && core_cycle < deadline) env.wait_cycles(50);
     write_timeout(NORMAL_TIMEOUT);
     wait_all(40000, "held reads");
+    env.parent.timeout_frames = 16000;
 
     total = 0;
     for (int d = 0; d < 4; d++) total += pins.grants[d];
