@@ -286,11 +286,13 @@ The gaps in the verification are listed below.
    * - Flood limit at a parent hub's longest staging time and at unequal
        weights
      - ``make flood_sweep`` passes on five seeds with the testbench parent's
-       staging time of 4 frames. The flood has not been run with the
-       parent's staging time at the longest a parent hub may take (slow
-       control Section 8.3). At unequal weights the limit holds only while
-       a light domain holds one reply at a time (``sc_unit_flood_weighted``,
-       Section 1.2).
+       staging time of 4 frames, and ``make flood_staging`` passes at 100 m
+       on five seeds with 19 frames (worst rise 3 frames). Slow control
+       Section 8.3 gives no longest staging time for a parent hub, so 19
+       frames is the time that fills a window of 32 at 100 m, and a parent
+       that holds its replies longer is not tested. At unequal weights the
+       limit holds only while a light domain holds one reply at a time
+       (``sc_unit_flood_weighted``, Section 1.2).
    * - Cover points not hit
      - ``cg_sc_fwd_pool.cp_accept.dropped``: the parent model now follows
        the reservation rule, so no top-level test drops a request, and a

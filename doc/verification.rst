@@ -1406,6 +1406,37 @@ below (frames, limit 8), every run with exit status 0.
 
 A negative rise means that the 99th percentile with the flood was below the
 one without it, which the small number of victim replies per window allows.
+
+``make flood_staging`` (``dv/tests/top_sc/flood_staging.sh``) runs
+``top_sc_flood_staging`` on seeds 1 to 5 on the small build at 100 m, with
+the parent model freeing each staged reply 17 frames after it arrives
+instead of 2. Its staging time is then 19 frames and the credit loop 64
+frames, the longest that a window of 32 covers (Section 11.5). The script
+fails when a run printed no figure, ended with failed checks or rose above
+8 frames, and it keeps its logs and ``results.txt`` in
+``build/flood_staging``. ``FLOOD_SEEDS`` and ``FLOOD_JOBS`` select the runs
+as for the sweep. The rises are given below, every run with exit status 0.
+
+.. list-table:: Flood rise in frames at the parent's longest staging time
+   :header-rows: 1
+
+   * - Build
+     - Uplink
+     - Parent staging
+     - Seeds 1 to 5
+     - p99 alone
+     - Worst
+   * - Small
+     - 100 m
+     - 19 frames
+     - 3, 1, 2, 2, 1
+     - 39, 53, 64, 57, 49 frames
+     - 3
+
+On seed 1 the p99 alone and with the flood (39 and 42 frames) equal those
+of ``top_sc_flood`` at 100 m with the parent's default staging. A single
+run at 24 frames of parent staging (``dv/tb/run.sh top_sc_flood_staging 1
++parent_free_delay=22``, a 69-frame loop) gave the same 39 and 42 frames.
 The tables that follow were measured on the former format with a window of
 8.
 
@@ -1644,6 +1675,51 @@ below.
        late binding and the receive-lane checker disabled during the
        lane's reset
 
+The tests of the 32-reply windows below were run on the small build, seed
+1, each with ``dv/tb/run.sh <test> 1``. Their results are listed below.
+
+.. list-table:: Results of the staging and credit-reset tests
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Result
+     - Figures and reason
+   * - ``top_sc_staging_overlap``
+     - pass
+     - OVERLAP_RESULT
+   * - ``top_sc_reserve_weights``
+     - pass
+     - 2929 checks. 2500 shared grants of 156, 469, 781 and 1094 for
+       weights 1, 3, 5 and 7, at most 0.16 % off the weight shares
+   * - ``top_sc_reset_no_timeout``
+     - pass
+     - 516 checks. ``CREDIT_RESET`` at cycles 15,818 and 19,914, exactly
+       4,096 apart, both with identifier 0 and base 1
+   * - ``top_sc_expiry_lookup``
+     - pass
+     - 706 checks. Request head to reply body 60 cycles at the pins. With
+       the timeout at the reply plus -6 to 10 cycles the read ended with
+       ``ST_TIMEOUT`` and ``SC_STALE`` and ``SC_TIMEOUTS`` rose by one, at
+       plus 11 it was accepted and the port still failed, and from plus 12
+       on it was accepted with no failure
+   * - ``top_sc_staging_group``
+     - pass
+     - 553 checks. The first 32 replies of every port arrived in 124
+       cycles, port 0 had 32 replies in flight and the others 23. The 224
+       replies left the uplink 5.35 cycles apart on average (129 gaps of 4
+       cycles, 37 of 6 and 57 of 8), which the specification does not
+       bound (Section 11.5)
+   * - ``top_sc_window_reset``
+     - pass
+     - 1117 checks. 32 replies in flight at both resets. After the ack the
+       endpoint held 7 credits in the timeout round, so 25 entries were
+       still taken, and 32 in the relock round. ``SC_STALE`` read 49 after
+       both rounds
+   * - ``top_sc_flood_staging``
+     - pass
+     - Rise 3, 1, 2, 2 and 1 frames on seeds 1 to 5 (Section 11.3)
+
 11.5 Readings of the Specification
 ----------------------------------
 
@@ -1677,6 +1753,12 @@ The tests rest on the readings below where slow control leaves room.
        reaches the far end with ``CREDIT_RESET`` and is never used, so
        ``top_sc_window_reset`` accepts 31 replies in flight at its timeout
        reset. The relock round must see 32
+   * - Reader rate with few domains backlogged
+     - Slow control Section 1 says the upstream lane runs at line rate, and
+       Section 8.1 gains four times the weight per cycle against a cost of
+       16. At weight 1 a lone backlogged domain therefore needs four gain
+       cycles per reply. ``top_sc_staging_group`` records the head gaps and
+       checks only the shortest gap of 4 cycles
    * - Stale replies of a credit reset with a window in flight
      - Slow control 9 calls them discarded and uncounted, and Section 3.2
        counts every stale reply in ``sc_stale_reply``. The test takes
