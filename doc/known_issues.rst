@@ -289,8 +289,9 @@ The gaps in the verification are listed below.
        staging time of 4 frames, and ``make flood_staging`` passes at 100 m
        on five seeds with 19 frames (worst rise 3 frames). Slow control
        Section 8.3 gives no longest staging time for a parent hub, so 19
-       frames is the time that fills a window of 32 at 100 m, and a parent
-       that holds its replies longer is not tested. At unequal weights the
+       frames is the time that fills a window of 32 at 100 m. One run at 24
+       frames (seed 1) rose by the same 3 frames, and longer staging is not
+       tested. At unequal weights the
        limit holds only while a light domain holds one reply at a time
        (``sc_unit_flood_weighted``, Section 1.2).
    * - Cover points not hit
@@ -309,9 +310,10 @@ The gaps in the verification are listed below.
        at a read slot. The unit test ``staging_overlap`` that slow control
        Section 11 names is not in ``dv/unit/sc``. ``top_sc_expiry_lookup``
        cannot tell at the pins which of its stale rounds were staged before
-       the expiry. ``top_sc_reserve_weights`` and ``top_sc_reserve_drift``
-       run on the small build only, since the large-build share waits on a
-       design decision (``sc_unit_reserve_weights_large``). The cover bins
+       the expiry. ``top_sc_reserve_weights`` runs on the small build
+       only, since the large-build share waits on a design decision
+       (``sc_unit_reserve_weights_large``), and ``top_sc_reserve_drift``
+       has run on the small build only. The cover bins
        for a full port staging, a reserved pool entry or tag in use and a
        credit reset with a whole window in flight are not yet in the
        covergroups.
