@@ -1321,9 +1321,10 @@ the hub swept over every cycle from 8 cycles before to 31 cycles after the
 group's first reply at the pins (the expiry is taken as the request head at
 the pins plus ``SC_TIMEOUT``, so it lies a few cycles earlier), a reply of
 another group up to 3 frames either side, and the same with the upstream
-reader held by the parent's credits. The bound checker of ``nsk_sc_merge`` runs throughout. Slow control
-Section 11 places the check of the case itself in the unit testbench
-(``staging_overlap``), which ``dv/unit/sc`` does not contain yet.
+reader held by the parent's credits. The bound checker of ``nsk_sc_merge``
+runs throughout. Slow control Section 11 places the check of the case
+itself in the unit testbench (``staging_overlap``), which ``dv/unit/sc``
+does not contain yet.
 
 ``top_sc_expiry_lookup`` cannot see the staging or the lookup cycle either.
 It sweeps the expiry in steps of one cycle across the reply's arrival, so
@@ -1435,8 +1436,9 @@ as for the sweep. The rises are given below, every run with exit status 0.
 
 On seed 1 the p99 alone and with the flood (39 and 42 frames) equal those
 of ``top_sc_flood`` at 100 m with the parent's default staging. A single
-run at 24 frames of parent staging (``dv/tb/run.sh top_sc_flood_staging 1
-+parent_free_delay=22``, a 69-frame loop) gave the same 39 and 42 frames.
+run at 24 frames of parent staging, a 69-frame loop, gave the same 39 and
+42 frames (``dv/tb/run.sh top_sc_flood_staging 1 +parent_free_delay=22``).
+
 The tables that follow were measured on the former format with a window of
 8.
 
