@@ -1140,6 +1140,15 @@ The model rules that the tests depend on are given below.
    * - Endpoint
      - ``ignore_requests`` takes the next n requests in and never answers
        them
+   * - Endpoint
+     - ``hold_replies`` keeps every executed reply queued until it is
+       cleared, so that ports cleared together reply in the same frame
+   * - Endpoint
+     - ``drop_acks`` breaks the CRC of the next n ``CREDIT_ACK`` frames
+   * - Endpoint
+     - ``in_flight_at_reset`` is the learned window less the credits the
+       endpoint held when the last ``CREDIT_RESET`` with a new identifier
+       arrived
    * - Parent
      - A request still open ``timeout_frames`` frames (16,000 by default)
        after its head was sent ends with ST_TIMEOUT, together with every
