@@ -1687,7 +1687,10 @@ below.
        lane's reset
 
 The tests of the 32-reply windows below were run on the small build, seed
-1, each with ``dv/tb/run.sh <test> 1``. Their results are listed below.
+1, each with ``dv/tb/run.sh <test> 1``, and again with every other
+slow-control test by ``TEST_JOBS=2 dv/run_tests.sh top_sc``. That run gave
+26 passes and the listed failure of ``top_sc_lost_large``, in 750 s of CPU.
+The results are listed below.
 
 .. list-table:: Results of the staging and credit-reset tests
    :header-rows: 1
@@ -1698,7 +1701,11 @@ The tests of the 32-reply windows below were run on the small build, seed
      - Figures and reason
    * - ``top_sc_staging_overlap``
      - pass
-     - OVERLAP_RESULT
+     - 1985 checks, 398 requests and 608 replies matched. The expiry fell
+       from 8 cycles before to 31 cycles after the group's first reply at
+       the pins, the first replies of the six ports reached the hub within
+       4 cycles of each other in every round, and ``SC_TIMEOUTS`` counted
+       the 40 dropped reads
    * - ``top_sc_reserve_weights``
      - pass
      - 2929 checks. 2500 shared grants of 156, 469, 781 and 1094 for
