@@ -372,7 +372,8 @@ The gaps in the verification are listed below.
        stays in ``CHECK`` as specified and the check fails. Seed 1 is used.
    * - Slow control on the large build
      - ``top_sc`` (2557 checks, ``make top_sc_large``) and ``top_fair``
-       with ``+flood=1`` pass on the large build but took 122 s of CPU on a
-       built testbench and 957 s of wall time on a loaded machine, so they
+       with ``+flood=1`` pass on the large build but took 122 s to 155 s of
+       CPU on a built testbench and 957 s of wall time on a loaded machine,
+       so they
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.

@@ -825,7 +825,9 @@ stood while this plan was written. The results are listed below.
      - 2557 checks in 141.6 s of wall time and 121.7 s of CPU on a built
        testbench, and 616 s of wall time and 650 s of CPU with the build
        of the large testbench, measured with ``/usr/bin/time`` on two
-       cores of a loaded machine. It is not in ``dv/tests.list``, because
+       cores of a loaded machine. A later run of ``make top_sc_large`` on a
+       more heavily loaded machine took 154.5 s of CPU and 630 s of wall
+       time. It is not in ``dv/tests.list``, because
        continuous integration already spends about 1,300 s of CPU on the
        large build
    * - ``top_fair`` on the large build
