@@ -988,11 +988,16 @@ stood while this plan was written. The results are listed below.
      - pass
      - 2462 checks without ``+babbler_sc=1``, and 2468 checks with it
        (``top_isolation_large``, 121 requests and 121 replies)
-   * - ``top_sc`` on the large build
+   * - ``top_sc`` on the large build (``make top_sc_large``)
      - pass
-     - 2557 checks in 349 s of wall time (160 s CPU) on a loaded machine.
-       It is not in ``dv/tests.list``, because it takes more than
-       3 minutes there
+     - 2557 checks in 141.6 s of wall time and 121.7 s of CPU on a built
+       testbench, and 616 s of wall time and 650 s of CPU with the build
+       of the large testbench, measured with ``/usr/bin/time`` on two
+       cores of a loaded machine. A later run of ``make top_sc_large`` on a
+       more heavily loaded machine took 154.5 s of CPU and 630 s of wall
+       time. It is not in ``dv/tests.list``, because
+       continuous integration already spends about 1,300 s of CPU on the
+       large build
    * - ``top_fair`` on the large build
      - stopped
      - Stopped after 282 s of wall time, still before the share window
@@ -1321,6 +1326,15 @@ The model rules that the tests depend on are given below.
    * - Endpoint
      - ``ignore_requests`` takes the next n requests in and never answers
        them
+   * - Endpoint
+     - ``hold_replies`` keeps every executed reply queued until it is
+       cleared, so that ports cleared together reply in the same frame
+   * - Endpoint
+     - ``drop_acks`` breaks the CRC of the next n ``CREDIT_ACK`` frames
+   * - Endpoint
+     - ``in_flight_at_reset`` is the learned window less the credits the
+       endpoint held when the last ``CREDIT_RESET`` with a new identifier
+       arrived
    * - Parent
      - A request still open ``timeout_frames`` frames (16,000 by default)
        after its head was sent ends with ST_TIMEOUT, together with every
@@ -1426,6 +1440,65 @@ The slow-control tests are listed below. Each is run with
        parent, then a new request (SC-3)
      - ``CREDIT_ACK`` only after the last orphan, and the new request
        completes
+   * - ``top_sc_staging_overlap``
+     - One read on every port of staging group 0 (ports 0 to 5), all
+       answered in the same frame, beside a read on port 7 that its
+       endpoint drops. ``SC_TIMEOUT`` steps by one cycle per round, so the
+       expiry falls from 8 cycles before to 31 cycles after the first reply
+       of the group at the hub's pins (40 rounds). Then 14 rounds with a
+       read on port 9 released up to 3 frames before or after the group,
+       the last 7 with the parent holding its whole window so that the
+       upstream reader waits
+     - Every read ends once with ``ST_OK`` and its data, every dropped read
+       with ``ST_TIMEOUT``, and ``SC_TIMEOUTS`` counts 40
+   * - ``top_sc_reserve_weights``
+     - Port 1 with all four domains in its mask and a quota of 6, weights
+       1, 3, 5 and 7. One read of each domain is never answered, so every
+       domain holds its reserved tag for the whole run, and the parent
+       keeps its pool as full as its rule allows with reads of port 1,
+       fewest held first. Small build only
+     - Every request head at the port's pins after the four held reads
+       takes a shared tag. Shares of the shared tags over 20,000 frames
+       within 3 % of the weights, at most 6 tags and 2 shared tags in use
+       at the pins, ``SC_REJECTS`` unchanged
+   * - ``top_sc_reset_no_timeout``
+     - ``SC_TIMEOUT`` at 0, a relock of port 3 and its endpoint's first
+       ``CREDIT_ACK`` sent with a bad CRC, a read sent during the reset
+     - ``CREDIT_RESET`` repeated 4,096 to 4,120 cycles after the first with
+       the same identifier and base, the read answered after the repeat,
+       ``SC_TIMEOUTS`` unchanged, then twice the window of reads
+   * - ``top_sc_expiry_lookup``
+     - Port 8 at 10 m with a reply delay of 20 frames. The time from the
+       request head to the reply body at the pins is measured once, and
+       ``SC_TIMEOUT`` is then set to it plus -6 to 28 cycles, one round each
+     - Each read ends once, with ``ST_OK`` and its data and no count, or
+       with ``ST_TIMEOUT``, ``SC_STALE`` and ``SC_TIMEOUTS`` one higher and
+       a ``CREDIT_RESET``. One change from stale to accepted over the
+       sweep, and at least one accepted round in which the port still fails
+   * - ``top_sc_staging_group``
+     - Every port of staging group 0 at 1 m holds two 16-word block reads,
+       and port 0 four, with the replies held at the endpoints and then
+       released together
+     - The first 32 replies of every port arrive at line rate, port 0 runs
+       out of credit with 32 replies in flight, no port of the group fails,
+       every reply reaches the uplink with heads at least 4 cycles apart,
+       and ``SC_LINK_DOWNS``, ``SC_STALE`` and ``SC_TIMEOUTS`` stay 0
+   * - ``top_sc_window_reset``
+     - Port 2 at 100 m holds four 16-word block reads while the other ports
+       of its group reply beside it. Once its endpoint has 32 replies in
+       flight, a credit reset is started by a timeout (``SC_TIMEOUT`` from
+       0 to a value that only port 2's requests exceed) and, in a second
+       round, by a relock
+     - The endpoint has 32 replies in flight at the timeout reset (31 is
+       accepted, see Section 11.5) and 32 at the relock, holds at most 32
+       credits after the ack and exactly 32 once the staging is empty, one
+       new reset identifier per round, no other port fails, then twice the
+       window of reads
+   * - ``top_sc_flood_staging``
+     - ``top_sc_flood`` at 100 m with the parent freeing each staged reply
+       17 frames after it arrives instead of 2 (``free_delay``), so that
+       the credit loop is 64 frames (Section 11.3)
+     - As ``top_sc_flood``
    * - ``top_fair_large``
      - ``top_fair`` on the large build, weights 1 to 8, 20,000 frames
      - Every share within 3% of its weight
@@ -1433,6 +1506,26 @@ The slow-control tests are listed below. Each is run with
 CI runs ``top_sc_flood`` on seed 1 at 20 m, 50 m and 73.5 m as
 ``top_sc_flood_20m``, ``top_sc_flood_50m`` and ``top_sc_flood_73m``, besides
 the 1 m and 100 m cases above.
+
+Model counterexample 5 (slow control Section 11) cannot occur in the built
+staging shape. Shape B gives a group its read slots two cycles apart, so no
+read is in flight at the next read slot, and the pins cannot show a staging
+read. ``top_sc_staging_overlap`` therefore reaches only the surroundings of
+the case: back-to-back replies on every port of one group, a completion by
+the hub swept over every cycle from 8 cycles before to 31 cycles after the
+group's first reply at the pins (the expiry is taken as the request head at
+the pins plus ``SC_TIMEOUT``, so it lies a few cycles earlier), a reply of
+another group up to 3 frames either side, and the same with the upstream
+reader held by the parent's credits. The bound checker of ``nsk_sc_merge``
+runs throughout. Slow control Section 11 places the check of the case
+itself in the unit testbench (``staging_overlap``), which ``dv/unit/sc``
+does not contain yet.
+
+``top_sc_expiry_lookup`` cannot see the staging or the lookup cycle either.
+It sweeps the expiry in steps of one cycle across the reply's arrival, so
+the rounds just after the change from stale to accepted include those
+whose reply was staged before the expiry and looked up after it, but which
+of them these are is not known at the pins.
 
 11.3 Flood Sweep
 ----------------
@@ -1509,6 +1602,38 @@ below (frames, limit 8), every run with exit status 0.
 
 A negative rise means that the 99th percentile with the flood was below the
 one without it, which the small number of victim replies per window allows.
+
+``make flood_staging`` (``dv/tests/top_sc/flood_staging.sh``) runs
+``top_sc_flood_staging`` on seeds 1 to 5 on the small build at 100 m, with
+the parent model freeing each staged reply 17 frames after it arrives
+instead of 2. Its staging time is then 19 frames and the credit loop 64
+frames, the longest that a window of 32 covers (Section 11.5). The script
+fails when a run printed no figure, ended with failed checks or rose above
+8 frames, and it keeps its logs and ``results.txt`` in
+``build/flood_staging``. ``FLOOD_SEEDS`` and ``FLOOD_JOBS`` select the runs
+as for the sweep. The rises are given below, every run with exit status 0.
+
+.. list-table:: Flood rise in frames at the parent's longest staging time
+   :header-rows: 1
+
+   * - Build
+     - Uplink
+     - Parent staging
+     - Seeds 1 to 5
+     - p99 alone
+     - Worst
+   * - Small
+     - 100 m
+     - 19 frames
+     - 3, 1, 2, 2, 1
+     - 39, 53, 64, 57, 49 frames
+     - 3
+
+On seed 1 the p99 alone and with the flood (39 and 42 frames) equal those
+of ``top_sc_flood`` at 100 m with the parent's default staging. A single
+run at 24 frames of parent staging, a 69-frame loop, gave the same 39 and
+42 frames (``dv/tb/run.sh top_sc_flood_staging 1 +parent_free_delay=22``).
+
 The tables that follow were measured on the former format with a window of
 8.
 
@@ -1747,6 +1872,58 @@ below.
        late binding and the receive-lane checker disabled during the
        lane's reset
 
+The tests of the 32-reply windows below were run on the small build, seed
+1, each with ``dv/tb/run.sh <test> 1``, and again with every other
+slow-control test by ``TEST_JOBS=2 dv/run_tests.sh top_sc``. That run gave
+26 passes and the listed failure of ``top_sc_lost_large``, in 750 s of CPU.
+The results are listed below.
+
+.. list-table:: Results of the staging and credit-reset tests
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Result
+     - Figures and reason
+   * - ``top_sc_staging_overlap``
+     - pass
+     - 1985 checks, 398 requests and 608 replies matched. The expiry fell
+       from 8 cycles before to 31 cycles after the group's first reply at
+       the pins, the first replies of the six ports reached the hub within
+       4 cycles of each other in every round, and ``SC_TIMEOUTS`` counted
+       the 40 dropped reads
+   * - ``top_sc_reserve_weights``
+     - pass
+     - 2929 checks. 2500 shared grants of 156, 469, 781 and 1094 for
+       weights 1, 3, 5 and 7, at most 0.16 % off the weight shares
+   * - ``top_sc_reset_no_timeout``
+     - pass
+     - 516 checks. ``CREDIT_RESET`` at cycles 15,818 and 19,914, exactly
+       4,096 apart, both with identifier 0 and base 1
+   * - ``top_sc_expiry_lookup``
+     - pass
+     - 706 checks. Request head to reply body 60 cycles at the pins. With
+       the timeout at the reply plus -6 to 10 cycles the read ended with
+       ``ST_TIMEOUT`` and ``SC_STALE`` and ``SC_TIMEOUTS`` rose by one, at
+       plus 11 it was accepted and the port still failed, and from plus 12
+       on it was accepted with no failure
+   * - ``top_sc_staging_group``
+     - pass
+     - 553 checks. The first 32 replies of every port arrived in 124
+       cycles, port 0 had 32 replies in flight and the others 23. The 224
+       replies left the uplink 5.35 cycles apart on average (129 gaps of 4
+       cycles, 37 of 6 and 57 of 8), which the specification does not
+       bound (Section 11.5)
+   * - ``top_sc_window_reset``
+     - pass
+     - 1117 checks. 32 replies in flight at both resets. After the ack the
+       endpoint held 7 credits in the timeout round, so 25 entries were
+       still taken, and 32 in the relock round. ``SC_STALE`` read 49 after
+       both rounds
+   * - ``top_sc_flood_staging``
+     - pass
+     - Rise 3, 1, 2, 2 and 1 frames on seeds 1 to 5 (Section 11.3)
+
 11.5 Readings of the Specification
 ----------------------------------
 
@@ -1769,6 +1946,28 @@ The tests rest on the readings below where slow control leaves room.
      - The bound of slow control 7.3 ends at the reply buffer. The test
        measures to ``up_tx_word`` on a quiet hub and allows 64 cycles for
        assembly, admission, the reader and the lane
+   * - Longest staging time of a parent hub
+     - Slow control 8.3 gives no figure. It is taken as the staging time at
+       which the credit loop of a 100 m uplink reaches the 64 frames that a
+       window of 32 covers, 15 frames above the testbench's 4, so the
+       parent model frees a staged reply 17 frames after it arrives instead
+       of 2 (``top_sc_flood_staging``)
+   * - Replies in flight at a credit reset under traffic
+     - A credit granted in the frame in which the hub starts the reset
+       reaches the far end with ``CREDIT_RESET`` and is never used, so
+       ``top_sc_window_reset`` accepts 31 replies in flight at its timeout
+       reset. The relock round must see 32
+   * - Reader rate with few domains backlogged
+     - Slow control Section 1 says the upstream lane runs at line rate, and
+       Section 8.1 gains four times the weight per cycle against a cost of
+       16. At weight 1 a lone backlogged domain therefore needs four gain
+       cycles per reply. ``top_sc_staging_group`` records the head gaps and
+       checks only the shortest gap of 4 cycles
+   * - Stale replies of a credit reset with a window in flight
+     - Slow control 9 calls them discarded and uncounted, and Section 3.2
+       counts every stale reply in ``sc_stale_reply``. The test takes
+       "uncounted" to mean their credits and reads ``SC_STALE`` without
+       checking it
 
 12 Continuous Integration
 =========================
