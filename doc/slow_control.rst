@@ -431,7 +431,8 @@ discarded.
 
 A reply that finds all 32 entries of its port taken breaks the credit rule of
 Section 5.2. It is discarded and handled as a lost reply, so the port fails
-and a credit reset starts (Section 7).
+once the 32 replies staged before it have been looked up, and a credit reset
+starts (Section 7).
 
 5.2 Credits and sequence numbers
 --------------------------------
@@ -461,6 +462,21 @@ A discarded head counts as one lost reply and returns its credit at once.
 A lost reply fails the port as a link loss does (Section 7). Without it, the
 words of a block read that follow a lost word would take the wrong places, and
 a late word could match a request that reuses the tag.
+
+The failure takes effect in the port's order. Every reply that the port staged
+before the loss was received whole and is delivered, so the failure waits
+until each of them has been looked up (Section 4.4). A loss is a sequence gap,
+a discarded head or a reply that finds the staging full. When a loss is found,
+the port keeps a count of the replies it then has staged, which steps down
+with every reply that the select stage takes from the port. The port fails in
+the cycle after the count reaches zero, or in the cycle of the loss when
+nothing is staged. The credits of the lost replies are returned at once, as
+above. Replies staged after the loss, the one that shows the gap among them,
+are looked up after the failure and are stale. While the failure waits, no
+request is admitted for the port, and a further loss returns its credits and
+changes nothing else. An expiry or a link loss of the port in that time fails
+the port at once (Section 7), and the replies still staged are then stale. The
+outcome therefore does not depend on how fast the staging of a build drains.
 
 Every loss is detected, because a reply needs a credit and a credit is
 returned only for a reply that the hub has received or counted as lost. A far
@@ -628,7 +644,8 @@ never leaves the port in its credit reset.
 When the receive lane of a port leaves LANE_UP, every outstanding request of
 the port is completed with ST_LINK_DOWN and the generation steps. The credit
 reset starts when the lane relocks. A lost reply (Section 5.2) has the same
-effect, and its credit reset starts at once. A relock also completes any
+effect once the replies staged before it have been looked up, and its credit
+reset starts in the cycle of the failure. A relock also completes any
 request still outstanding on the port with ST_LINK_DOWN, because the credit
 reset makes the far end drop it. After a link loss there is none.
 
@@ -827,8 +844,18 @@ credit count is given below.
      - Both ports fail. Their completions are taken one per cycle in round robin order over the pool entries.
    * - Late reply after a timeout, quota 1
      - Discarded as stale. The tag is not reused until the credit reset ends, and the far end has discarded the old request.
-   * - Reply after a link loss or a lost reply
+   * - Reply after a link loss
      - Discarded as stale, entry freed.
+   * - Replies staged before a lost reply
+     - Looked up in the port's order and accepted. The port fails in the cycle after the last of them is looked up, or in the cycle of the loss when none is staged (Section 5.2). A block read keeps every word received before the loss, in both builds.
+   * - Reply staged after a lost reply, the reply that shows the gap included
+     - Looked up after the failure and discarded as stale, entry freed.
+   * - Expiry or link loss of a port whose failure waits for its staged replies
+     - The port fails at once, as for the expiry or the link loss alone. The replies still staged are stale.
+   * - Second lost reply while the failure waits
+     - Its credits are returned. The failure keeps the count of the first loss.
+   * - Request for a port whose failure waits for its staged replies
+     - Not admitted. It waits until the failure has taken effect and its credit reset has ended.
    * - Second reply for one request
      - Discarded as stale.
    * - Replies from two ports in one cycle
@@ -852,7 +879,7 @@ credit count is given below.
    * - CREDIT_RESET from the parent with orphans sent downstream
      - CREDIT_ACK waits until the last orphan leaves the pool, at most ``glb.sc_timeout`` + 40 cycles after its admission. Repeats before that are not answered. The pool is empty at the ack, so the parent's next request finds its reserved entry free.
    * - Reply on a port whose staging is full
-     - Discarded and handled as a lost reply, so the port fails and a credit reset starts.
+     - Discarded and handled as a lost reply, so the port fails once the 32 replies staged before it have been looked up, and a credit reset starts.
    * - Head that needs a shared link tag while every shared tag of its port is in use
      - The head waits and blocks only its own domain. Every other domain of the mask with nothing outstanding on the port is still admitted on its reserved share, and no deficit is spent.
    * - Head that waits for a shared tag when the last request of its domain on the port ends
@@ -1262,9 +1289,12 @@ checkers of both units, which run in the unit and top-level testbenches and
 not in the formal harness. The properties are listed below.
 
 * A reply head taken outside a credit reset either carries the expected
-  sequence number or fails the port in the same cycle.
+  sequence number or starts the port's failure in the same cycle.
+* A port whose failure waits fails in the cycle after the last reply it
+  staged before the loss is looked up, or in the cycle of the loss when none
+  is staged, and no reply staged after the loss is accepted.
 * No port takes more staging entries than its window, and a reply that finds
-  the staging full fails the port.
+  the staging full is handled as a lost reply.
 * No staging row is read in the cycle it is written, and every holding
   register is empty at the port's next reply.
 * Outside a credit reset, the credits outstanding on a port equal its free
