@@ -28,6 +28,7 @@ module nsk_sc_fwd_chk
     input logic       [  NUM_PORTS-1:0] lane_lost,
     input logic       [  NUM_PORTS-1:0] lane_relock,
     input logic       [  NUM_PORTS-1:0] reply_lost,
+    input logic       [  NUM_PORTS-1:0] fail_wait,
     input logic       [  NUM_PORTS-1:0] expired,
     input port_cfg_t                    port_cfg      [  NUM_PORTS],
     input logic                         new_valid,
@@ -103,7 +104,7 @@ module nsk_sc_fwd_chk
     a_out_range :
     assert property (port_out[p] <= 5'd16);
     a_admit_port_idle :
-    assert property (admit[p] |-> !reset_busy[p] && !ser_busy[p]);
+    assert property (admit[p] |-> !reset_busy[p] && !ser_busy[p] && !fail_wait[p]);
     a_admit_quota :
     assert property (admit[p] |-> port_out[p] < quota_used[p]);
     a_admit_shared_free :
@@ -197,6 +198,7 @@ bind nsk_sc_fwd nsk_sc_fwd_chk #(
     .lane_lost     (dn_rx.lost),
     .lane_relock   (dn_rx.relock),
     .reply_lost    (alloc.reply_lost),
+    .fail_wait     (alloc.fail_wait),
     .expired       (expired),
     .port_cfg      (cfg.port),
     .new_valid     (new_valid),

@@ -37,7 +37,10 @@ module nsk_sc_merge_chk
     input logic       [NUM_GROUPS-1:0] group_first,
     input logic       [NUM_GROUPS-1:0] group_take,
     input logic       [ NUM_PORTS-1:0] resetting,
+    input logic       [ NUM_PORTS-1:0] loss_found,
     input logic       [ NUM_PORTS-1:0] reply_lost,
+    input logic       [ NUM_PORTS-1:0] reset_start,
+    input logic       [ NUM_PORTS-1:0] dn_lost,
     input logic       [ NUM_PORTS-1:0] dn_eof,
     input logic       [ NUM_PORTS-1:0] dn_crc_ok,
     input up_frame_t                   dn_frame      [  NUM_PORTS],
@@ -97,11 +100,47 @@ module nsk_sc_merge_chk
     end
 
     a_seq_gap_fails :
-    assert property (is_head && !resetting[p] && head_seq != expect_seq |-> reply_lost[p]);
+    assert property (is_head && !resetting[p] && head_seq != expect_seq |-> loss_found[p]);
     a_stage_bound :
     assert property (stage_occ[p] <= OCC_W'(REPLY_WINDOW));
     a_overflow_fails :
-    assert property (stage_overflow[p] && !resetting[p] |-> reply_lost[p]);
+    assert property (stage_overflow[p] && !resetting[p] |-> loss_found[p]);
+
+    // Replies staged and looked up in all, and the staged count at the loss
+    int unsigned staged;
+    int unsigned looked_up;
+    int unsigned staged_at_loss;
+    logic        waiting;
+    logic        ahead_done;
+
+    assign ahead_done = waiting && looked_up == staged_at_loss;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        staged         <= 0;
+        looked_up      <= 0;
+        staged_at_loss <= 0;
+        waiting        <= 1'b0;
+      end else begin
+        staged    <= staged + 32'(push[p]);
+        looked_up <= looked_up + 32'(stage_pop[p]);
+        if (dn_lost[p] || reset_start[p] || reply_lost[p]) begin
+          waiting <= 1'b0;
+        end else if (loss_found[p] && !waiting) begin
+          waiting        <= 1'b1;
+          staged_at_loss <= staged;
+        end
+      end
+    end
+
+    // A loss fails the port once the replies staged ahead of it are looked
+    // up, and no later reply is looked up before the failure
+    a_loss_waits :
+    assert property (reply_lost[p] |-> ahead_done || (loss_found[p] && !waiting && staged == looked_up));
+    a_loss_fails :
+    assert property (ahead_done |-> reply_lost[p] || dn_lost[p] || reset_start[p]);
+    a_loss_in_order :
+    assert property (waiting && stage_pop[p] |-> looked_up != staged_at_loss);
 
     // The far ends of the testbenches keep to the window
     a_no_overflow :
@@ -318,7 +357,10 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .group_first   (group_first),
     .group_take    (group_take),
     .resetting     (resetting),
+    .loss_found    (loss_found),
     .reply_lost    (alloc.reply_lost),
+    .reset_start   (alloc.reset_start),
+    .dn_lost       (dn_rx.lost),
     .dn_eof        (dn_rx.eof),
     .dn_crc_ok     (dn_rx.crc_ok),
     .dn_frame      (dn_rx.frame),

@@ -58,6 +58,7 @@ interface nsk_sc_alloc_if #(
   logic       [ NUM_PORTS-1:0] reset_id;
   logic                        parent_reset;  // pulse: new CREDIT_RESET from upstream
   logic       [ NUM_PORTS-1:0] reply_lost;  // pulse: a reply on the port was lost
+  logic       [ NUM_PORTS-1:0] fail_wait;  // the port fails once its staged replies are looked up
 
   // CREDIT_ACK to the parent waits while an orphan still holds a pool entry
   logic                        orphans_held;
@@ -72,7 +73,7 @@ interface nsk_sc_alloc_if #(
       output lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
       output lookup_release, lookup_drop,
       output reset_start,
-      input reset_busy, reset_id, parent_reset, reply_lost,
+      input reset_busy, reset_id, parent_reset, reply_lost, fail_wait,
       output orphans_held
   );
 
@@ -86,7 +87,7 @@ interface nsk_sc_alloc_if #(
       input lookup_hit, lookup_domain, lookup_up_tag, lookup_up_gen, lookup_up_status,
       input lookup_release, lookup_drop,
       input reset_start,
-      output reset_busy, reset_id, parent_reset, reply_lost,
+      output reset_busy, reset_id, parent_reset, reply_lost, fail_wait,
       input orphans_held
   );
 

@@ -192,6 +192,7 @@ module nsk_sc_fwd
         .lane_lost   (dn_rx.lost[p]),
         .lane_relock (dn_rx.relock[p]),
         .reply_lost  (alloc.reply_lost[p]),
+        .fail_wait   (alloc.fail_wait[p]),
         .reset_busy  (alloc.reset_busy[p]),
         .reset_id    (alloc.reset_id[p]),
         .admit       (admit[p]),

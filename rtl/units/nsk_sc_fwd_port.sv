@@ -15,6 +15,7 @@ module nsk_sc_fwd_port
     input  logic                     lane_lost,
     input  logic                     lane_relock,
     input  logic                     reply_lost,
+    input  logic                     fail_wait,
     input  logic                     reset_busy,
     input  logic                     reset_id,
     input  logic                     admit,
@@ -65,7 +66,7 @@ module nsk_sc_fwd_port
   // too, because the credit reset makes the far end drop its requests.
   assign fail = lane_lost || lane_relock || reply_lost || expired;
   assign fail_timeout = !lane_lost && !lane_relock && !reply_lost;
-  assign ready = lane_up && !reset_busy && !ser_busy && !fail;
+  assign ready = lane_up && !reset_busy && !ser_busy && !fail && !fail_wait;
   assign timeout = expired && fail_timeout;
   assign reset_start = lane_relock || reply_lost || timeout;
 

@@ -52,6 +52,7 @@ module nsk_sc_merge
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [    OCC_W-1:0] stage_occ      [NUM_PORTS];
   logic       [NUM_PORTS-1:0] stage_overflow;
+  logic       [NUM_PORTS-1:0] loss_found;
   logic       [ CREDIT_W-1:0] lost_count     [NUM_PORTS];
   logic       [NUM_PORTS-1:0] ack_taken;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -72,6 +73,8 @@ module nsk_sc_merge
         .push_entry    (push_entry[p]),
         .stage_occ     (stage_occ[p]),
         .stage_overflow(stage_overflow[p]),
+        .loss_found    (loss_found[p]),
+        .fail_wait     (alloc.fail_wait[p]),
         .reply_lost    (alloc.reply_lost[p]),
         .lost_count    (lost_count[p]),
         .ack_taken     (ack_taken[p]),

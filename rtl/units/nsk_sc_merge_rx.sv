@@ -20,6 +20,8 @@ module nsk_sc_merge_rx
     output sc_staged_t                push_entry,
     output logic       [   OCC_W-1:0] stage_occ,
     output logic                      stage_overflow,
+    output logic                      loss_found,
+    output logic                      fail_wait,
     output logic                      reply_lost,
     output logic       [CREDIT_W-1:0] lost_count,
     output logic                      ack_taken,
@@ -43,6 +45,10 @@ module nsk_sc_merge_rx
   logic                      resetting_next;
   logic                      reset_id_next;
   logic                      twice_next;
+  logic                      fail_wait_next;
+  logic       [   OCC_W-1:0] wait_count;
+  logic       [   OCC_W-1:0] wait_count_next;
+  logic                      wait_done;
 
   logic                      frame_ok;
   logic                      is_head;
@@ -83,7 +89,12 @@ module nsk_sc_merge_rx
 
   // A reply lost to CRC shows as a sequence gap or a head without a body. A
   // far end that overruns the window is treated the same way.
-  assign reply_lost = !resetting && ((is_head && gap != '0) || head_drop || stage_overflow);
+  assign loss_found = !resetting && ((is_head && gap != '0) || head_drop || stage_overflow);
+
+  // The port fails only after the replies staged ahead of the loss have been
+  // looked up, so they are delivered however fast the staging drains
+  assign wait_done  = fail_wait && wait_count == '0;
+  assign reply_lost = wait_done || (loss_found && !fail_wait && stage_occ == '0);
   assign occ_next   = stage_occ + OCC_W'(push) - OCC_W'(stage_pop);
 
   // Replies counted lost in this cycle
@@ -144,8 +155,23 @@ module nsk_sc_merge_rx
   end
 
   // ===========================================================================
-  // Credit reset state, triplicated
+  // Credit reset and failure wait, triplicated
   // ===========================================================================
+
+  // A link loss or a reset of another cause fails the port at once, and the
+  // wait for the staged replies ends with it
+  always_comb begin
+    fail_wait_next  = fail_wait;
+    wait_count_next = wait_count;
+    if (lost || reset_start || wait_done) begin
+      fail_wait_next = 1'b0;
+    end else if (fail_wait) begin
+      wait_count_next = wait_count - OCC_W'(stage_pop);
+    end else if (loss_found && stage_occ != '0) begin
+      fail_wait_next  = 1'b1;
+      wait_count_next = stage_occ - OCC_W'(stage_pop);
+    end
+  end
 
   // The first reset after a core reset runs twice, with identifiers 0 and 1,
   // because the far end may still hold either from before
@@ -166,14 +192,14 @@ module nsk_sc_merge_rx
   end
 
   nsk_tmr_reg #(
-      .WIDTH      (3),
-      .RESET_VALUE(3'b011)
+      .WIDTH      (OCC_W + 4),
+      .RESET_VALUE({{(OCC_W + 1) {1'b0}}, 3'b011})
   ) u_reset_state (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
       .load         (1'b1),
-      .d            ({resetting_next, reset_id_next, twice_next}),
-      .q            ({resetting, reset_id, twice}),
+      .d            ({wait_count_next, fail_wait_next, resetting_next, reset_id_next, twice_next}),
+      .q            ({wait_count, fail_wait, resetting, reset_id, twice}),
       .mismatch     (upset),
       .uncorrectable(upset_fatal)
   );
