@@ -43,6 +43,7 @@ rtl/units/nsk_dom_ctrl.sv
 rtl/units/nsk_dom.sv
 rtl/units/nsk_agg_max.sv
 rtl/units/nsk_agg.sv
+rtl/units/nsk_sc_weight.sv
 rtl/units/nsk_sc_fwd_reserve.sv
 rtl/units/nsk_sc_fwd_pool.sv
 rtl/units/nsk_sc_fwd_port.sv

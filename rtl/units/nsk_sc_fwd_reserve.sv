@@ -167,11 +167,18 @@ module nsk_sc_fwd_reserve
   logic [NUM_DOMAINS-1:0] eligible;
   logic [NUM_DOMAINS-1:0] rich;
   logic                   gain;
-  logic [            3:0] weight   [NUM_DOMAINS];
+  logic [  DEFICIT_W-1:0] refill_gain[NUM_DOMAINS];
+
+  nsk_sc_weight #(
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .DEFICIT_W  (DEFICIT_W)
+  ) u_weight (
+      .weight(dom_weight),
+      .gain  (refill_gain)
+  );
 
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      weight[d] = (dom_weight[d] == '0) ? 4'd1 : dom_weight[d];
       rich[d] = deficit[d] >= SHARED_COST;
       tag_shared[d] = !info_reserved[d];
       tag_grant[d] = info_ok[d] && info_quota[d] && (info_reserved[d] || (info_free[d] && rich[d]));
@@ -208,7 +215,7 @@ module nsk_sc_fwd_reserve
         end else if (is_cand && cand_spend) begin
           deficit[d] <= deficit[d] - SHARED_COST;
         end else if (gain && eligible[d] && !(rich[d] && refused[d])) begin
-          deficit[d] <= deficit[d] + DEFICIT_W'({weight[d], 2'b00});
+          deficit[d] <= deficit[d] + refill_gain[d];
         end
       end
     end

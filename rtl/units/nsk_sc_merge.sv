@@ -423,6 +423,8 @@ module nsk_sc_merge
   // ===========================================================================
 
   logic [  DEFICIT_W-1:0] deficit   [NUM_DOMAINS];
+  logic [            3:0] weight    [NUM_DOMAINS];
+  logic [  DEFICIT_W-1:0] refill_gain[NUM_DOMAINS];
   logic [      DOM_W-1:0] rr_dom;
   logic [NUM_DOMAINS-1:0] backlog;
   logic [NUM_DOMAINS-1:0] eligible;
@@ -434,6 +436,18 @@ module nsk_sc_merge
   logic [      DOM_W-1:0] nxt_dom;
   logic [           31:0] nxt_word0;
   logic [           31:0] nxt_word1;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_weight
+    assign weight[d] = cfg.dom[d].weight;
+  end
+
+  nsk_sc_weight #(
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .DEFICIT_W  (DEFICIT_W)
+  ) u_weight (
+      .weight(weight),
+      .gain  (refill_gain)
+  );
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_elig
     assign backlog[d]  = list_count[d] != '0 && !(rd_want && 32'(rd_dom) == d);
@@ -554,8 +568,7 @@ module nsk_sc_merge
         end else if (pick_now && dom_pick == DOM_W'(d)) begin
           deficit[d] <= deficit[d] - REPLY_COST;
         end else if (refill_now && backlog[d]) begin
-          deficit[d] <= deficit[d] + {1'b0, (cfg.dom[d].weight == '0) ? 4'd1
-                                            : cfg.dom[d].weight, 2'b00};
+          deficit[d] <= deficit[d] + refill_gain[d];
         end
       end
     end

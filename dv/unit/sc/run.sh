@@ -26,6 +26,7 @@ sources=(
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
   rtl/lib/nsk_tmr_reg.sv
+  rtl/units/nsk_sc_weight.sv
   rtl/units/nsk_sc_fwd_reserve.sv
   rtl/units/nsk_sc_fwd_pool.sv
   rtl/units/nsk_sc_fwd_port.sv
