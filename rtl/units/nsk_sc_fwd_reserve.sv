@@ -47,10 +47,13 @@ module nsk_sc_fwd_reserve
   // Shared-tag limit per port
   // ===========================================================================
 
+  logic [4:0] port_quota[NUM_PORTS];
+
   // A quota of zero acts as one
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
+        port_quota[p]   <= 5'd1;
         shared_limit[p] <= '0;
       end
     end else begin
@@ -62,6 +65,7 @@ module nsk_sc_fwd_reserve
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           members = members + 5'(port_cfg[p].dmask[d]);
         end
+        port_quota[p]   <= quota;
         shared_limit[p] <= (quota > members) ? quota - members : '0;
       end
     end
@@ -129,7 +133,6 @@ module nsk_sc_fwd_reserve
         logic [NUM_DOMAINS-1:0] active;
         logic [    COUNT_W-1:0] outstanding;
         logic [    COUNT_W-1:0] members;
-        logic [    COUNT_W-1:0] quota;
         logic                   is_port;
 
         hop0        = ent_hop0[head_idx[d]];
@@ -148,13 +151,11 @@ module nsk_sc_fwd_reserve
         for (int k = 0; k < NUM_DOMAINS; k++) begin
           members = members + COUNT_W'(active[k] && port_cfg[port].dmask[k]);
         end
-        quota = (port_cfg[port].quota == '0) ? COUNT_W'(1) : COUNT_W'(port_cfg[port].quota);
-
         info_ok[d]       <= head_present[d] && !head_change[d] && is_port;
         info_port[d]     <= port;
         info_reserved[d] <= port_cfg[port].dmask[d] && !active[d];
         info_free[d]     <= (outstanding - members) < COUNT_W'(shared_limit[port]);
-        info_quota[d]    <= outstanding < quota;
+        info_quota[d]    <= outstanding < COUNT_W'(port_quota[port]);
       end
     end
   end
