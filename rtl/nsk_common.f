@@ -53,6 +53,7 @@ rtl/units/nsk_sc_merge_stage.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
 rtl/units/nsk_sc_merge_free.sv
+rtl/units/nsk_sc_merge_receive.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
 rtl/units/nsk_regs_upset.sv

@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
+read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
 prep -top nsk_sc_formal
 
 [files]
@@ -40,6 +40,7 @@ prep -top nsk_sc_formal
 ../../rtl/units/nsk_sc_merge_acct.sv
 ../../rtl/units/nsk_sc_merge_send.sv
 ../../rtl/units/nsk_sc_merge_free.sv
+../../rtl/units/nsk_sc_merge_receive.sv
 ../../rtl/units/nsk_sc_weight.sv
 ../../rtl/units/nsk_sc_merge.sv
 nsk_sc_merge_fv.sv

@@ -32,237 +32,103 @@ module nsk_sc_merge
   localparam int GROUP_PORTS = 6;
   localparam int MEMBER_W = 3;
   localparam int NUM_GROUPS = (NUM_PORTS + GROUP_PORTS - 1) / GROUP_PORTS;
-  localparam int STAGE_GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int STAGE_ROW_W = $clog2(REPLY_WINDOW) + MEMBER_W;
 
   // Deficit round robin, a reply costs 16 and a refill adds four times the weight
   localparam logic [DEFICIT_W-1:0] REPLY_COST = 7'd16;
 
   // ===========================================================================
-  // Receive protocol, credits and sequence numbers per port
+  // Reply receive and staging
   // ===========================================================================
 
-  logic       [NUM_PORTS-1:0] stage_pop;
-  logic       [NUM_PORTS-1:0] push;
-  sc_staged_t                 push_entry     [NUM_PORTS];
-  logic       [NUM_PORTS-1:0] resetting;
-  logic       [NUM_PORTS-1:0] reset_id;
+  logic                         wr_valid;  // write stage register
+  logic                         wr_drop;
+  logic       [      DOM_W-1:0] wr_dom;
+  logic       [    WORDS_W-1:0] wr_release;
+  logic       [           31:0] wr_word0;
+  logic       [            9:0] wr_meta;  // tag, generation and status
+
+  logic                         rd_want;
+  logic                         select_hold;
+  logic       [    CELLS_W-1:0] list_count                             [NUM_DOMAINS];
+  logic       [NUM_DOMAINS-1:0] list_empty;
+  sc_staged_t                   picked;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    OCC_W-1:0] stage_occ      [NUM_PORTS];
-  logic       [NUM_PORTS-1:0] stage_overflow;
-  logic       [NUM_PORTS-1:0] loss_found;
-  logic       [ CREDIT_W-1:0] lost_count     [NUM_PORTS];
-  logic       [NUM_PORTS-1:0] ack_taken;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
-    nsk_sc_merge_rx #(
-        .REPLY_WINDOW(REPLY_WINDOW)
-    ) u_rx (
-        .clk_core      (clk_core),
-        .rst_core_n    (rst_core_n),
-        .frame         (dn_rx.frame[p]),
-        .eof           (dn_rx.eof[p]),
-        .crc_ok        (dn_rx.crc_ok[p]),
-        .lost          (dn_rx.lost[p]),
-        .reset_start   (alloc.reset_start[p]),
-        .stage_pop     (stage_pop[p]),
-        .push          (push[p]),
-        .push_entry    (push_entry[p]),
-        .stage_occ     (stage_occ[p]),
-        .stage_overflow(stage_overflow[p]),
-        .loss_found    (loss_found[p]),
-        .fail_wait     (alloc.fail_wait[p]),
-        .reply_lost    (alloc.reply_lost[p]),
-        .lost_count    (lost_count[p]),
-        .ack_taken     (ack_taken[p]),
-        .resetting     (resetting[p]),
-        .reset_id      (reset_id[p]),
-        .credit_count  (credit.count[p]),
-        .upset         (stat.sc_merge_upset[p]),
-        .upset_fatal   (stat.sc_merge_upset_fatal[p])
-    );
-  end
-
-  assign alloc.reset_busy = resetting;
-  assign alloc.reset_id   = reset_id;
-
-  // ===========================================================================
-  // Domain of each link tag, taken from the request heads sent downstream
-  // ===========================================================================
-
-  logic [DOM_IDX_W-1:0] tag_domain[REQ_POOL];
-
-  // A tag is sent on one port at a time, so the heads of one cycle are
-  // merged by OR rather than by a priority chain over the ports
-  logic [REQ_POOL-1:0] tag_sent;
-  logic [DOM_IDX_W-1:0] tag_sent_domain[REQ_POOL];
-
-  always_comb begin
-    tag_sent = '0;
-    tag_sent_domain = '{default: '0};
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int t = 0; t < REQ_POOL; t++) begin
-        if (scdn.valid[p] && scdn.taken[p] && scdn.frame[p].kind == DN_KIND_SC_HEAD
-            && scdn.frame[p].payload[19:16] == TAG_W'(t)) begin
-          tag_sent[t] = 1'b1;
-          tag_sent_domain[t] = tag_sent_domain[t] | scdn.frame[p].payload[22:20];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      tag_domain <= '{default: '0};
-    end else begin
-      for (int t = 0; t < REQ_POOL; t++) begin
-        if (tag_sent[t]) begin
-          tag_domain[t] <= tag_sent_domain[t];
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Staging groups
-  // ===========================================================================
-
-  logic       [            1:0] slot;
-  logic       [ NUM_GROUPS-1:0] group_valid;
-  logic       [   MEMBER_W-1:0] group_member[NUM_GROUPS];
-  sc_staged_t                   group_entry [NUM_GROUPS];
-  logic       [  DOM_IDX_W-1:0] group_domain[NUM_GROUPS];
-  logic       [ NUM_GROUPS-1:0] group_take;
-
-  // Read only by the bound checker and the stage testbench
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [  NUM_PORTS-1:0] stage_pop;
+  logic       [  NUM_PORTS-1:0] push;
+  logic       [  NUM_PORTS-1:0] resetting;
+  logic       [      OCC_W-1:0] stage_occ                              [  NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] stage_overflow;
+  logic       [  NUM_PORTS-1:0] loss_found;
+  logic       [   CREDIT_W-1:0] lost_count                             [  NUM_PORTS];
   logic       [  NUM_PORTS-1:0] hold_valid;
   logic       [  NUM_PORTS-1:0] hold_write;
   logic       [ NUM_GROUPS-1:0] read_issue;
-  logic       [STAGE_ROW_W-1:0] read_row    [NUM_GROUPS];
-  logic       [STAGE_ROW_W-1:0] write_row_a [NUM_GROUPS];
-  logic       [STAGE_ROW_W-1:0] write_row_b [NUM_GROUPS];
+  logic       [STAGE_ROW_W-1:0] read_row                               [ NUM_GROUPS];
+  logic       [STAGE_ROW_W-1:0] write_row_a                            [ NUM_GROUPS];
   logic       [ NUM_GROUPS-1:0] write_a;
   logic       [ NUM_GROUPS-1:0] write_b;
+  logic       [ NUM_GROUPS-1:0] group_valid;
+  logic       [ NUM_GROUPS-1:0] group_first;
+  logic       [ NUM_GROUPS-1:0] group_take;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      slot <= '0;
-    end else begin
-      slot <= slot + 1'b1;
-    end
-  end
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    localparam int FIRST = g * GROUP_PORTS;
-    localparam int MEMBERS = (NUM_PORTS - FIRST < GROUP_PORTS) ? NUM_PORTS - FIRST : GROUP_PORTS;
-
-    sc_staged_t member_entry[MEMBERS];
-
-    for (genvar m = 0; m < MEMBERS; m++) begin : g_member
-      assign member_entry[m]    = push_entry[FIRST+m];
-      assign stage_pop[FIRST+m] = group_take[g] && group_member[g] == MEMBER_W'(m);
-    end
-
-    nsk_sc_merge_stage #(
-        .NUM_MEMBERS (MEMBERS),
-        .REPLY_WINDOW(REPLY_WINDOW),
-        .MEMBER_W    (MEMBER_W)
-    ) u_stage (
-        .clk_core   (clk_core),
-        .rst_core_n (rst_core_n),
-        .slot       (slot),
-        .tag_domain (tag_domain),
-        .push       (push[FIRST+:MEMBERS]),
-        .push_entry (member_entry),
-        .take       (group_take[g]),
-        .out_valid  (group_valid[g]),
-        .out_member (group_member[g]),
-        .out_entry  (group_entry[g]),
-        .out_domain (group_domain[g]),
-        .hold_valid (hold_valid[FIRST+:MEMBERS]),
-        .hold_write (hold_write[FIRST+:MEMBERS]),
-        .read_issue (read_issue[g]),
-        .read_row   (read_row[g]),
-        .write_row_a(write_row_a[g]),
-        .write_row_b(write_row_b[g]),
-        .write_a    (write_a[g]),
-        .write_b    (write_b[g])
-    );
-  end
-
-  // ===========================================================================
-  // Select stage, a completion by the hub or else one staging group
-  // ===========================================================================
-
-  logic                     wr_valid;  // write stage register
-  logic                     wr_drop;
-  logic [        DOM_W-1:0] wr_dom;
-  logic [      WORDS_W-1:0] wr_release;
-  logic [             31:0] wr_word0;
-  logic [              9:0] wr_meta;  // tag, generation and status
-
-  logic                     rd_want;
-  logic                     select_hold;
-  logic [STAGE_GROUP_W-1:0] rr_group;
-  logic                     group_found;
-  logic [STAGE_GROUP_W-1:0] group_pick;
-
-  logic [      CELLS_W-1:0] list_count                             [NUM_DOMAINS];
 
   // The select stage gives up one cycle to a read that waits for the RAM
   assign select_hold = rd_want && wr_valid;
 
-  // A group whose reply belongs to a domain with an empty list goes first
-  logic [NUM_GROUPS-1:0] group_first;
-  logic [NUM_GROUPS-1:0] group_want;
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_first
-    assign group_first[g] = group_valid[g] && 32'(group_domain[g]) < NUM_DOMAINS
-                            && list_count[DOM_W'(group_domain[g])] == '0;
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_empty
+    assign list_empty[d] = list_count[d] == '0;
   end
 
-  assign group_want  = (group_first != '0) ? group_first : group_valid;
-  assign group_found = group_valid != '0;
+  nsk_sc_merge_receive #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_DOMAINS (NUM_DOMAINS),
+      .REPLY_WINDOW(REPLY_WINDOW),
+      .GROUP_PORTS (GROUP_PORTS),
+      .MEMBER_W    (MEMBER_W)
+  ) u_receive (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .dn_rx         (dn_rx),
+      .scdn          (scdn),
+      .credit        (credit),
+      .reset_start   (alloc.reset_start),
+      .list_empty    (list_empty),
+      .select_open   (!select_hold && !alloc.complete_valid),
+      .lookup_valid  (alloc.lookup_valid),
+      .lookup_port   (alloc.lookup_port),
+      .lookup_entry  (picked),
+      .reply_lost    (alloc.reply_lost),
+      .fail_wait     (alloc.fail_wait),
+      .resetting     (resetting),
+      .reset_id      (alloc.reset_id),
+      .upset         (stat.sc_merge_upset),
+      .upset_fatal   (stat.sc_merge_upset_fatal),
+      .stage_pop     (stage_pop),
+      .push          (push),
+      .stage_occ     (stage_occ),
+      .stage_overflow(stage_overflow),
+      .loss_found    (loss_found),
+      .lost_count    (lost_count),
+      .hold_valid    (hold_valid),
+      .hold_write    (hold_write),
+      .read_issue    (read_issue),
+      .read_row      (read_row),
+      .write_row_a   (write_row_a),
+      .write_a       (write_a),
+      .write_b       (write_b),
+      .group_valid   (group_valid),
+      .group_first   (group_first),
+      .group_take    (group_take)
+  );
 
-  always_comb begin
-    group_pick = '0;
-    for (int k = NUM_GROUPS; k >= 1; k--) begin
-      int g;
-      g = int'(rr_group) + k;
-      if (g >= NUM_GROUPS) begin
-        g = g - NUM_GROUPS;
-      end
-      if (group_want[g]) begin
-        group_pick = STAGE_GROUP_W'(g);
-      end
-    end
-  end
-
-  // Port number of each group member
-  logic [PORT_IDX_W-1:0] group_base[NUM_GROUPS];
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_base
-    assign group_base[g] = PORT_IDX_W'(g * GROUP_PORTS);
-  end
-
-  sc_staged_t picked;
-  assign picked               = group_entry[group_pick];
-
+  assign alloc.reset_busy     = resetting;
   assign alloc.complete_ready = alloc.complete_valid && !select_hold;
-  assign alloc.lookup_valid   = group_found && !select_hold && !alloc.complete_valid;
-  assign alloc.lookup_port    = group_base[group_pick] + PORT_IDX_W'(group_member[group_pick]);
   assign alloc.lookup_tag     = picked.tag;
   assign alloc.lookup_gen     = picked.gen;
   assign alloc.lookup_status  = picked.status;
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_take
-    assign group_take[g] = alloc.lookup_valid && group_pick == STAGE_GROUP_W'(g);
-  end
 
   // Next write
   logic                     nw_valid;
@@ -422,8 +288,8 @@ module nsk_sc_merge
   // Reader and deficit round robin
   // ===========================================================================
 
-  logic [  DEFICIT_W-1:0] deficit   [NUM_DOMAINS];
-  logic [            3:0] weight    [NUM_DOMAINS];
+  logic [  DEFICIT_W-1:0] deficit    [NUM_DOMAINS];
+  logic [            3:0] weight     [NUM_DOMAINS];
   logic [  DEFICIT_W-1:0] refill_gain[NUM_DOMAINS];
   logic [      DOM_W-1:0] rr_dom;
   logic [NUM_DOMAINS-1:0] backlog;
@@ -654,7 +520,7 @@ module nsk_sc_merge
       .dom_cells (stat.sc_dom_cells)
   );
 
-  // Write stage register and select round robin
+  // Write stage register
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       wr_valid   <= 1'b0;
@@ -663,7 +529,6 @@ module nsk_sc_merge
       wr_release <= '0;
       wr_word0   <= '0;
       wr_meta    <= '0;
-      rr_group   <= STAGE_GROUP_W'(NUM_GROUPS - 1);
     end else begin
       wr_valid   <= nw_valid;
       wr_drop    <= nw_drop;
@@ -671,9 +536,6 @@ module nsk_sc_merge
       wr_release <= nw_release;
       wr_word0   <= nw_word0;
       wr_meta    <= {nw_tag, nw_gen, 1'b0, nw_status};
-      if (alloc.lookup_valid) begin
-        rr_group <= group_pick;
-      end
     end
   end
 

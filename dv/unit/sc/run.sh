@@ -36,6 +36,7 @@ sources=(
   rtl/units/nsk_sc_merge_acct.sv
   rtl/units/nsk_sc_merge_send.sv
   rtl/units/nsk_sc_merge_free.sv
+  rtl/units/nsk_sc_merge_receive.sv
   rtl/units/nsk_sc_merge.sv
   rtl/chk/nsk_sc_fwd_chk.sv
   rtl/chk/nsk_sc_merge_chk.sv
