@@ -45,6 +45,8 @@ rtl/units/nsk_agg_max.sv
 rtl/units/nsk_agg.sv
 rtl/units/nsk_sc_weight.sv
 rtl/units/nsk_sc_fwd_reserve.sv
+rtl/units/nsk_sc_fwd_queue.sv
+rtl/units/nsk_sc_fwd_age.sv
 rtl/units/nsk_sc_fwd_pool.sv
 rtl/units/nsk_sc_fwd_port.sv
 rtl/units/nsk_sc_fwd.sv

@@ -112,61 +112,32 @@ module nsk_sc_fwd_pool
   // Domain queues of pool indices
   // ===========================================================================
 
-  // Each domain queue is a list linked through the pool entries. An entry
-  // waits in at most one queue, so one link per entry is enough for every
-  // domain.
-  logic [      IDX_W-1:0] ent_next     [       POOL];
   logic [      IDX_W-1:0] fifo_head    [NUM_DOMAINS];
-  logic [      IDX_W-1:0] fifo_tail    [NUM_DOMAINS];
   logic [    COUNT_W-1:0] fifo_count   [NUM_DOMAINS];
   logic                   fifo_pop;
   logic [      DOM_W-1:0] pop_dom;
-  logic [      IDX_W-1:0] pop_next;
   logic [NUM_DOMAINS-1:0] head_present;
   logic [NUM_DOMAINS-1:0] head_change;
   logic [NUM_DOMAINS-1:0] fifo_start;
 
-  assign pop_next = ent_next[fifo_head[pop_dom]];
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fifo
-    logic push;
-    logic pop;
-
-    assign push = new_accept && 32'(new_req.domain) == d;
-    assign pop = fifo_pop && 32'(pop_dom) == d;
-
-    assign head_present[d] = fifo_count[d] != '0;
-    assign fifo_start[d] = push && fifo_count[d] == '0;
-    assign head_change[d] = pop || fifo_start[d];
-
-    always_ff @(posedge clk_core) begin
-      if (!rst_core_n) begin
-        fifo_head[d]  <= '0;
-        fifo_tail[d]  <= '0;
-        fifo_count[d] <= '0;
-      end else begin
-        if (push) begin
-          fifo_tail[d] <= free_idx;
-        end
-
-        // A push into an empty queue, or one emptied by this pop, is the head
-        if (push && (fifo_count[d] == '0 || (pop && fifo_count[d] == COUNT_W'(1)))) begin
-          fifo_head[d] <= free_idx;
-        end else if (pop) begin
-          fifo_head[d] <= pop_next;
-        end
-
-        fifo_count[d] <= fifo_count[d] + COUNT_W'(push) - COUNT_W'(pop);
-      end
-    end
-  end
-
-  // Links need no reset, a link is read only after it is written
-  always_ff @(posedge clk_core) begin
-    if (new_accept && fifo_count[new_req.domain[DOM_W-1:0]] != '0) begin
-      ent_next[fifo_tail[new_req.domain[DOM_W-1:0]]] <= free_idx;
-    end
-  end
+  nsk_sc_fwd_queue #(
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .IDX_W      (IDX_W),
+      .COUNT_W    (COUNT_W)
+  ) u_queue (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .push        (new_accept),
+      .push_dom    (DOM_W'(new_req.domain)),
+      .push_idx    (free_idx),
+      .pop         (fifo_pop),
+      .pop_dom     (pop_dom),
+      .head        (fifo_head),
+      .count       (fifo_count),
+      .head_present(head_present),
+      .head_change (head_change),
+      .fifo_start  (fifo_start)
+  );
 
   // ===========================================================================
   // Admission
@@ -422,40 +393,17 @@ module nsk_sc_fwd_pool
   // Request ages
   // ===========================================================================
 
-  // Each request outstanding on a port has its own age, so a request that the
-  // far end dropped still times out while the port answers later ones.
-  logic [TIMER_W-1:0] ent_age     [POOL];
-  logic [   POOL-1:0] ent_expired;
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      for (int e = 0; e < POOL; e++) begin
-        ent_age[e] <= '0;
-      end
-      ent_expired <= '0;
-    end else begin
-      for (int e = 0; e < POOL; e++) begin
-        if (ent_state[e] != ENT_SENT) begin
-          ent_age[e] <= '0;
-        end else if (ent_age[e] != '1) begin
-          ent_age[e] <= ent_age[e] + 1'b1;
-        end
-        ent_expired[e] <= (sc_timeout != '0) && ent_state[e] == ENT_SENT
-                          && ent_age[e] >= sc_timeout;
-      end
-    end
-  end
-
-  // The expiry flag is one cycle old, so it counts only while the entry is
-  // still outstanding
-  always_comb begin
-    expired = '0;
-    for (int e = 0; e < POOL; e++) begin
-      if (ent_expired[e] && ent_state[e] == ENT_SENT && 32'(ent_hop0[e]) < NUM_PORTS) begin
-        expired[PORT_W'(ent_hop0[e])] = 1'b1;
-      end
-    end
-  end
+  nsk_sc_fwd_age #(
+      .NUM_PORTS(NUM_PORTS),
+      .TIMER_W  (TIMER_W)
+  ) u_age (
+      .clk_core  (clk_core),
+      .rst_core_n(rst_core_n),
+      .sc_timeout(sc_timeout),
+      .ent_sent  (pool_sent),
+      .ent_hop0  (ent_hop0),
+      .expired   (expired)
+  );
 
   // ===========================================================================
   // Pool update
