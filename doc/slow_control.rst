@@ -423,10 +423,10 @@ build is never the parent of a hub, but its ports face endpoints at up to
 smaller window would let one port's block reads run credit-bound, below line
 rate, and the staging memory of 11 ports costs little (Section 5.3).
 
-A reply head is held for one frame. If the next frame is not a body that
-passes CRC, or the lane is lost, the head is discarded. A body without a held
-head is ignored. A reply takes a staging entry when its body passes CRC, and
-the entry is freed when the reply is written to the reply buffer or
+A reply head is held until the next frame end. If that frame is not a body
+that passes CRC, or the lane is lost, the head is discarded. A body without a
+held head is ignored. A reply takes a staging entry when its body passes CRC,
+and the entry is freed when the reply is written to the reply buffer or
 discarded.
 
 A reply that finds all 32 entries of its port taken breaks the credit rule of
@@ -467,16 +467,34 @@ The failure takes effect in the port's order. Every reply that the port staged
 before the loss was received whole and is delivered, so the failure waits
 until each of them has been looked up (Section 4.4). A loss is a sequence gap,
 a discarded head or a reply that finds the staging full. When a loss is found,
-the port keeps a count of the replies it then has staged, which steps down
-with every reply that the select stage takes from the port. The port fails in
-the cycle after the count reaches zero, or in the cycle of the loss when
-nothing is staged. The credits of the lost replies are returned at once, as
-above. Replies staged after the loss, the one that shows the gap among them,
-are looked up after the failure and are stale. While the failure waits, no
-request is admitted for the port, and a further loss returns its credits and
-changes nothing else. An expiry or a link loss of the port in that time fails
-the port at once (Section 7), and the replies still staged are then stale. The
-outcome therefore does not depend on how fast the staging of a build drains.
+the port counts its replies that the select stage has not yet taken, after any
+take in the cycle of the loss, and the count steps down with every later take
+from the port. When the count is zero in the cycle of the loss, the port fails
+in that cycle. Otherwise it fails in the cycle after the take that brings the
+count to zero. This is safe, because the next reply of a port reaches the
+select stage two cycles after the previous one at the earliest (Section 5.3),
+so no reply staged after the loss is looked up before the failure. Those
+replies, the one that shows the gap among them, are stale. The credits of the
+lost replies are returned at once, as above.
+
+While the failure waits, no request is admitted for the port. An expiry, a
+link loss or a relock of the port in that time, and a further loss, join the
+waiting failure and take effect with it when the count reaches zero, with one
+generation step and one credit reset. The requests still outstanding then end
+with ST_LINK_DOWN. The words delivered therefore do not depend on how fast the
+staging of a build drains. The wait ends once at most 32 replies of the port
+have been taken. A group reads its ports in round robin order and the select
+stage takes the groups in round robin order, so without the priority of
+Section 8.3 each of these replies is taken within 6 x NUM_GROUPS takes of the
+select stage, at most 1,536 takes on the large build and 384 on the small. A
+take needs at most two cycles, because the select stage gives up at most every
+second cycle to a read, plus one cycle for each completion by the hub taken in
+between. A reply that the priority of Section 8.3 puts ahead can lengthen the
+wait beyond these figures.
+
+A discarded head or a reply that finds the staging full during a credit reset
+joins the reset in progress. It starts no wait and no further failure, and the
+ack sets the grant count from the free entries as usual (Section 6).
 
 Every loss is detected, because a reply needs a credit and a credit is
 returned only for a reply that the hub has received or counted as lost. A far
@@ -628,7 +646,8 @@ every request outstanding on the port is completed with ST_TIMEOUT, the
 generation steps and a credit reset starts. A request admitted after the
 expired one can therefore end with ST_TIMEOUT before its own age is reached,
 because the credit reset makes the far end drop it. A port that answers some
-requests does not hold off the timeout of one it dropped.
+requests does not hold off the timeout of one it dropped. An expiry while
+the failure of a lost reply waits joins that failure (Section 5.2).
 
 A value of 0 stops the timeouts. Ages saturate and keep counting while the
 value is 0, so a request older than a new nonzero value expires at once.
@@ -645,9 +664,10 @@ When the receive lane of a port leaves LANE_UP, every outstanding request of
 the port is completed with ST_LINK_DOWN and the generation steps. The credit
 reset starts when the lane relocks. A lost reply (Section 5.2) has the same
 effect once the replies staged before it have been looked up, and its credit
-reset starts in the cycle of the failure. A relock also completes any
-request still outstanding on the port with ST_LINK_DOWN, because the credit
-reset makes the far end drop it. After a link loss there is none.
+reset starts in the cycle of the failure. A link loss or a relock while that
+failure waits joins it. A relock also completes any request still
+outstanding on the port with ST_LINK_DOWN, because the credit reset makes the
+far end drop it. After a link loss there is none.
 
 A completion made by the hub for a block read is final and carries the words
 not yet received as released cells. Words already written stay in the list
@@ -662,9 +682,11 @@ is written into the reply buffer at most ``glb.sc_timeout`` + 40 core cycles
 after its admission. The bound is made of three cycles from the expiry to the
 completion, and at most two cycles for each of the 16 pool entries, because
 completions are taken one at a time and give way to the reader every second
-cycle (Section 4.4). Completions do not pass the staging memory. The time
-from the reply buffer to the parent depends on the merge and the upstream
-credits (Section 8) and is not part of the bound.
+cycle (Section 4.4). When the expiry falls in the wait of a lost reply on the
+same port, the completion comes later by that wait, which adds the drain of up
+to 32 staged replies of the port (Section 5.2). Completions do not pass the
+staging memory. The time from the reply buffer to the parent depends on the
+merge and the upstream credits (Section 8) and is not part of the bound.
 
 The counters ``SC_TIMEOUTS`` and ``SC_LINK_DOWNS`` count requests, as given
 in the register map.
@@ -847,13 +869,17 @@ credit count is given below.
    * - Reply after a link loss
      - Discarded as stale, entry freed.
    * - Replies staged before a lost reply
-     - Looked up in the port's order and accepted. The port fails in the cycle after the last of them is looked up, or in the cycle of the loss when none is staged (Section 5.2). A block read keeps every word received before the loss, in both builds.
+     - Looked up in the port's order and accepted. The port fails in the cycle after the take that brings the count of untaken replies to zero, or in the cycle of the loss when that count is zero after any take in that cycle (Section 5.2). A block read keeps every word received before the loss, in both builds.
+   * - Reply of the port taken by the select stage in the cycle of the loss
+     - Not counted. It is looked up in that cycle and accepted. When no other reply of the port is left, the port fails in the same cycle.
    * - Reply staged after a lost reply, the reply that shows the gap included
      - Looked up after the failure and discarded as stale, entry freed.
-   * - Expiry or link loss of a port whose failure waits for its staged replies
-     - The port fails at once, as for the expiry or the link loss alone. The replies still staged are stale.
+   * - Expiry, link loss or relock of a port whose failure waits for its staged replies
+     - Joins the waiting failure and takes effect with it when the count reaches zero, with one generation step and one credit reset. The replies staged before the loss are still delivered, and the requests still outstanding end with ST_LINK_DOWN.
    * - Second lost reply while the failure waits
-     - Its credits are returned. The failure keeps the count of the first loss.
+     - Joins it. Its credits are returned, and the count stays that of the first loss.
+   * - Discarded head or full staging during a credit reset
+     - Joins the reset in progress. No wait starts and the port does not fail again. The ack sets the grant count from the free entries.
    * - Request for a port whose failure waits for its staged replies
      - Not admitted. It waits until the failure has taken effect and its credit reset has ended.
    * - Second reply for one request
@@ -1290,9 +1316,11 @@ not in the formal harness. The properties are listed below.
 
 * A reply head taken outside a credit reset either carries the expected
   sequence number or starts the port's failure in the same cycle.
-* A port whose failure waits fails in the cycle after the last reply it
-  staged before the loss is looked up, or in the cycle of the loss when none
-  is staged, and no reply staged after the loss is accepted.
+* A port whose failure waits fails in the cycle after the take that brings
+  its count of untaken replies to zero, or in the cycle of the loss when that
+  count is zero after any take in that cycle. No reply staged after the loss
+  is taken before the failure, and no request is admitted for the port while
+  the failure waits.
 * No port takes more staging entries than its window, and a reply that finds
   the staging full is handled as a lost reply.
 * No staging row is read in the cycle it is written, and every holding
