@@ -105,6 +105,8 @@ module nsk_sc_fwd_chk
     assert property (port_out[p] <= 5'd16);
     a_admit_port_idle :
     assert property (admit[p] |-> !reset_busy[p] && !ser_busy[p] && !fail_wait[p]);
+    a_fail_joins_wait :
+    assert property (port_fail[p] && fail_wait[p] |-> reply_lost[p]);
     a_admit_quota :
     assert property (admit[p] |-> port_out[p] < quota_used[p]);
     a_admit_shared_free :

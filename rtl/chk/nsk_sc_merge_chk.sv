@@ -40,7 +40,6 @@ module nsk_sc_merge_chk
     input logic       [ NUM_PORTS-1:0] loss_found,
     input logic       [ NUM_PORTS-1:0] reply_lost,
     input logic       [ NUM_PORTS-1:0] reset_start,
-    input logic       [ NUM_PORTS-1:0] dn_lost,
     input logic       [ NUM_PORTS-1:0] dn_eof,
     input logic       [ NUM_PORTS-1:0] dn_crc_ok,
     input up_frame_t                   dn_frame      [  NUM_PORTS],
@@ -124,7 +123,7 @@ module nsk_sc_merge_chk
       end else begin
         staged    <= staged + 32'(push[p]);
         looked_up <= looked_up + 32'(stage_pop[p]);
-        if (dn_lost[p] || reset_start[p] || reply_lost[p]) begin
+        if (reply_lost[p] || reset_start[p]) begin
           waiting <= 1'b0;
         end else if (loss_found[p] && !waiting) begin
           waiting        <= 1'b1;
@@ -133,12 +132,13 @@ module nsk_sc_merge_chk
       end
     end
 
-    // A loss fails the port once the replies staged ahead of it are looked
-    // up, and no later reply is looked up before the failure
+    // A loss fails the port once the replies staged ahead of it are taken,
+    // and no later reply is taken before the failure
     a_loss_waits :
-    assert property (reply_lost[p] |-> ahead_done || (loss_found[p] && !waiting && staged == looked_up));
+    assert property (reply_lost[p] |-> ahead_done
+                     || (loss_found[p] && !waiting && staged == looked_up + 32'(stage_pop[p])));
     a_loss_fails :
-    assert property (ahead_done |-> reply_lost[p] || dn_lost[p] || reset_start[p]);
+    assert property (ahead_done |-> reply_lost[p]);
     a_loss_in_order :
     assert property (waiting && stage_pop[p] |-> looked_up != staged_at_loss);
 
@@ -360,7 +360,6 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .loss_found    (loss_found),
     .reply_lost    (alloc.reply_lost),
     .reset_start   (alloc.reset_start),
-    .dn_lost       (dn_rx.lost),
     .dn_eof        (dn_rx.eof),
     .dn_crc_ok     (dn_rx.crc_ok),
     .dn_frame      (dn_rx.frame),

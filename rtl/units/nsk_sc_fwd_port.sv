@@ -64,11 +64,13 @@ module nsk_sc_fwd_port
   // A lost reply fails the port like a link loss, because the words of a
   // block read that follow it would take the wrong places. A relock fails it
   // too, because the credit reset makes the far end drop its requests.
-  assign fail = lane_lost || lane_relock || reply_lost || expired;
+  // While a lost reply waits for the replies staged ahead of it, every other
+  // cause joins that failure, so both builds deliver the same words.
+  assign fail = reply_lost || (!fail_wait && (lane_lost || lane_relock || expired));
   assign fail_timeout = !lane_lost && !lane_relock && !reply_lost;
   assign ready = lane_up && !reset_busy && !ser_busy && !fail && !fail_wait;
-  assign timeout = expired && fail_timeout;
-  assign reset_start = lane_relock || reply_lost || timeout;
+  assign timeout = expired && fail_timeout && !fail_wait;
+  assign reset_start = reply_lost || (!fail_wait && lane_relock) || timeout;
 
   // ===========================================================================
   // Link state

@@ -46,6 +46,8 @@ module nsk_sc_merge_rx
   logic                      reset_id_next;
   logic                      twice_next;
   logic                      fail_wait_next;
+  logic                      waiting;
+  logic       [   OCC_W-1:0] untaken;
   logic       [   OCC_W-1:0] wait_count;
   logic       [   OCC_W-1:0] wait_count_next;
   logic                      wait_done;
@@ -92,9 +94,12 @@ module nsk_sc_merge_rx
   assign loss_found = !resetting && ((is_head && gap != '0) || head_drop || stage_overflow);
 
   // The port fails only after the replies staged ahead of the loss have been
-  // looked up, so they are delivered however fast the staging drains
-  assign wait_done  = fail_wait && wait_count == '0;
-  assign reply_lost = wait_done || (loss_found && !fail_wait && stage_occ == '0);
+  // taken by the select stage, so they are delivered however fast the staging
+  // drains. A take in the loss cycle is not counted.
+  assign untaken    = stage_occ - OCC_W'(stage_pop);
+  assign wait_done  = waiting && wait_count == '0;
+  assign reply_lost = wait_done || (loss_found && !waiting && untaken == '0);
+  assign fail_wait  = waiting || (loss_found && untaken != '0);
   assign occ_next   = stage_occ + OCC_W'(push) - OCC_W'(stage_pop);
 
   // Replies counted lost in this cycle
@@ -158,18 +163,18 @@ module nsk_sc_merge_rx
   // Credit reset and failure wait, triplicated
   // ===========================================================================
 
-  // A link loss or a reset of another cause fails the port at once, and the
-  // wait for the staged replies ends with it
+  // Other failures of the port wait with it, so only the failure itself
+  // starts a credit reset while the wait runs
   always_comb begin
-    fail_wait_next  = fail_wait;
+    fail_wait_next  = waiting;
     wait_count_next = wait_count;
-    if (lost || reset_start || wait_done) begin
+    if (wait_done || reset_start) begin
       fail_wait_next = 1'b0;
-    end else if (fail_wait) begin
+    end else if (waiting) begin
       wait_count_next = wait_count - OCC_W'(stage_pop);
-    end else if (loss_found && stage_occ != '0) begin
+    end else if (loss_found && untaken != '0) begin
       fail_wait_next  = 1'b1;
-      wait_count_next = stage_occ - OCC_W'(stage_pop);
+      wait_count_next = untaken;
     end
   end
 
@@ -199,7 +204,7 @@ module nsk_sc_merge_rx
       .rst_n        (rst_core_n),
       .load         (1'b1),
       .d            ({wait_count_next, fail_wait_next, resetting_next, reset_id_next, twice_next}),
-      .q            ({wait_count, fail_wait, resetting, reset_id, twice}),
+      .q            ({wait_count, waiting, resetting, reset_id, twice}),
       .mismatch     (upset),
       .uncorrectable(upset_fatal)
   );
