@@ -303,12 +303,13 @@ per three frames, and a release only lowers a count. The parent learns of a
 release only after the final reply has crossed the uplink, so the hub always
 sees it first.
 
-The state kept for this in flip-flops is the admission deficit per domain and
-the shared-tag limit per port, which is registered when ``PORT_CTRL`` is
-written. A final reply, a completion by the hub or a discarded request frees
-the pool entry, and with it the tag. A write of ``port.quota`` or ``port.dmask``
-applies to later admissions only. When the shared tags in use exceed a new
-limit, no shared tag of the port is granted until enough are released.
+The state kept for this in flip-flops is the admission deficit per domain, and
+per port the quota in force (a quota of 0 counts as 1) and the shared-tag
+limit, both registered from ``PORT_CTRL``. A final reply, a completion by the
+hub or a discarded request frees the pool entry, and with it the tag. A write
+of ``port.quota`` or ``port.dmask`` applies to later admissions only. When the
+shared tags in use exceed a new limit, no shared tag of the port is granted
+until enough are released.
 
 The hub counts its link tags toward a child hub by this rule, and the child
 counts its pool by the rule of Section 3.1. The child frees an entry before
