@@ -1144,9 +1144,7 @@ test passed in both builds on its seed. The figures are given below (seed 1,
 belong to this revision. The flood rises at 1 m and 100 m are the worst of
 five seeds of the top-level test ``top_sc_flood`` (``make flood_sweep``), and
 the last two rows come from ``dv/unit/sc/run.sh`` on seed 1.
-The shared-tag share fails in the large build, whose pool holds at most 12
-requests of four domains, too few to keep every domain FIFO backlogged. The
-unit flood at weights 15 to 1 offers the three light domains 0.1 requests
+The unit flood at weights 15 to 1 offers the three light domains 0.1 requests
 per frame, above their weighted share of 0.083 replies per frame, so their
 lists never empty and the rise has no bound. With one request in 20 frames
 (``flood_weighted_light``) the rise is 81 frames, because a light domain
@@ -1195,13 +1193,27 @@ reserve_drift      Large build, quota 16 and every domain in the mask at the
                    (``sc_reject`` stays 0). A random phase then varies the
                    delay between the hub's write and the parent's receipt of
                    every final reply, with the same check.
-reserve_weights    Four domains in the mask of one port with weights 1, 3, 5
-                   and 7 and a quota of 6, so 2 tags are shared. The parent
-                   model keeps the pool as full as its rule allows (16
-                   entries in the small build, 12 in the large) with
-                   requests to that port. Shared tags, counted at the
+reserve_weights    Domains in the mask of one port with weights from 1 to 7
+                   and a quota of their number plus 2, so 2 tags are
+                   shared. The small build runs four domains (weights 1, 3,
+                   5 and 7) and the large build two (weights 1 and 7). The
+                   parent model keeps the pool as full as its rule allows
+                   with requests to that port. Shared tags, counted at the
                    forwarder's admission, granted in proportion to the
-                   weights within 3 % over 20,000 frames.
+                   weights within 3 % over 20,000 frames. The cycles in
+                   which each domain FIFO at the hub is empty are printed.
+loss_order         A 16-word block read on port 0 loses the head of word k,
+                   for k from 1 to 8, alone, with block reads on the other
+                   ports of its staging group, and with hub completions in
+                   the select stage as well. Words 0 to k - 1 arrive in
+                   their places and the read ends with ST_LINK_DOWN. At
+                   least one loss must wait for staged replies.
+loss_expiry        The same read loses the head of word 8 under group load.
+                   An expiry (``glb.sc_timeout`` set to 1) or a link loss
+                   of port 0 is made 0 to 64 cycles into the wait. Words 0
+                   to 7 arrive, the read ends with ST_LINK_DOWN and the
+                   generation steps once over the wait. At least 8 of the
+                   16 losses must wait.
 flood_weighted     The flood test with the flooder at weight 15 and the
                    victim at weight 1, and again at equal weights. The
                    victim's p99 rises by at most 8 frames.
@@ -1233,6 +1245,14 @@ reply_burst_up     The parent model loses k upstream reply frames in a row
                    parent model completes or fails each request as a hub
                    does, and no word is out of place.
 =================  ===========================================================
+
+The reserve-weights check measures the shares of the shared tags among
+domains that stay backlogged, because a domain whose FIFO empties loses its
+admission deficit (Section 3.6) and starts again at 16. Four domains hold at
+most 12 pool entries on the large build (4 reserved and 8 shared), which is
+too few to keep each of them backlogged. Their FIFOs were empty in up to 20 %
+of the cycles and the shares missed by up to 45 %. Two domains hold up to 10
+entries, 4 of them at the port, which keeps both FIFOs backlogged.
 
 The tests ``flood_start``, ``expiry_lookup`` and ``staging_group`` are not
 yet written. The others are cases of the unit testbench

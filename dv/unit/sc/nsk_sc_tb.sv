@@ -127,6 +127,7 @@ module nsk_sc_tb;
   int ep_extra_delay                                                      [NUM_PORTS];
   int ep_drop                                                             [NUM_PORTS];
   int ep_lose_heads                                                       [NUM_PORTS];
+  int ep_pass_heads                                                       [NUM_PORTS];
   int ep_lose_bodies                                                      [NUM_PORTS];
   int ep_lose_acks                                                        [NUM_PORTS];
   int ep_credit_cap                                                       [NUM_PORTS];
@@ -444,8 +445,12 @@ module nsk_sc_tb;
             f.payload = o.payload;
             // Bursts of lost reply frames
             if (o.kind == UP_KIND_REPLY_HEAD && ep_lose_heads[p] > 0) begin
-              ep_lose_heads[p]--;
-              lose = 1'b1;
+              if (ep_pass_heads[p] > 0) begin
+                ep_pass_heads[p]--;
+              end else begin
+                ep_lose_heads[p]--;
+                lose = 1'b1;
+              end
             end
             if (o.kind[UP_KIND_BODY_BIT] && ep_lose_bodies[p] > 0) begin
               ep_lose_bodies[p]--;
@@ -839,6 +844,7 @@ module nsk_sc_tb;
       ep_extra_delay[p]  = 0;
       ep_drop[p]         = 0;
       ep_lose_heads[p]   = 0;
+      ep_pass_heads[p]   = 0;
       ep_lose_bodies[p]  = 0;
       ep_lose_acks[p]    = 0;
       ep_credit_cap[p]   = REPLY_WINDOW;

@@ -408,6 +408,148 @@ task automatic test_reply_burst();
 endtask
 
 // ===========================================================================
+// Lost replies and the replies staged ahead of them
+// ===========================================================================
+
+// Cycles in which a lost reply on port 0 waits for the replies staged ahead
+int loss_wait_cycles = 0;
+
+always @(posedge clk_core) begin
+  if (rst_core_n && alloc.fail_wait[0]) loss_wait_cycles++;
+end
+
+// Block reads on the other ports of port 0's staging group, so that port 0
+// drains slowly and a loss has staged replies to wait for
+task automatic group_load(int words, bit hub_may_end);
+  for (int p = 1; p < 6 && p < NUM_PORTS; p++) begin
+    int u;
+    u = issue(2 + p % (NUM_DOMAINS - 2), p, OP_READ_BLOCK, 32'h2000 + 32'(256 * p), words);
+    if (u >= 0) begin
+      expect_outcome(u);
+      ptag[u].any_final = hub_may_end;
+    end
+  end
+endtask
+
+// A block read on port 0 that loses the head of one word, with and without
+// load on its group and hub completions in the select stage. Every word
+// before the loss arrives in its place and the read then ends with
+// ST_LINK_DOWN.
+task automatic test_loss_order();
+  int runs_waited;
+  runs_waited = 0;
+  cfg.glb.sc_timeout = 20'd4000;
+  for (int load = 0; load < 3; load++) begin
+    for (int lost_word = 1; lost_word <= 8; lost_word++) begin
+      int t;
+      int waited_before;
+      waited_before = loss_wait_cycles;
+      if (load >= 1) group_load(16, 1'b0);
+      if (load == 2) begin
+        int h;
+        h = issue(0, 63, OP_READ_BLOCK, 32'h100, 16);
+        if (h >= 0) expect_outcome(h);
+      end
+      ep_pass_heads[0] = lost_word;
+      ep_lose_heads[0] = 1;
+      t = issue(1, 0, OP_READ_BLOCK, 32'h400 + 32'(64 * lost_word), 16);
+      if (t < 0) begin
+        fail("loss_order: no free tag");
+        return;
+      end
+      ptag[t].any_final = 1'b1;
+      drain(4000, $sformatf("loss_order load %0d word %0d", load, lost_word));
+      if (final_status[t] != ST_LINK_DOWN || ptag[t].next_word != lost_word) begin
+        fail($sformatf("loss_order load %0d: word %0d lost, read ended with %s after %0d words",
+                       load, lost_word, final_status[t].name(), ptag[t].next_word));
+      end
+      if (loss_wait_cycles != waited_before) runs_waited++;
+      ep_lose_heads[0] = 0;
+      ep_pass_heads[0] = 0;
+      frames(800);
+      check_windows("loss_order");
+    end
+  end
+  $display("loss_order: %0d of 24 losses waited for staged replies, %0d cycles in all",
+           runs_waited, loss_wait_cycles);
+  if (runs_waited == 0) fail("loss_order: no loss waited for a staged reply");
+endtask
+
+// An expiry or a link loss of port 0 swept across the wait of a lost reply.
+// Either joins the waiting failure, so the words before the loss are still
+// delivered and the generation steps once.
+task automatic test_loss_expiry();
+  int runs_waited;
+  int injected_late;
+  runs_waited   = 0;
+  injected_late = 0;
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int step = 0; step < 8; step++) begin
+      int               t;
+      int               n;
+      int               delay;
+      logic [GEN_W-1:0] gen_before;
+      delay = (step == 0) ? 0 : (1 << (step - 1));
+      cfg.glb.sc_timeout = 20'd20000;
+      group_load(16, 1'b1);
+      ep_pass_heads[0] = 8;
+      ep_lose_heads[0] = 1;
+      t = issue(1, 0, OP_READ_BLOCK, 32'h400 + 32'(64 * step), 16);
+      if (t < 0) begin
+        fail("loss_expiry: no free tag");
+        return;
+      end
+      ptag[t].any_final = 1'b1;
+      n = 0;
+      while (!alloc.fail_wait[0] && n < 8000) begin
+        @(posedge clk_core);
+        n++;
+      end
+      if (alloc.fail_wait[0]) begin
+        runs_waited++;
+        gen_before = u_fwd.port_gen[0];
+        repeat (delay) @(posedge clk_core);
+        if (!alloc.fail_wait[0]) begin
+          injected_late++;
+        end else if (kind == 0) begin
+          cfg.glb.sc_timeout = 20'd1;
+        end else begin
+          lane_up[0]  = 1'b0;
+          lost_req[0] = 1'b1;
+        end
+        while (alloc.fail_wait[0]) @(posedge clk_core);
+        @(posedge clk_core);
+        if (u_fwd.port_gen[0] != gen_before + 1'b1) begin
+          fail($sformatf("loss_expiry %s at %0d: generation %0d after the wait, want %0d",
+                         (kind == 0) ? "expiry" : "link loss", delay, u_fwd.port_gen[0],
+                         gen_before + 1'b1));
+        end
+      end
+      cfg.glb.sc_timeout = 20'd4000;
+      if (kind == 1) begin
+        lane_up[0] = 1'b0;
+        frames(40);
+        lane_up[0]    = 1'b1;
+        relock_req[0] = 1'b1;
+      end
+      drain(6000, $sformatf("loss_expiry %0d %0d", kind, delay));
+      if (final_status[t] != ST_LINK_DOWN || ptag[t].next_word != 8) begin
+        fail($sformatf("loss_expiry %s at %0d: read ended with %s after %0d words, want 8",
+                       (kind == 0) ? "expiry" : "link loss", delay, final_status[t].name(),
+                       ptag[t].next_word));
+      end
+      ep_lose_heads[0] = 0;
+      ep_pass_heads[0] = 0;
+      frames(800);
+      check_windows("loss_expiry");
+    end
+  end
+  $display("loss_expiry: %0d of 16 losses waited for staged replies, %0d waits ended before the injection",
+           runs_waited, injected_late);
+  if (runs_waited < 8) fail($sformatf("loss_expiry: only %0d of 16 losses waited", runs_waited));
+endtask
+
+// ===========================================================================
 // Reservation of pool entries and link tags
 // ===========================================================================
 
@@ -520,33 +662,48 @@ task automatic test_reserve_drift();
   if (hub_rejects != 0) fail($sformatf("reserve_drift: %0d requests dropped", hub_rejects));
 endtask
 
-// Shared tags of one port granted by weight. The measurement is taken at the
-// forwarder's admission, the only place where a grant is seen as shared.
+// Shared tags of one port granted by weight among domains that stay
+// backlogged. The measurement is taken at the forwarder's admission, the only
+// place where a grant is seen as shared.
 int shared_grants[NUM_DOMAINS];
 bit count_grants = 1'b0;
+
+// Cycles counted, and cycles in which each domain FIFO at the hub was empty
+int grant_cycles;
+int fifo_empty_cycles[NUM_DOMAINS];
 
 always @(posedge clk_core) begin
   if (rst_core_n && count_grants && u_fwd.admit_shared) begin
     shared_grants[int'(u_fwd.admit_req.domain)]++;
   end
+  if (rst_core_n && count_grants) begin
+    grant_cycles++;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (u_fwd.u_pool.fifo_count[d] == '0) fifo_empty_cycles[d]++;
+    end
+  end
 end
 
 task automatic test_reserve_weights();
   localparam int PORT = 0;
-  localparam int CONTENDERS = 4;
-  int  weight [CONTENDERS];
+  int  contenders;
+  int  weight [NUM_DOMAINS];
+  real empty;
   int  total_weight;
   int  sum;
   real share;
   real want;
+  // Four contenders hold at most 12 pool entries on the large build, too few
+  // to keep every domain FIFO backlogged, so that build runs two
+  contenders = (NUM_DOMAINS > 4) ? 2 : 4;
   total_weight = 0;
-  for (int d = 0; d < CONTENDERS; d++) begin
-    weight[d] = 1 + 2 * d;
+  for (int d = 0; d < contenders; d++) begin
+    weight[d] = 1 + 6 * d / (contenders - 1);
     cfg.dom[d].weight = 4'(weight[d]);
     total_weight += weight[d];
   end
-  cfg.port[PORT].dmask = 8'(4'hF);
-  cfg.port[PORT].quota = 5'(CONTENDERS + 2);
+  cfg.port[PORT].dmask = 8'((1 << contenders) - 1);
+  cfg.port[PORT].quota = 5'(contenders + 2);
   // A slow endpoint makes the port slower than the parent's lane, so the
   // domain FIFOs stay backlogged and the heads wait for shared tags
   ep_extra_delay[PORT] = 30;
@@ -565,10 +722,10 @@ task automatic test_reserve_weights();
         int best_wait;
         best      = -1;
         best_wait = NUM_TAGS + 1;
-        for (int k = 0; k < CONTENDERS; k++) begin
+        for (int k = 0; k < contenders; k++) begin
           int d;
           int waiting;
-          d       = (next + k) % CONTENDERS;
+          d       = (next + k) % contenders;
           waiting = 0;
           for (int t = 0; t < NUM_TAGS; t++) begin
             if (ptag[t].busy && ptag[t].domain == d && !arrival.exists(ptag[t].addr)) waiting++;
@@ -584,7 +741,7 @@ task automatic test_reserve_weights();
           if (t >= 0) begin
             expect_outcome(t);
             addr = addr + 32'd4;
-            next = (best + 1) % CONTENDERS;
+            next = (best + 1) % contenders;
           end
         end
         frames(1);
@@ -593,16 +750,19 @@ task automatic test_reserve_weights();
   join_none
   frames(2000);
   foreach (shared_grants[d]) shared_grants[d] = 0;
+  foreach (fifo_empty_cycles[d]) fifo_empty_cycles[d] = 0;
+  grant_cycles = 0;
   count_grants = 1'b1;
   frames(20000);
   count_grants = 1'b0;
   sum = 0;
-  for (int d = 0; d < CONTENDERS; d++) sum += shared_grants[d];
-  for (int d = 0; d < CONTENDERS; d++) begin
+  for (int d = 0; d < contenders; d++) sum += shared_grants[d];
+  for (int d = 0; d < contenders; d++) begin
     share = real'(shared_grants[d]) / real'(sum);
     want  = real'(weight[d]) / real'(total_weight);
-    $display("reserve_weights: domain %0d weight %0d shared grants %0d share %.4f want %.4f", d,
-             weight[d], shared_grants[d], share, want);
+    empty = 100.0 * real'(fifo_empty_cycles[d]) / real'(grant_cycles);
+    $display("reserve_weights: domain %0d weight %0d shared grants %0d share %.4f want %.4f, FIFO empty %.2f %%",
+             d, weight[d], shared_grants[d], share, want, empty);
     if (share < want * 0.97 || share > want * 1.03) begin
       fail($sformatf("domain %0d shared-tag share %.4f outside 3%% of %.4f", d, share, want));
     end
@@ -806,6 +966,8 @@ task automatic run_test(string name);
     "window_reset":   test_window_reset();
     "few_credits":    test_few_credits();
     "reply_burst_up": test_reply_burst_up();
+    "loss_order":     test_loss_order();
+    "loss_expiry":    test_loss_expiry();
     "flood_weighted": test_flood_weighted();
     "flood_weighted_light": test_flood_weighted_light();
     default:          fail($sformatf("unknown test %s", name));

@@ -72,6 +72,8 @@ tests=(
   "small window_reset 1"
   "small few_credits 1"
   "small reply_burst_up 1"
+  "small loss_order 1"
+  "small loss_expiry 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -82,13 +84,15 @@ tests=(
   "large reserve_drift 1"
   "large parent_orphans 1"
   "large window_reset 1"
+  "large reserve_weights 1"
+  "large loss_order 1"
+  "large loss_expiry 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
 failing=(
   "small flood_weighted 1"
   "small flood_weighted_light 1"
-  "large reserve_weights 1"
 )
 
 passed=0
