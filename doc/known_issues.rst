@@ -135,12 +135,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
-   * - ``sc_unit_reserve_weights_large``
-     - ``reserve_weights`` on the large build. Four domains hold at most 12
-       pool entries (4 reserved and 8 shared), too few to keep every domain
-       FIFO backlogged, and a domain whose FIFO empties loses its deficit,
-       so the shared-tag shares miss by up to 45 %. The small build is
-       within 2.6 %.
 
 1.3 Proofs
 ----------

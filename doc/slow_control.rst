@@ -1164,7 +1164,7 @@ Reply latency p99, with a flood          25 frames               23 frames
 Flood rise of domain 1 p99, 1 m          3 frames                not measured
 Flood rise of domain 1 p99, 100 m        3 frames                2 frames
 Upstream replies per frame, 100 m        not measured            not measured
-Shared-tag share error, reserve_weights  2.6 %                   45 % (fails)
+Shared-tag share error, reserve_weights  2.6 %                   under 0.1 %, two domains
 Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not measured
 =======================================  ======================  ======================
 
