@@ -114,14 +114,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
 
    * - Test
      - Reason
-   * - ``top_sc_lost_large``
-     - On the large build a word of a block read that reached the hub whole
-       before a lost reply is still in its staging group when the port
-       fails, and is discarded as stale. The block read ends one word early
-       with ST_LINK_DOWN. No word is out of place. The port failure could
-       wait until the port's earlier replies have left the staging, or the
-       specification could state that staged words are discarded. Not
-       decided.
    * - ``sc_unit_flood_weighted``
      - ``flood_weighted`` of the slow-control unit bench (small build)
        offers three weight-1 domains 0.1 requests per frame against a

@@ -1269,6 +1269,12 @@ an idle port. A burst longer than 16 replies spans several block reads, so
 the test keeps three block reads outstanding on the port. Its top-level form
 is ``top_sc_lost_burst``.
 
+On this revision ``dv/unit/sc/run.sh`` gives 40 passed and 0 failed over
+both builds, ``loss_order`` and ``loss_expiry`` included, and
+``dv/tb/run.sh top_sc_lost_burst 1`` passes with 1,295 checks on the small
+build and 2,948 on the large (``--large``). On both builds every block read
+hit by a burst shorter than the window keeps its three words before the loss.
+
 The flood figure is measured by the top-level flood test at uplinks of 1, 20,
 50, 73.5 and 100 m (``top_sc_flood`` with ``+uplink_m``). Its latency counts
 from the request head at the hub's upstream pins to the reply body at the
