@@ -114,14 +114,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
 
    * - Test
      - Reason
-   * - ``top_sc_lost_large``
-     - On the large build a word of a block read that reached the hub whole
-       before a lost reply is still in its staging group when the port
-       fails, and is discarded as stale. The block read ends one word early
-       with ST_LINK_DOWN. No word is out of place. The port failure could
-       wait until the port's earlier replies have left the staging, or the
-       specification could state that staged words are discarded. Not
-       decided.
    * - ``sc_unit_flood_weighted``
      - ``flood_weighted`` of the slow-control unit bench (small build)
        offers three weight-1 domains 0.1 requests per frame against a
@@ -135,12 +127,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
-   * - ``sc_unit_reserve_weights_large``
-     - ``reserve_weights`` on the large build. Four domains hold at most 12
-       pool entries (4 reserved and 8 shared), too few to keep every domain
-       FIFO backlogged, and a domain whose FIFO empties loses its deficit,
-       so the shared-tag shares miss by up to 45 %. The small build is
-       within 2.6 %.
 
 1.3 Proofs
 ----------

@@ -44,7 +44,10 @@ rtl/units/nsk_dom_ctrl.sv
 rtl/units/nsk_dom.sv
 rtl/units/nsk_agg_max.sv
 rtl/units/nsk_agg.sv
+rtl/units/nsk_sc_weight.sv
 rtl/units/nsk_sc_fwd_reserve.sv
+rtl/units/nsk_sc_fwd_queue.sv
+rtl/units/nsk_sc_fwd_age.sv
 rtl/units/nsk_sc_fwd_pool.sv
 rtl/units/nsk_sc_fwd_port.sv
 rtl/units/nsk_sc_fwd.sv
@@ -53,6 +56,7 @@ rtl/units/nsk_sc_merge_stage.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
 rtl/units/nsk_sc_merge_free.sv
+rtl/units/nsk_sc_merge_receive.sv
 rtl/units/nsk_sc_merge.sv
 rtl/units/nsk_regs_count.sv
 rtl/units/nsk_regs_upset.sv

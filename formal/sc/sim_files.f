@@ -15,6 +15,8 @@ rtl/units/nsk_sc_merge_stage.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
 rtl/units/nsk_sc_merge_free.sv
+rtl/units/nsk_sc_merge_receive.sv
+rtl/units/nsk_sc_weight.sv
 rtl/units/nsk_sc_merge.sv
 rtl/chk/nsk_sc_merge_chk.sv
 formal/sc/nsk_sc_merge_fv.sv

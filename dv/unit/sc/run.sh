@@ -26,7 +26,10 @@ sources=(
   rtl/if/nsk_upreply_if.sv
   rtl/if/nsk_credit_if.sv
   rtl/lib/nsk_tmr_reg.sv
+  rtl/units/nsk_sc_weight.sv
   rtl/units/nsk_sc_fwd_reserve.sv
+  rtl/units/nsk_sc_fwd_queue.sv
+  rtl/units/nsk_sc_fwd_age.sv
   rtl/units/nsk_sc_fwd_pool.sv
   rtl/units/nsk_sc_fwd_port.sv
   rtl/units/nsk_sc_fwd.sv
@@ -35,6 +38,7 @@ sources=(
   rtl/units/nsk_sc_merge_acct.sv
   rtl/units/nsk_sc_merge_send.sv
   rtl/units/nsk_sc_merge_free.sv
+  rtl/units/nsk_sc_merge_receive.sv
   rtl/units/nsk_sc_merge.sv
   rtl/chk/nsk_sc_fwd_chk.sv
   rtl/chk/nsk_sc_merge_chk.sv
@@ -68,6 +72,8 @@ tests=(
   "small window_reset 1"
   "small few_credits 1"
   "small reply_burst_up 1"
+  "small loss_order 1"
+  "small loss_expiry 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -78,13 +84,15 @@ tests=(
   "large reserve_drift 1"
   "large parent_orphans 1"
   "large window_reset 1"
+  "large reserve_weights 1"
+  "large loss_order 1"
+  "large loss_expiry 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
 failing=(
   "small flood_weighted 1"
   "small flood_weighted_light 1"
-  "large reserve_weights 1"
 )
 
 passed=0
