@@ -22,8 +22,44 @@ module nsk_tb_clocks (
     return (real'($urandom_range(2000, 0)) / 1000.0 - 1.0) * amplitude;
   endfunction
 
+  // Board PLL, one update per core cycle. The reference is unwrapped, so a
+  // parent move by whole words leaves the core phase where it is.
+  realtime pll_last_phase;
+  bit      pll_started;
+  real     pll_gain;
+
+  function automatic realtime wrapped(realtime t);
+    realtime result;
+    result = t - T_CORE * $floor(t / T_CORE);
+    if (result > T_CORE / 2.0) result -= T_CORE;
+    return result;
+  endfunction
+
+  function automatic void pll_update();
+    realtime phase;
+    if (!nsk_tb_board_pll::enabled || !nsk_tb_board_pll::running || rx_fiber.size() == 0) return;
+    phase = nsk_tb_board_pll::parent_launch + rx_fiber[rx_fiber.size()-1].delay;
+    if (!pll_started) begin
+      pll_started    = 1;
+      pll_last_phase = phase;
+    end
+    nsk_tb_board_pll::reference_phase += wrapped(phase - pll_last_phase);
+    pll_last_phase = phase;
+    nsk_tb_board_pll::core_offset +=
+        pll_gain * (nsk_tb_board_pll::reference_phase - nsk_tb_board_pll::core_offset);
+  endfunction
+
+  initial begin
+    int pll_on;
+    int khz;
+    pll_started = 0;
+    if ($value$plusargs("board_pll=%d", pll_on)) nsk_tb_board_pll::enabled = pll_on != 0;
+    if ($value$plusargs("board_pll_khz=%d", khz)) nsk_tb_board_pll::bandwidth_hz = real'(khz) * 1.0e3;
+    pll_gain = 1.0 - $exp(-2.0 * 3.14159265358979 * nsk_tb_board_pll::bandwidth_hz * T_CORE * 1.0e-12);
+  end
+
   // Edges sit on an ideal grid plus bounded random jitter, so the phase
-  // never drifts.
+  // never drifts. The board PLL moves the grid by core_offset.
   initial begin
     int      jitter_ps;
     longint  half;
@@ -34,9 +70,10 @@ module nsk_tb_clocks (
     clk_core   = 1'b0;
     half       = 0;
     forever begin
-      target = core_start + real'(half) * T_CORE / 2.0 + jitter(core_jitter);
+      target = core_start + real'(half) * T_CORE / 2.0 + nsk_tb_board_pll::core_offset + jitter(core_jitter);
       if (target > $realtime) #(target - $realtime);
       if (half % 2 == 0) begin
+        pll_update();
         core_cycle++;
         rise_time[core_cycle%RING] = $realtime;
         clk_core = 1'b1;

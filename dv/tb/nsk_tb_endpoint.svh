@@ -131,6 +131,10 @@ class nsk_tb_endpoint;
   // Grants more than a window ahead, which a conforming hub never sends
   longint         grant_overruns;
 
+  // Clock and data recovery of the downstream stream
+  nsk_tb_cdr      cdr;
+  int             hunt_words;
+
   function new(int port, int num_domains, nsk_tb_fiber from_hub, nsk_tb_fiber to_hub);
     this.port        = port;
     this.num_domains = num_domains;
@@ -191,6 +195,12 @@ class nsk_tb_endpoint;
     most_in_flight   = 0;
     credit_waits     = 0;
     grant_overruns   = 0;
+    init_cdr();
+  endfunction
+
+  function void init_cdr();
+    cdr        = new($sformatf("endpoint %0d", port));
+    hunt_words = 0;
   endfunction
 
   // Random transmit phase, a multiple of T/256
@@ -215,16 +225,31 @@ class nsk_tb_endpoint;
   // ===========================================================================
 
   task run();
-    tb_word_t word;
-    realtime  edge_time;
+    tb_word_t    word;
+    realtime     edge_time;
+    logic [39:0] data;
     forever begin
       from_hub.words_in_flight.get(word);
-      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+      if (!cdr.take(word, data, edge_time)) continue;
       if (edge_time > $realtime) #(edge_time - $realtime);
-      receive_word(word.data, edge_time);
+      hunt();
+      receive_word(data, edge_time);
       send_word(edge_time);
     end
   endtask
+
+  // Word aligner: after a CDR slip, one bitslip every eight words until the
+  // header is back at its fixed position
+  function void hunt();
+    if (aligned || !cdr.off_boundary()) begin
+      hunt_words = 0;
+      return;
+    end
+    if (++hunt_words >= 8) begin
+      cdr.bitslip();
+      hunt_words = 0;
+    end
+  endfunction
 
   function void receive_word(logic [39:0] word, realtime edge_time);
     logic [79:0] frame;

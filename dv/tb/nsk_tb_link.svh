@@ -66,6 +66,189 @@ class nsk_tb_fiber;
 endclass
 
 // =============================================================================
+// Far-end clock and data recovery
+// =============================================================================
+
+// CDR of a far end that receives the hub's transmit words (endpoint or
+// parent). It follows a phase step of the incoming stream below half a unit
+// interval at once. On a step of half a unit interval or more it locks to the
+// nearest bit, so its word boundary moves by the rounded step in bits, the
+// header leaves its fixed position and the far end loses lock. The far end
+// then hunts with bitslips until the boundary is back.
+class nsk_tb_cdr;
+  string       name;
+  bit          slip_on;
+  realtime     slip_limit;
+  int          offset;
+  bit          started;
+  realtime     expected;
+  realtime     last_edge;
+  logic [39:0] prev_data;
+  realtime     last_step;
+  realtime     largest_step;
+  longint      steps_followed;
+  longint      slips;
+  longint      slipped_bits;
+  longint      hunt_slips;
+  longint      words_dropped;
+  realtime     slip_times[$];
+
+  // Steps below this size are jitter, not counted as followed steps
+  localparam realtime STEP_FLOOR = 10.0;
+
+  function new(string name);
+    this.name    = name;
+    if (!$value$plusargs("cdr_slip=%d", slip_on)) slip_on = 0;
+    slip_limit   = T_UI / 2.0;
+    offset       = 0;
+    started      = 0;
+    expected     = 0.0;
+    last_edge    = 0.0;
+    prev_data    = '0;
+    last_step    = 0.0;
+    largest_step = 0.0;
+    steps_followed = 0;
+    slips        = 0;
+    slipped_bits = 0;
+    hunt_slips   = 0;
+    words_dropped = 0;
+  endfunction
+
+  // Counters from here on, for a test that checks one step
+  function void clear_counts();
+    largest_step   = 0.0;
+    steps_followed = 0;
+    slips          = 0;
+    slipped_bits   = 0;
+    hunt_slips     = 0;
+    words_dropped  = 0;
+    slip_times.delete();
+  endfunction
+
+  // Word recovered at the arrival of one fiber word and its word-clock edge.
+  // With slips on, returns 0 when the word would overlap the one recovered
+  // last, which a boundary moved later by a slip drops.
+  function bit take(tb_word_t word, output logic [39:0] data, output realtime edge_time);
+    realtime step;
+    realtime size;
+    int      bits;
+    logic [79:0] pair;
+    step = started ? word.t_start - expected : 0.0;
+    size = step < 0.0 ? -step : step;
+    expected = word.t_start + T_CORE;
+    started  = 1;
+    last_step = step;
+    if (size > largest_step) largest_step = size;
+
+    // Step of the incoming stream
+    if (slip_on && size >= slip_limit) begin
+      bits = int'($floor(size / T_UI + 0.5));
+      offset = step > 0.0 ? (offset - bits % 40 + 40) % 40 : (offset + bits) % 40;
+      slips++;
+      slipped_bits += bits;
+      slip_times.push_back($realtime);
+    end else if (size >= STEP_FLOOR) begin
+      steps_followed++;
+    end
+
+    // Offset 0 is the header position, where the word is the fiber word
+    if (offset == 0) begin
+      data = word.data;
+      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+    end else begin
+      pair = {prev_data, word.data};
+      data = pair[79-offset-:40];
+      edge_time = word.t_start + real'(offset) * T_UI + D_DES;
+    end
+    prev_data = word.data;
+    if (slip_on && last_edge > 0.0 && edge_time < last_edge + T_CORE / 2.0) begin
+      words_dropped++;
+      return 0;
+    end
+    last_edge = edge_time;
+    return 1;
+  endfunction
+
+  // One bit later, as a bitslip of the far end's word aligner
+  function void bitslip();
+    offset = (offset + 1) % 40;
+    hunt_slips++;
+  endfunction
+
+  function bit off_boundary();
+    return offset != 0;
+  endfunction
+endclass
+
+// =============================================================================
+// Transmit interpolators of the hub
+// =============================================================================
+
+// Code changes seen at a transmit lane's serializer, and a test-only forced
+// code that replaces the lane's tx_fine at the serializer. With carry_model
+// set (+cdr_slip=1 or by a test) the serializer also follows the carries of
+// the interface specification: a word launched less than half a word after
+// the one before cuts it and takes its place, and a word index skipped
+// leaves the word before repeated in the gap.
+typedef struct {
+  longint cycle;
+  int     from_code;
+  int     to_code;
+} tb_fine_change_t;
+
+class nsk_tb_interpolator;
+  static bit              carry_model = 0;
+  static int              forced[int];
+  static tb_fine_change_t changes[int][$];
+  static int              largest_change[int];
+
+  static function void force_code(int lane, int code);
+    forced[lane] = code;
+  endfunction
+
+  static function void release_code(int lane);
+    if (forced.exists(lane)) forced.delete(lane);
+  endfunction
+
+  static function int code_at_serializer(int lane, int pin_code);
+    return forced.exists(lane) ? forced[lane] : pin_code;
+  endfunction
+
+  // The change with the wrap counts as the short way round
+  static function void note_change(int lane, longint cycle, int from_code, int to_code);
+    int size;
+    size = to_code - from_code;
+    if (size < 0) size = -size;
+    if (size > 128) size = 256 - size;
+    changes[lane].push_back('{cycle, from_code, to_code});
+    if (!largest_change.exists(lane) || size > largest_change[lane]) largest_change[lane] = size;
+    if (changes[lane].size() > 4096) void'(changes[lane].pop_front());
+  endfunction
+
+  static function void clear(int lane);
+    changes[lane].delete();
+    largest_change[lane] = 0;
+  endfunction
+endclass
+
+// =============================================================================
+// Board PLL of a child hub
+// =============================================================================
+
+// With +board_pll=1 the hub's clk_core follows the upstream recovered clock
+// through a first-order PLL (nsk_tb_clocks). The reference is the phase that
+// recovered clock has once aligned: the parent's launch phase plus the
+// upstream fiber, so the bitslips of a relock do not pull it.
+class nsk_tb_board_pll;
+  static bit      enabled       = 0;
+  static bit      running       = 0;
+  static real     bandwidth_hz  = 100.0e3;
+  static realtime parent_launch = 0.0;
+  static realtime core_offset   = 0.0;
+  static realtime reference_phase = 0.0;
+endclass
+
+// =============================================================================
 // Receive SerDes state, driven by nsk_tb_serdes_rx
 // =============================================================================
 

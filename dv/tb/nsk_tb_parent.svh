@@ -135,6 +135,17 @@ class nsk_tb_parent;
   int             staged_most;
   parent_echo_t   echoes[$];
 
+  // Transmit fine code and its series of steps, and the CDR of the receiver
+  nsk_tb_cdr      cdr;
+  int             fine;
+  int             step_size;
+  int             step_spacing;
+  int             steps_left;
+  longint         next_step_frame;
+  longint         fine_frames[$];
+  int             fine_codes[$];
+  realtime        fine_times[$];
+
   function new(int num_ports, nsk_tb_fiber to_hub, nsk_tb_fiber from_hub);
     this.num_ports     = num_ports;
     this.to_hub        = to_hub;
@@ -196,6 +207,7 @@ class nsk_tb_parent;
     link_downs         = 0;
     completed_here     = 0;
     double_completions = 0;
+    init_fine();
   endfunction
 
   task start();
@@ -225,7 +237,10 @@ class nsk_tb_parent;
       phase    = phase_next;
       fields   = next_frame();
       frame    = dn_encode(fields);
-      t_launch = real'(word_index) * T_CORE + phase;
+      step_fine();
+      t_launch = real'(word_index) * T_CORE + phase + real'(fine) * T_STEP;
+      nsk_tb_board_pll::parent_launch = phase + real'(fine) * T_STEP;
+      nsk_tb_board_pll::running       = 1;
       if (time_frame(frame_count)) marker_launch[frame_count] = t_launch;
       if (last_body_owner >= 0) requests[last_body_owner].t_last_frame = t_launch;
       last_body_owner = -1;
@@ -297,6 +312,59 @@ class nsk_tb_parent;
       void'(sc_owners.pop_front());
     end
     return fields;
+  endfunction
+
+  // ===========================================================================
+  // Transmit fine code
+  // ===========================================================================
+
+  // The fine code delays the parent's serial output in steps of T/256, as
+  // the parent's own interpolator would. A change takes effect with the
+  // next frame, both of its words, and moves the hub's upstream arrival.
+  function void init_fine();
+    cdr             = new("parent");
+    fine            = 0;
+    step_size       = 0;
+    step_spacing    = 1;
+    steps_left      = 0;
+    next_step_frame = 0;
+  endfunction
+
+  // A series of steps of size codes (negative for decreases), one every
+  // spacing frames from the next frame on
+  function void step_series(int size, int spacing, int count);
+    step_size       = size;
+    step_spacing    = spacing < 1 ? 1 : spacing;
+    steps_left      = count;
+    next_step_frame = frame_count + 1;
+  endfunction
+
+  function bit series_done();
+    return steps_left == 0;
+  endfunction
+
+  // Test-only jump of any size, from the next frame
+  function void force_fine(int code);
+    steps_left = 0;
+    set_fine(code);
+  endfunction
+
+  function void set_fine(int code);
+    fine = code;
+    fine_frames.push_back(frame_count + 1);
+    fine_codes.push_back(code);
+    fine_times.push_back($realtime);
+  endfunction
+
+  // Called once per frame before its launch time is taken
+  function void step_fine();
+    if (steps_left == 0 || frame_count < next_step_frame) return;
+    fine += step_size;
+    fine_frames.push_back(frame_count);
+    fine_codes.push_back(fine);
+    fine_times.push_back($realtime);
+    steps_left--;
+    next_step_frame = frame_count + longint'(step_spacing);
   endfunction
 
   // ===========================================================================
@@ -487,10 +555,15 @@ class nsk_tb_parent;
     realtime     edge_time;
     logic [79:0] frame;
     bit          word1;
+    logic [39:0] data;
+    int          unmatched;
+    unmatched = 0;
     forever begin
       from_hub.words_in_flight.get(word);
-      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+      if (!cdr.take(word, data, edge_time)) continue;
       if (edge_time > $realtime) #(edge_time - $realtime);
+      word.data = data;
+      hunt(aligned, unmatched);
       frame = {prev_word, word.data};
       word1 = 0;
       if (aligned) begin
@@ -520,6 +593,19 @@ class nsk_tb_parent;
       prev_edge    = edge_time;
     end
   endtask
+
+  // Word aligner of the receiver: after a CDR slip, one bitslip every
+  // eight words until the header is back at its fixed position
+  function void hunt(bit locked, inout int unmatched);
+    if (locked || !cdr.off_boundary()) begin
+      unmatched = 0;
+      return;
+    end
+    if (++unmatched >= 8) begin
+      cdr.bitslip();
+      unmatched = 0;
+    end
+  endfunction
 
   // A reply head taken as lost is handled as a frame that failed CRC
   function bit drop_head(tb_up_t fields);
