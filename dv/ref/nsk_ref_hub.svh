@@ -2,6 +2,16 @@
 // nsk_ref_hub.svh : frame-by-frame model of selection, time and control
 // =============================================================================
 
+// Code change predicted at a transmit lane: the cycle in which the new code
+// is first presented, the frame of the step and the setting from then on
+typedef struct {
+  longint  cycle;
+  longint  frame;
+  int      codes;
+  int      carry;
+  ref_eq_t setting;
+} ref_step_t;
+
 class nsk_ref_hub;
 
   // ===========================================================================
@@ -48,6 +58,34 @@ class nsk_ref_hub;
   int             eq_applied;
   int             eq_cancelled;
   int             eq_refused;
+
+  // Series of steps (interface Sections 9.2 to 9.4). With series_rules
+  // clear the model follows the built lane, which applies the whole setting
+  // at frame A.
+  bit             series_rules;
+  int             step_size;
+  int             step_spacing;
+  int             pending_size[];
+  int             pending_spacing[];
+  bit             series_on[];
+  int             series_left[];
+  int             series_remaining[];
+  int             series_size[];
+  int             series_spacing[];
+  longint         series_next[];
+  longint         carry_wait_from[];
+  longint         last_step_frame[];
+  longint         last_step_cycle[];
+  longint         eq_end_frame[];
+  bit             eq_stopped[];
+  ref_step_t      steps_due[][$];
+  longint         lost_frames[][$];
+  int             eq_done;
+  int             series_stopped;
+  int             carries_up;
+  int             carries_down;
+  int             carry_waits;
+  int             replace_races;
 
   // Selector cycles and numbers of the latest frames
   longint         decided_sel[$];
@@ -108,6 +146,21 @@ class nsk_ref_hub;
     port_fenced      = new[num_ports];
     eq               = new[num_ports];
     eq_pending       = new[num_ports];
+    pending_size     = new[num_ports];
+    pending_spacing  = new[num_ports];
+    series_on        = new[num_ports];
+    series_left      = new[num_ports];
+    series_remaining = new[num_ports];
+    series_size      = new[num_ports];
+    series_spacing   = new[num_ports];
+    series_next      = new[num_ports];
+    carry_wait_from  = new[num_ports];
+    last_step_frame  = new[num_ports];
+    last_step_cycle  = new[num_ports];
+    eq_end_frame     = new[num_ports];
+    eq_stopped       = new[num_ports];
+    steps_due        = new[num_ports];
+    lost_frames      = new[num_ports];
     last_cmd_frame   = new[num_ports];
     status_cycle     = new[num_ports];
     status_value     = new[num_ports];
@@ -139,6 +192,7 @@ class nsk_ref_hub;
     end
     controller_enabled = 1'b1;
     fill_slack         = 2 * FRAME_CYCLES;
+    series_rules       = 1'b0;
     reset();
   endfunction
 
@@ -171,6 +225,14 @@ class nsk_ref_hub;
     eq_applied       = 0;
     eq_cancelled     = 0;
     eq_refused       = 0;
+    step_size        = EQ_STEP_SIZE_RESET;
+    step_spacing     = EQ_STEP_SPACING_RESET;
+    eq_done          = 0;
+    series_stopped   = 0;
+    carries_up       = 0;
+    carries_down     = 0;
+    carry_waits      = 0;
+    replace_races    = 0;
     decided_sel.delete();
     decided_frame.delete();
     for (int d = 0; d < MAX_DOMAINS; d++) begin
@@ -185,6 +247,15 @@ class nsk_ref_hub;
     for (int p = 0; p < num_ports; p++) begin
       eq[p]            = '{depth: 0, parity: 0, fine: 0};
       eq_pending[p].valid = 1'b0;
+      series_on[p]       = 1'b0;
+      series_left[p]     = 0;
+      carry_wait_from[p] = -1;
+      last_step_frame[p] = -1;
+      last_step_cycle[p] = -1;
+      eq_end_frame[p]    = 0;
+      eq_stopped[p]      = 1'b0;
+      steps_due[p].delete();
+      lost_frames[p].delete();
       status_cycle[p].delete();
       status_value[p].delete();
       down_cycle[p].delete();
@@ -252,6 +323,10 @@ class nsk_ref_hub;
     int     drop;
     lead = at_frame - (write_cycle < 0 ? assembled_frame(decided_sel.size() > 0 ? decided_sel[$] + 1 : 0)
                                         : assembled_frame(write_cycle + longint'(EQ_REQUEST_DELAY)));
+    if (series_rules) begin
+      request_series(port, at_frame, setting, lead, write_cycle);
+      return;
+    end
     drop = eq[port].depth > setting.depth ? eq[port].depth - setting.depth : 0;
     if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD) ||
         (setting.fine < eq[port].fine && lead < longint'(drop) + longint'(EQ_QUIET) + 1)) begin
@@ -574,6 +649,9 @@ class nsk_ref_hub;
     if (filled >= 2) hub_pairs++;
     for (int i = 0; i < 2; i++) if (emptied[i] && cmds[i].code != CODE_NONE) emptied_taken++;
 
+    // Steps of the series, which need the frame's final contents
+    if (series_rules) series_frame(base, cmds);
+
     // Per-port contents
     predict_ports(base, cmds, loose);
     return cmds;
@@ -616,9 +694,11 @@ class nsk_ref_hub;
   // Equalization updates at their frame
   // ===========================================================================
 
-  // A reload that changes the count cancels every pending update
+  // A reload that changes the count cancels every pending update and stops
+  // every series at the setting in force
   function void cancel_eq_updates();
     for (int p = 0; p < num_ports; p++) begin
+      if (series_rules && series_on[p]) stop_series(p);
       if (!eq_pending[p].valid) continue;
       eq_pending[p].valid = 1'b0;
       eq_cancelled++;
@@ -627,7 +707,7 @@ class nsk_ref_hub;
 
   function void apply_eq_updates();
     int drop;
-    if (!count_valid) return;
+    if (!count_valid || series_rules) return;
     for (int p = 0; p < num_ports; p++) begin
       if (!eq_pending[p].valid) continue;
 
@@ -660,6 +740,190 @@ class nsk_ref_hub;
         time_frame[port].delete(i);
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Series of steps
+  // ===========================================================================
+
+  // EQ_STEP as written: SIZE 0 stores 1, SPACING below 128 stores 128
+  function void set_eq_step(int size, int spacing);
+    step_size    = size < 1 ? 1 : size > EQ_STEP_SIZE_MAX ? EQ_STEP_SIZE_MAX : size;
+    step_spacing = spacing < EQ_STEP_SPACING_MIN ? EQ_STEP_SPACING_MIN : spacing;
+  endfunction
+
+  // A request in range replaces the pending update or the remaining steps.
+  // A step the model has already taken for a frame presented after the
+  // request would have to be undone, so such a request is counted as a race.
+  function void request_series(int port, longint at_frame, ref_eq_t setting, longint lead,
+                               longint write_cycle);
+    longint request_cycle;
+    if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD)) begin
+      eq_cancelled++;
+      eq_refused++;
+      return;
+    end
+    request_cycle = write_cycle >= 0 ? write_cycle + longint'(EQ_REQUEST_DELAY)
+                                     : (decided_sel.size() > 0 ? decided_sel[$] + 1 : 0);
+    if (series_on[port] && last_step_cycle[port] > request_cycle) replace_races++;
+    series_on[port]       = 1'b0;
+    carry_wait_from[port] = -1;
+    eq_stopped[port]      = 1'b0;
+    eq_pending[port]      = '{valid: 1'b1, at_frame: at_frame, setting: setting};
+    pending_size[port]    = step_size;
+    pending_spacing[port] = step_spacing;
+  endfunction
+
+  function void stop_series(int port);
+    series_on[port]       = 1'b0;
+    series_left[port]     = 0;
+    carry_wait_from[port] = -1;
+    eq_stopped[port]      = 1'b1;
+    eq_end_frame[port]    = last_step_frame[port] >= 0 ? last_step_frame[port] : eq_end_frame[port];
+    eq_cancelled++;
+    series_stopped++;
+  endfunction
+
+  // A port's frame carries nothing: no command at the port and no time message
+  function bit empty_frame(int port, ref_cmds_t cmds);
+    for (int i = 0; i < NUM_POSITIONS; i++) begin
+      if (cmds[i].code != CODE_NONE && (cmds[i].mask & effective_mask(port)) != '0) return 1'b0;
+    end
+    return !(count[TIME_LOW_BITS-1:0] == '0);
+  endfunction
+
+  function void series_frame(longint base, ref_cmds_t cmds);
+    if (!count_valid) return;
+    for (int p = 0; p < num_ports; p++) begin
+      if (eq_pending[p].valid && count > eq_pending[p].at_frame) begin
+        eq_pending[p].valid = 1'b0;
+        eq_cancelled++;
+      end else if (eq_pending[p].valid && count == eq_pending[p].at_frame) begin
+        start_series(p);
+      end
+      if (series_on[p] && count >= series_next[p]) take_step(p, base, cmds);
+    end
+  endfunction
+
+  // Frame A: the depth moves by whole frames, the rest is walked in steps
+  function void start_series(int port);
+    ref_eq_t target;
+    int      remaining;
+    int      depth_at_a;
+    int      drop;
+    longint  first;
+    target = eq_pending[port].setting;
+    eq_pending[port].valid = 1'b0;
+    remaining  = 256 * (target.parity - eq[port].parity) + target.fine - eq[port].fine;
+    depth_at_a = target.depth;
+    if (remaining > 256 && target.depth < 63) begin
+      depth_at_a = target.depth + 1;
+      remaining -= 512;
+    end else if (remaining < -256 && target.depth > 0) begin
+      depth_at_a = target.depth - 1;
+      remaining += 512;
+    end
+
+    // Drop window of a decrease
+    drop = eq[port].depth > depth_at_a ? eq[port].depth - depth_at_a : 0;
+    if (drop > 0 && last_cmd_frame[port] >= count - longint'(drop)) begin
+      eq_cancelled++;
+      return;
+    end
+    if (drop > 0) drop_time_window(port, count - longint'(drop));
+    eq[port].depth = depth_at_a;
+    eq_applied++;
+    if (remaining == 0) begin
+      eq_end_frame[port] = count;
+      eq_done++;
+      return;
+    end
+
+    series_on[port]        = 1'b1;
+    series_remaining[port] = remaining;
+    series_size[port]      = pending_size[port];
+    series_spacing[port]   = pending_spacing[port];
+    series_left[port]      = ((remaining < 0 ? -remaining : remaining) + series_size[port] - 1) / series_size[port];
+    first = count;
+    if (last_step_frame[port] >= 0 && last_step_frame[port] + longint'(series_spacing[port]) > first)
+      first = last_step_frame[port] + longint'(series_spacing[port]);
+    series_next[port]  = first;
+    eq_end_frame[port] = first + longint'(series_left[port] - 1) * longint'(series_spacing[port]);
+  endfunction
+
+  // One step, with a carry when the fine code crosses the wrap. A downward
+  // carry waits for an empty frame, for at most 64 frames.
+  function void take_step(int port, longint base, ref_cmds_t cmds);
+    int        size;
+    int        codes;
+    int        fine;
+    int        carry;
+    ref_step_t step;
+    size  = series_remaining[port] < 0 ? -series_remaining[port] : series_remaining[port];
+    codes = size < series_size[port] ? size : series_size[port];
+    if (series_remaining[port] < 0) codes = -codes;
+    fine  = eq[port].fine + codes;
+    carry = fine > 255 ? 1 : fine < 0 ? -1 : 0;
+
+    if (carry < 0 && !empty_frame(port, cmds)) begin
+      if (carry_wait_from[port] < 0) begin
+        carry_wait_from[port] = series_next[port];
+        carry_waits++;
+      end
+      if (count - carry_wait_from[port] >= longint'(EQ_CARRY_WAIT - 1)) begin
+        stop_series(port);
+        return;
+      end
+      series_next[port]  = count + 1;
+      eq_end_frame[port] = series_next[port] + longint'(series_left[port] - 1) * longint'(series_spacing[port]);
+      return;
+    end
+
+    // New setting, E moved by the step alone
+    eq[port].fine = fine < 0 ? fine + 256 : fine > 255 ? fine - 256 : fine;
+    if (carry > 0) begin
+      if (eq[port].parity == 0) eq[port].parity = 1;
+      else begin
+        eq[port].parity = 0;
+        eq[port].depth++;
+      end
+      carries_up++;
+    end else if (carry < 0) begin
+      if (eq[port].parity == 1) eq[port].parity = 0;
+      else begin
+        eq[port].parity = 1;
+        eq[port].depth--;
+      end
+      carries_down++;
+      lost_frames[port].push_back(count);
+    end
+
+    // An upward carry presents the word before again with the new code, a
+    // downward carry skips word 0 of the step's frame
+    step.cycle   = exit_cycle(port, base) + longint'(carry > 0 ? -1 : carry < 0 ? 1 : 0);
+    step.frame   = count;
+    step.codes   = codes;
+    step.carry   = carry;
+    step.setting = eq[port];
+    steps_due[port].push_back(step);
+    last_step_frame[port] = count;
+    last_step_cycle[port] = step.cycle;
+    carry_wait_from[port] = -1;
+    series_remaining[port] -= codes;
+    series_left[port]--;
+    if (series_left[port] == 0) begin
+      series_on[port]    = 1'b0;
+      eq_end_frame[port] = count;
+      eq_done++;
+    end else begin
+      series_next[port]  = count + longint'(series_spacing[port]);
+      eq_end_frame[port] = series_next[port] + longint'(series_left[port] - 1) * longint'(series_spacing[port]);
+    end
+  endfunction
+
+  // Steps left as PORT_EQ_STEPS shows them, with CARRY_WAIT and STOPPED
+  function logic [31:0] steps_register(int port);
+    return {14'b0, eq_stopped[port], carry_wait_from[port] >= 0, 7'b0, 9'(series_on[port] ? series_left[port] : 0)};
   endfunction
 
 endclass

@@ -32,6 +32,14 @@ package nsk_ref_pkg;
   // An EQ_SETTING write becomes a request this many cycles after it executes
   localparam int EQ_REQUEST_DELAY = 2;
 
+  // Series of steps: EQ_STEP limits and reset values, and the frames a
+  // downward carry may wait for an empty frame
+  localparam int EQ_STEP_SIZE_RESET    = 2;
+  localparam int EQ_STEP_SIZE_MAX      = 3;
+  localparam int EQ_STEP_SPACING_RESET = 1024;
+  localparam int EQ_STEP_SPACING_MIN   = 128;
+  localparam int EQ_CARRY_WAIT         = 64;
+
   // Command codes
   localparam logic [7:0] CODE_NONE         = 8'h00;
   localparam logic [7:0] CODE_THROTTLE_ON  = 8'h01;
