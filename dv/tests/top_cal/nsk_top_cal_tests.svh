@@ -9,6 +9,13 @@
 `include "nsk_sc_base.svh"
 `include "nsk_sc_tests.svh"
 `include "nsk_sc_uplink.svh"
+`include "nsk_top_eq_jump.svh"
+`include "nsk_top_eq_series.svh"
+`include "nsk_top_eq_steps.svh"
+`include "nsk_top_eq_wrap.svh"
+`include "nsk_top_eq_scan.svh"
+`include "nsk_top_eq_load.svh"
+`include "nsk_top_eq_parent.svh"
 
 // Test by name, or null
 function automatic nsk_tb_test make_top_cal_test(string test_name, nsk_tb_env env);
@@ -59,6 +66,30 @@ function automatic nsk_tb_test make_top_cal_test(string test_name, nsk_tb_env en
     end
     "top_sc_uplink_long": begin
       nsk_sc_uplink test = new(env, "top_sc_uplink_long", 100.0);
+      return test;
+    end
+    "top_eq_jump": begin
+      nsk_top_eq_jump test = new(env);
+      return test;
+    end
+    "top_eq_steps": begin
+      nsk_top_eq_steps test = new(env);
+      return test;
+    end
+    "top_eq_wrap": begin
+      nsk_top_eq_wrap test = new(env);
+      return test;
+    end
+    "top_eq_scan": begin
+      nsk_top_eq_scan test = new(env);
+      return test;
+    end
+    "top_eq_load": begin
+      nsk_top_eq_load test = new(env);
+      return test;
+    end
+    "top_eq_parent": begin
+      nsk_top_eq_parent test = new(env);
       return test;
     end
     default: return null;

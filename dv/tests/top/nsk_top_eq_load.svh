@@ -1,0 +1,86 @@
+// =============================================================================
+// nsk_top_eq_load.svh : series under full slow-control load and commands
+// =============================================================================
+
+class nsk_top_eq_load extends nsk_top_eq_series;
+
+  localparam int BLOCK_WORDS = 16;
+  localparam int CARRY_PORT  = 4;
+
+  longint blocks_sent;
+  longint singles_sent;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_eq_load");
+    blocks_sent  = 0;
+    singles_sent = 0;
+  endfunction
+
+  // Block reads of 16 words to the ports in a series, which wait for
+  // credit at the far end, and single reads to every port, as fast as the
+  // parent has tags
+  task load(logic [63:0] block_ports);
+    int port;
+    int id;
+    while (traffic_on) begin
+      env.wait_cycles(4);
+      port = $urandom_range(env.num_ports - 1, 0);
+      if (block_ports[port] && $urandom_range(1, 0) == 0) begin
+        id = sc_request(port, 63, port % env.num_domains, OP_READ_BLOCK, 32'($urandom) & ~32'h3,
+                        32'(BLOCK_WORDS - 1));
+        if (id >= 0) blocks_sent++;
+      end else begin
+        id = sc_request(port, 63, port % env.num_domains, OP_READ, 32'($urandom), 32'h0);
+        if (id >= 0) singles_sent++;
+      end
+    end
+  endtask
+
+  virtual task run();
+    bit          ok;
+    logic [63:0] ports;
+    longint      at_frame;
+    int          most;
+    series_bring_up(ok);
+    if (!ok) return;
+    ports = 64'hF;
+    eq_step(3, 128);
+
+    // A command to every domain in every frame, and the load
+    env.parent.tag_mask   = 8'hFF;
+    env.parent.tag_frames = 1;
+    traffic_on = 1;
+    fork
+      load(ports);
+    join_none
+
+    // Series up and down on four ports, with no carry
+    at_frame = bench.hub.count + 100;
+    for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], 64 + 40 * p);
+    follow_series(ports, "series under load up");
+    at_frame = bench.hub.count + 100;
+    for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], -(64 + 40 * p));
+    follow_series(ports, "series under load down");
+
+    // A downward carry under commands in every frame stops the series
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+    at_frame = bench.hub.count + 100;
+    eq_request(CARRY_PORT, at_frame, 0, 1, 249);
+    wait_frame(at_frame + 70);
+    void'(check(bench.hub.eq_stopped[CARRY_PORT] && bench.hub.lost_frames[CARRY_PORT].size() == 0,
+                "model stopped the series at its carry under commands in every frame"));
+    check_port_eq(CARRY_PORT, "carry stopped under commands");
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the stopped carry");
+
+    traffic_on = 0;
+    env.parent.tag_frames = 0;
+    env.wait_cycles(20000);
+    most = 0;
+    foreach (env.endpoints[p]) if (env.endpoints[p].most_in_flight > most) most = env.endpoints[p].most_in_flight;
+    note($sformatf("%s: %0d block reads and %0d single reads sent, %0d credit waits at port 0, at most %0d replies in flight",
+                   name, blocks_sent, singles_sent, env.endpoints[0].credit_waits, most));
+    void'(check(blocks_sent > 0 && singles_sent > 0, "block and single reads sent during the series"));
+    finish_series();
+  endtask
+
+endclass

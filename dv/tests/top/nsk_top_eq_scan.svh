@@ -1,0 +1,192 @@
+// =============================================================================
+// nsk_top_eq_scan.svh : capture selection along series at many capture offsets
+// =============================================================================
+
+class nsk_top_eq_scan extends nsk_top_eq_series;
+
+  localparam int SEL_DIRECT      = 0;
+  localparam int SEL_FALL        = 1;
+  localparam int SEL_DIRECT_HELD = 2;
+  localparam int SEL_FALL_HELD   = 3;
+
+  // An offset this close to a change is within the DDMTD error of the
+  // lane's own prediction, so either selection is accepted there
+  localparam int OFFSET_ERROR    = 3;
+
+  // Capture offsets at which the ports are placed, both sides of 64, 192
+  // and 320 and near the ends of the first range
+  int          targets[11] = '{66, 62, 190, 194, 318, 322, 130, 100, 250, 262, 300};
+  int          offset[];
+  int          selection[];
+  int          last_total[];
+  bit          near_change[];
+  longint      reads_compared;
+  longint      reads_near;
+  longint      changes_seen;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_eq_scan");
+    offset         = new[environment.num_ports];
+    selection      = new[environment.num_ports];
+    last_total     = new[environment.num_ports];
+    near_change    = new[environment.num_ports];
+    reads_compared = 0;
+    reads_near     = 0;
+    changes_seen   = 0;
+  endfunction
+
+  // ===========================================================================
+  // Placement, as nsk_cal_base places a port's phase by its fiber length
+  // ===========================================================================
+
+  function realtime wrap_time(realtime t);
+    realtime result;
+    result = t - T_CORE * $floor(t / T_CORE);
+    if (result >= T_CORE) result -= T_CORE;
+    return result;
+  endfunction
+
+  function realtime port_phase(int port);
+    return wrap_time(-(2.0 * D_SER + 2.0 * D_DES + env.endpoints[port].tx_phase + tx_fiber[port].delay +
+                       rx_fiber[port].delay));
+  endfunction
+
+  // An offset of 256 and more is a late capture on the falling-edge path
+  function void place(int port, int target);
+    realtime phase_target;
+    realtime shift;
+    real     meters;
+    phase_target = real'(target % 256) * T_CORE / 256.0;
+    tx_fiber[port].set_length(40.0, 0.0);
+    rx_fiber[port].set_length(40.0, 0.0);
+    shift  = wrap_time(port_phase(port) - phase_target);
+    meters = 40.0 + shift / (2.0 * PS_PER_METER);
+    tx_fiber[port].set_length(meters, 0.0);
+    rx_fiber[port].set_length(meters, 0.0);
+  endfunction
+
+  // ===========================================================================
+  // Predicted selection (interface Section 5.4)
+  // ===========================================================================
+
+  function int total(nsk_ref_pkg::ref_eq_t setting);
+    return (2 * setting.depth + setting.parity) * 256 + setting.fine;
+  endfunction
+
+  function bit close_to_change(int value);
+    int changes[4] = '{64, 192, 320, 448};
+    foreach (changes[i]) if (value - changes[i] <= OFFSET_ERROR && changes[i] - value <= OFFSET_ERROR) return 1;
+    return 0;
+  endfunction
+
+  // One step of s codes lowers the offset by s
+  function void step(int port, int codes);
+    int previous;
+    previous = selection[port];
+    offset[port] -= codes;
+    if (codes > 0) begin
+      if (selection[port] == SEL_FALL_HELD && offset[port] <= 448) selection[port] = SEL_DIRECT_HELD;
+      else if (selection[port] == SEL_DIRECT_HELD && offset[port] <= 320) selection[port] = SEL_FALL;
+      else if (selection[port] == SEL_FALL && offset[port] <= 192) selection[port] = SEL_DIRECT;
+      else if (selection[port] == SEL_DIRECT && offset[port] < 64) begin
+        selection[port] = SEL_FALL;
+        offset[port] += 256;
+      end
+    end else if (codes < 0) begin
+      if (selection[port] == SEL_DIRECT && offset[port] >= 192) selection[port] = SEL_FALL;
+      else if (selection[port] == SEL_FALL && offset[port] >= 320) selection[port] = SEL_DIRECT_HELD;
+      else if (selection[port] == SEL_DIRECT_HELD && offset[port] >= 448) selection[port] = SEL_FALL_HELD;
+      else if (selection[port] == SEL_FALL_HELD && offset[port] > 608) begin
+        void'(check(0, $sformatf("port %0d: predicted offset %0d beyond the held falling-edge range", port,
+                                 offset[port])));
+        offset[port] -= 256;
+      end
+    end
+    if (selection[port] != previous) changes_seen++;
+    near_change[port] |= close_to_change(offset[port] + codes) || close_to_change(offset[port]);
+  endfunction
+
+  // Walks the prediction up to the setting in force, in steps of SIZE 3
+  function void follow(int port);
+    int now;
+    int codes;
+    now = total(bench.hub.eq[port]);
+    near_change[port] = 0;
+    while (last_total[port] != now) begin
+      codes = now - last_total[port];
+      if (codes > 3) codes = 3;
+      if (codes < -3) codes = -3;
+      step(port, codes);
+      last_total[port] += codes;
+    end
+  endfunction
+
+  task compare_selection(int port, string what);
+    logic [31:0] status;
+    bit          fall;
+    bit          hold;
+    follow(port);
+    read_reg(port_addr(port, TOP_PORT_STATUS), status);
+    fall = selection[port] == SEL_FALL || selection[port] == SEL_FALL_HELD;
+    hold = selection[port] >= SEL_DIRECT_HELD;
+    if (near_change[port]) begin
+      reads_near++;
+      return;
+    end
+    reads_compared++;
+    void'(check(status[2:0] == 3'(LANE_UP_STATE) && status[STATUS_CAP_FALL] == fall &&
+                status[TOP_STATUS_CAP_HOLD] == hold,
+                $sformatf("%s: port %0d PORT_STATUS %08h, predicted offset %0d on the %s path%s", what, port,
+                          status, offset[port], fall ? "falling-edge" : "direct", hold ? ", held" : "")));
+  endtask
+
+  task walk(int codes, string what);
+    longint at_frame;
+    int     wakes;
+    at_frame = bench.hub.count + 100;
+    for (int p = 0; p < env.num_ports; p++) eq_move(p, at_frame, bench.hub.eq[p], codes);
+    wakes = 0;
+    while (wakes < 200 && (bench.hub.series_on[0] || bench.hub.eq_pending[0].valid)) begin
+      wait_frame((bench.hub.series_on[0] ? bench.hub.series_next[0] : at_frame) + 24);
+      for (int p = 0; p < env.num_ports; p++) compare_selection(p, $sformatf("%s, read %0d", what, wakes));
+      check_codes();
+      wakes++;
+    end
+    follow_series(env.all_ports(), what);
+  endtask
+
+  virtual task run();
+    bit  ok;
+    int  path;
+    int  state;
+    real phase_ps;
+    bit  valid;
+    logic [31:0] status;
+    foreach (env.endpoints[p]) place(p, targets[p % 11] + (p / 11) * 7);
+    series_bring_up(ok);
+    if (!ok) return;
+
+    // Offsets at selection, from the lane registers
+    for (int p = 0; p < env.num_ports; p++) begin
+      env.read_lane(p, path, state, phase_ps, valid);
+      read_reg(port_addr(p, TOP_PORT_STATUS), status);
+      offset[p]     = int'(phase_ps / T_CORE * 256.0 + 0.5) + (status[5] ? 256 : 0);
+      selection[p]  = path == PATH_FALL ? SEL_FALL : SEL_DIRECT;
+      last_total[p] = 0;
+      note($sformatf("%s: port %0d placed for offset %0d, reads offset %0d on the %s path", name, p,
+                     targets[p % 11] + (p / 11) * 7, offset[p], path == PATH_FALL ? "falling-edge" : "direct"));
+    end
+
+    eq_step(3, 128);
+    start_traffic(env.all_ports());
+    walk(255, "255 codes up");
+    walk(-255, "255 codes down");
+    walk(255, "255 codes up again");
+    stop_traffic();
+    note($sformatf("%s: %0d reads compared, %0d within %0d codes of a change, %0d predicted changes", name,
+                   reads_compared, reads_near, OFFSET_ERROR, changes_seen));
+    void'(check(changes_seen > 0 && reads_compared > 0, "selection changes predicted and compared"));
+    finish_series();
+  endtask
+
+endclass

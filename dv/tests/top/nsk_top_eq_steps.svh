@@ -1,0 +1,128 @@
+// =============================================================================
+// nsk_top_eq_steps.svh : series of steps up and down, replaced and stopped
+// =============================================================================
+
+class nsk_top_eq_steps extends nsk_top_eq_series;
+
+  function new(nsk_tb_env environment);
+    super.new(environment, "top_eq_steps");
+  endfunction
+
+  // One group of ports moved together by the listed codes, then back
+  task group(int size, int spacing, int ports[], int codes[], string what);
+    logic [63:0] mask;
+    longint      at_frame;
+    mask = '0;
+    eq_step(size, spacing);
+    for (int direction = 0; direction < 2; direction++) begin
+      at_frame = bench.hub.count + 100;
+      foreach (ports[i]) begin
+        mask[ports[i]] = 1'b1;
+        eq_move(ports[i], at_frame, bench.hub.eq[ports[i]], direction == 0 ? codes[i] : -codes[i]);
+      end
+      follow_series(mask, $sformatf("%s %s", what, direction == 0 ? "up" : "down"));
+      check_irq_bit(TOP_IRQ_EQ_DONE, 1, $sformatf("EQ_DONE after %s", what));
+      check_irq_bit(TOP_IRQ_EQ_CANCEL, 0, $sformatf("no EQ_CANCEL after %s", what));
+    end
+  endtask
+
+  // EQ_DONE must stay low until the last step of a single series
+  task single(int port, int codes, string what);
+    logic [31:0] status;
+    longint      at_frame;
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_DONE);
+    at_frame = bench.hub.count + 100;
+    eq_move(port, at_frame, bench.hub.eq[port], codes);
+    while (bench.hub.eq_pending[port].valid || bench.hub.series_left[port] > 1) begin
+      wait_frame(bench.hub.series_on[port] ? bench.hub.series_next[port] + 24 : at_frame + 24);
+      check_port_eq(port, what);
+      read_irq(status);
+      void'(check(!status[TOP_IRQ_EQ_DONE] || !bench.hub.series_on[port],
+                  $sformatf("%s: EQ_DONE low with %0d steps left", what, bench.hub.series_left[port])));
+    end
+    follow_series(64'(1) << port, what);
+    check_irq_bit(TOP_IRQ_EQ_DONE, 1, $sformatf("EQ_DONE at the last step of %s", what));
+  endtask
+
+  virtual task run();
+    bit          ok;
+    logic [31:0] value;
+    longint      at_frame;
+    int          ports[];
+    int          codes[];
+    nsk_ref_pkg::ref_eq_t start_setting;
+    series_bring_up(ok);
+    if (!ok) return;
+    start_traffic(env.all_ports());
+
+    // Limits of EQ_STEP
+    write_reg(TOP_EQ_STEP, {16'd5, 14'b0, 2'd0});
+    read_reg(TOP_EQ_STEP, value);
+    void'(check(value == {16'd128, 14'b0, 2'd1}, $sformatf("EQ_STEP written SIZE 0, SPACING 5 reads %08h", value)));
+    bench.hub.set_eq_step(0, 5);
+
+    // SIZE 3 at SPACING 128: 1, 3, 128 and 255 codes
+    ports = '{0, 1, 2, 3};
+    codes = '{1, 3, 128, 255};
+    group(3, 128, ports, codes, "SIZE 3");
+
+    // SIZE 1 and 2 at SPACING 128
+    ports = '{4, 5, 6};
+    codes = '{1, 3, 128};
+    group(1, 128, ports, codes, "SIZE 1");
+    ports = '{7, 8};
+    codes = '{3, 255};
+    group(2, 128, ports, codes, "SIZE 2");
+
+    // SPACING 1024 with EQ_DONE at the last step only
+    eq_step(2, 1024);
+    single(9, 3, "SIZE 2 SPACING 1024 up");
+    single(9, -3, "SIZE 2 SPACING 1024 down");
+    eq_step(1, 1024);
+    single(10 % env.num_ports, 1, "SIZE 1 SPACING 1024 up");
+
+    // A new request halfway through a series replaces its remaining steps
+    eq_step(3, 128);
+    at_frame = bench.hub.count + 100;
+    eq_move(2, at_frame, bench.hub.eq[2], 90);
+    wait_frame(at_frame + 10 * 128 + 64);
+    start_setting = bench.hub.eq[2];
+    eq_move(2, bench.hub.count + 100, start_setting, -40);
+    follow_series(64'h4, "replaced series");
+    void'(check(bench.hub.eq[2] == moved(start_setting, -40), "replaced series ended at the new setting"));
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL for a replaced series");
+
+    // A refused request halfway through leaves the series running
+    at_frame = bench.hub.count + 100;
+    eq_move(3, at_frame, bench.hub.eq[3], 60);
+    wait_frame(at_frame + 5 * 128 + 64);
+    eq_request(3, bench.hub.count + 10, 0, 0, 0);
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL for a request 10 frames ahead");
+    follow_series(64'h8, "series under a refused request");
+    void'(check(!bench.hub.eq_stopped[3], "series under a refused request was not stopped"));
+
+    // A reload of the frame counter stops the series at the setting in force
+    at_frame = bench.hub.count + 100;
+    eq_move(1, at_frame, bench.hub.eq[1], 150);
+    wait_frame(at_frame + 8 * 128 + 64);
+    reload_counter();
+    check_port_eq(1, "after the reload");
+    void'(check(bench.hub.eq_stopped[1], "model stopped the series at the reload"));
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the reload");
+
+    stop_traffic();
+    finish_series();
+  endtask
+
+  // Sync to a count one message period ahead, as top_timed does
+  task reload_counter();
+    longint jump;
+    jump = (((bench.hub.count + 8192) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
+    write_reg(TOP_TIME_CTRL, 32'h3);
+    bench.hub.arm_sync();
+    env.parent.frame_count = jump - 24;
+    wait_frame(jump + 4);
+    void'(check(bench.hub.count >= jump, "model reloaded from the time message"));
+  endtask
+
+endclass
