@@ -372,6 +372,152 @@ module nsk_ref_selftest;
     expect_value("lead 64 from a write at the decision refused", hub.eq_refused, 5);
   endtask
 
+  // Series of steps (interface Sections 9.2 to 9.4), port 3 of domain 3.
+  // The time message at base 116 loads frame 0x2000, and frame 0x2000 + n
+  // is decided for base 116 + 2n.
+  function automatic void series_start();
+    fresh();
+    hub.series_rules = 1'b1;
+    hub.arm_sync();
+    void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
+  endfunction
+
+  function automatic longint base_of(longint frame);
+    return 116 + 2 * (frame - 48'h2000);
+  endfunction
+
+  // Idle frames up to and including the given frame
+  function automatic void run_to(longint frame);
+    for (longint n = hub.count + 1; n <= frame; n++) void'(idle_frame(base_of(n)));
+  endfunction
+
+  // Frames for domain 3 with a command in position 0
+  function automatic void commands_to(longint frame);
+    for (longint n = hub.count + 1; n <= frame; n++)
+      void'(run_frame(base_of(n), 1'b1, up_frame(base_of(n) - 16, c(8'h60, 8'h08), c(0, 0), c(0, 0))));
+  endfunction
+
+  task automatic case_eq_series();
+    longint a;
+
+    // EQ_STEP limits
+    series_start();
+    hub.set_eq_step(0, 5);
+    expect_value("SIZE 0 stores 1", hub.step_size, 1);
+    expect_value("SPACING 5 stores 128", hub.step_spacing, 128);
+
+    // Ten codes at SIZE 3: steps of 3, 3, 3 and 1 at A, A + 128, A + 256
+    // and A + 384, each in the cycle of word 0 of its frame
+    series_start();
+    hub.set_eq_step(3, 128);
+    a = 48'h2000 + 64;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 0, fine: 10}, 111);
+    run_to(a);
+    expect_value("first step at A", hub.eq[3].fine, 3);
+    expect_value("steps left after A", hub.series_left[3], 3);
+    expect_value("end frame", hub.eq_end_frame[3], a + 384);
+    expect_value("step cycle", hub.steps_due[3][0].cycle, base_of(a));
+    run_to(a + 383);
+    expect_value("fine before the last step", hub.eq[3].fine, 9);
+    run_to(a + 384);
+    expect_value("fine at the end", hub.eq[3].fine, 10);
+    expect_value("done", hub.eq_done, 1);
+    expect_value("steps predicted", hub.steps_due[3].size(), 4);
+
+    // 255 codes at SIZE 2 take 128 steps
+    series_start();
+    hub.set_eq_step(2, 128);
+    hub.schedule_eq(3, 48'h2000 + 100, '{depth: 0, parity: 0, fine: 255}, 111);
+    run_to(48'h2000 + 100);
+    expect_value("steps of 255 codes at SIZE 2", hub.series_left[3] + 1, 128);
+
+    // Setting (0, 1, 249) from zero: depth 1 from A and 7 codes down, the
+    // first of them a downward carry out of depth into (0, 1, 253), taken at
+    // once in an empty frame one cycle after its word 0 would have been
+    series_start();
+    hub.set_eq_step(3, 128);
+    a = 48'h2000 + 64;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 1, fine: 249}, 111);
+    run_to(a);
+    expect_value("carry out of depth", hub.eq[3].depth * 512 + hub.eq[3].parity * 256 + hub.eq[3].fine, 256 + 253);
+    expect_value("frame of the carry lost", hub.lost_frames[3][0], a);
+    expect_value("carry cycle", hub.steps_due[3][0].cycle, base_of(a) + 2);
+    run_to(a + 256);
+    expect_value("ends at (0, 1, 249)", hub.eq[3].parity * 256 + hub.eq[3].fine, 256 + 249);
+
+    // Upward carry into depth: 12 codes up from (0, 1, 249), the carry at
+    // the third step, presented one cycle before word 0 of its frame. Each
+    // request is made long enough after the last step that its series
+    // starts at its own A.
+    a = hub.count + 200;
+    hub.schedule_eq(3, a, '{depth: 1, parity: 0, fine: 5}, -1);
+    run_to(a + 256);
+    expect_value("carry into depth", hub.eq[3].depth * 512 + hub.eq[3].fine, 512 + 2);
+    expect_value("carry up cycle", hub.steps_due[3][$].cycle, base_of(a + 256) + 2 - 1);
+    run_to(a + 384);
+    expect_value("ends at (1, 0, 5)", hub.eq[3].depth * 512 + hub.eq[3].fine, 512 + 5);
+    expect_value("carries up", hub.carries_up, 1);
+
+    // Down again with commands in the carry's frame and the next 10: the
+    // carry waits 11 frames and the last step keeps its spacing from it
+    a = hub.count + 200;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 1, fine: 249}, -1);
+    run_to(a + 127);
+    commands_to(a + 128 + 10);
+    expect_value("carry waiting", hub.steps_register(3) >> 16, 1);
+    expect_value("still at fine 2", hub.eq[3].fine, 2);
+    run_to(a + 139);
+    expect_value("carry after 11 frames", hub.lost_frames[3][$], a + 139);
+    expect_value("end moved with it", hub.eq_end_frame[3], a + 139 + 2 * 128);
+    run_to(a + 139 + 2 * 128);
+    expect_value("ends at (0, 1, 249) again", hub.eq[3].parity * 256 + hub.eq[3].fine, 256 + 249);
+
+    // Commands in 64 frames in a row stop the series at its carry
+    a = hub.count + 200;
+    hub.schedule_eq(3, a, '{depth: 1, parity: 0, fine: 5}, -1);
+    run_to(a + 384);
+    a = hub.count + 200;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 1, fine: 249}, -1);
+    run_to(a + 127);
+    commands_to(a + 128 + 62);
+    expect_value("not stopped after 63 frames", hub.series_on[3], 1);
+    commands_to(a + 128 + 63);
+    expect_value("stopped after 64 frames", hub.eq_stopped[3], 1);
+    expect_value("stopped at fine 2", hub.eq[3].fine, 2);
+    expect_value("PORT_EQ_STEPS when stopped", hub.steps_register(3), 32'h0002_0000);
+    expect_value("end at the last step taken", hub.eq_end_frame[3], a);
+
+    // A replacing request stops the series without a report, and a request
+    // made before a step the model has already taken is a race
+    series_start();
+    hub.set_eq_step(3, 128);
+    a = 48'h2000 + 64;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 0, fine: 60}, 111);
+    run_to(a + 128 + 64);
+    hub.schedule_eq(3, hub.count + 100, '{depth: 0, parity: 0, fine: 0}, base_of(hub.count));
+    expect_value("replaced without a race", hub.replace_races, 0);
+    expect_value("replaced series stopped", hub.series_on[3], 0);
+    run_to(hub.count + 99);
+    expect_value("held until the new A", hub.eq[3].fine, 6);
+    run_to(hub.count + 1);
+    expect_value("new series from the setting in force", hub.eq[3].fine, 3);
+    expect_value("no cancel", hub.eq_cancelled, 0);
+    hub.schedule_eq(3, hub.count + 100, '{depth: 0, parity: 0, fine: 30}, base_of(hub.count) - 8);
+    expect_value("request older than the last step is a race", hub.replace_races, 1);
+
+    // A reload that changes the count stops the series where it stands
+    series_start();
+    hub.set_eq_step(3, 128);
+    a = 48'h2000 + 64;
+    hub.schedule_eq(3, a, '{depth: 0, parity: 0, fine: 60}, 111);
+    run_to(a + 200);
+    hub.arm_sync();
+    void'(run_frame(base_of(hub.count + 1), 1'b1, time_frame(base_of(hub.count + 1) - 16, 48'h6000)));
+    expect_value("stopped by the reload", hub.eq_stopped[3], 1);
+    expect_value("setting in force kept", hub.eq[3].fine, 6);
+    expect_value("reported", hub.eq_cancelled, 1);
+  endtask
+
   // Time messages expected on free shared slots only
   task automatic case_time_message();
     ref_dn_obs_t obs;
@@ -642,6 +788,7 @@ module nsk_ref_selftest;
     case_up_rules();
     case_timed();
     case_eq();
+    case_eq_series();
     case_time_message();
     case_reaction();
     case_fill();
