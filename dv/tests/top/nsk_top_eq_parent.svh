@@ -8,6 +8,10 @@ class nsk_top_eq_parent extends nsk_top_eq_series;
   localparam int STEP_SPACING = 128;
   localparam int SERIES_STEPS = 85;
 
+  // The board PLL lags a ramp of 3 codes per 128 frames by 1.5 codes and a
+  // step by up to 1.16 times its size
+  localparam real MARKER_LIMIT_PS = 5.0 * T_STEP;
+
   function new(nsk_tb_env environment);
     super.new(environment, "top_eq_parent");
   endfunction
@@ -28,12 +32,45 @@ class nsk_top_eq_parent extends nsk_top_eq_series;
                    nsk_tb_board_pll::core_offset, nsk_tb_board_pll::reference_phase));
   endtask
 
+  // A child hub's endpoints follow the parent's phase, so each frame marker
+  // keeps its delay after the parent's launch of it, not a fixed time
+  function void check_markers();
+    real    first[];
+    bit     has_first[];
+    real    delay;
+    real    worst;
+    int     samples;
+    longint count;
+    first     = new[env.num_ports];
+    has_first = new[env.num_ports];
+    worst     = 0.0;
+    samples   = 0;
+    foreach (env.endpoints[p]) begin
+      foreach (env.endpoints[p].time_messages[i]) begin
+        count = env.endpoints[p].time_messages[i];
+        if (i >= env.endpoints[p].time_arrivals.size() || !env.parent.marker_launch.exists(count)) continue;
+        delay = env.endpoints[p].time_arrivals[i] - env.parent.marker_launch[count];
+        if (!has_first[p]) begin
+          has_first[p] = 1;
+          first[p]     = delay;
+        end
+        if (delay - first[p] > worst) worst = delay - first[p];
+        if (first[p] - delay > worst) worst = first[p] - delay;
+        samples++;
+      end
+    end
+    void'(check(samples > env.num_ports && worst <= MARKER_LIMIT_PS,
+                $sformatf("%0d frame markers within %0.1f ps of their delay after the parent's launch, limit %0.1f ps",
+                          samples, worst, MARKER_LIMIT_PS)));
+  endfunction
+
   virtual task run();
     bit ok;
     if (!check(nsk_tb_board_pll::enabled, "+board_pll=1 given")) return;
     series_bring_up(ok);
     if (!ok) return;
-    expect_steps = 0;
+    expect_steps      = 0;
+    bench.pin_time_on = 0;
     start_traffic(env.all_ports());
 
     parent_series(STEP_CODES, "up");
@@ -43,6 +80,7 @@ class nsk_top_eq_parent extends nsk_top_eq_series;
     bench.read_paths();
     void'(check(bench.all_lanes_up(), $sformatf("every lane up after the series:%s", bench.lane_summary())));
     void'(check(bench.up_missing == 0, $sformatf("%0d upstream frames missing at the hub", bench.up_missing)));
+    check_markers();
     finish_series();
     void'(check(bench.latency.count() > 0 && bench.latency.minimum() == 16.0 && bench.latency.maximum() == 16.0,
                 $sformatf("hub latency 16 on %0d frames through the series", bench.latency.count())));
