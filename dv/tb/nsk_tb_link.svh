@@ -140,14 +140,14 @@ class nsk_tb_cdr;
     last_step = step;
     if (size > largest_step) largest_step = size;
 
-    // Step of the incoming stream
-    if (slip_on && size >= slip_limit) begin
-      bits = int'($floor(size / T_UI + 0.5));
+    // Step of the incoming stream. A step of whole words moves no boundary.
+    bits = int'($floor(size / T_UI + 0.5));
+    if (slip_on && size >= slip_limit && bits % 40 != 0) begin
       offset = step > 0.0 ? (offset - bits % 40 + 40) % 40 : (offset + bits) % 40;
       slips++;
       slipped_bits += bits;
       slip_times.push_back($realtime);
-    end else if (size >= STEP_FLOOR) begin
+    end else if (size >= STEP_FLOOR && size < slip_limit) begin
       steps_followed++;
     end
 
