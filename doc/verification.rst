@@ -150,6 +150,29 @@ below. Each reading was sent to the specification owner as a question.
        many frames it waited, after the register description ("local
        commands that waited"). Interface Section 6.2 says only that the
        wait is counted
+   * - Cycle of a carry at the transmit pins
+     - A step takes effect in the cycle of word 0 of its frame. An upward
+       carry presents the word before again with the new code, one cycle
+       before word 0 of the step's frame, and a downward carry first
+       presents the new code with word 1 of that frame, one cycle after its
+       word 0 would have been (interface Section 9.3)
+   * - First step of a series
+     - ``SPACING`` frames after the port's previous step counts also when
+       the series of that step has ended, so a request made less than
+       ``SPACING`` frames after a series ends starts late
+   * - Empty frame for a downward carry
+     - Judged at the port: no command in any position after the port's
+       masks, and count bits [12:0] not zero. Requests and echo requests
+       are held, so they never make the frame busy
+   * - Replaced series
+     - Stops at the request without ``STOPPED`` and without a report. A
+       replacing request that is then cancelled at its frame A by a command
+       in the drop window reports one cancel and sets no ``STOPPED``
+   * - ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` before frame A
+     - Not read by the tests, because the specification gives them only for
+       a series that has started
+   * - ``STOPPED``
+     - Cleared by the next request that is taken, not by a refused one
 
 3 Correctness Invariants
 ========================
@@ -418,7 +441,85 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        leads 60, 68, 70 and 76 hold under either reading of the request
        cycle and any other one-frame offset. The requests 64 and 73 frames
        ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``)
-   * - ``top_fc_rules``
+   * - ``top_eq_steps``
+     - Sections 9.2 and 9.3, both builds
+     - Under random commands and slow-control reads to every port. Writes
+       of ``SIZE`` 0 and ``SPACING`` 5 must read back 1 and 128. Moves of
+       1, 3, 128 and 255 codes at ``SIZE`` 3, of 1, 3 and 128 codes at
+       ``SIZE`` 1 and of 3 and 255 codes at ``SIZE`` 2, all at ``SPACING``
+       128, each group up and back down together. ``PORT_EQ``,
+       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` of every port of the group are
+       read 24 frames after every step and must match the model, and
+       ``EQ_DONE`` must be raised. At ``SPACING`` 1024, 3 codes up and down
+       at ``SIZE`` 2 and 1 code at ``SIZE`` 1 on one port, with ``EQ_DONE``
+       low until the last step. A request 10 steps into a 90-code series
+       replaces it and must end at its own setting without ``EQ_CANCEL``, a
+       request 10 frames ahead 5 steps into a series must raise
+       ``EQ_CANCEL`` and leave the series running, and a reload of the
+       frame counter 8 steps into a series must stop it at the setting in
+       force with ``STOPPED`` and ``EQ_CANCEL``. The cross of every move
+       with every ``SIZE`` and ``SPACING`` is not run. Run on the large
+       build as ``top_eq_steps_large``.
+
+       This test and the four below it run with the slipping CDR and the
+       carry model of the serializer (``dv/tb/README.rst`` Sections 3.4 and
+       3.8) and the series rules of the model. Each checks every command and
+       time message at the pins and every reply against the model, every
+       change of the code at a serializer against the model's steps (cycle
+       and code), every command and frame marker at its endpoint at the
+       arrival time predicted from its cycle and code within 1 ps, exactly
+       one failed frame at the endpoint per downward carry and no realign,
+       and no slip of any CDR
+   * - ``top_eq_wrap``
+     - Sections 9.3 and 9.4
+     - Port 1 at ``SIZE`` 3 and ``SPACING`` 128, its domain kept free of
+       random commands except where stated. Setting (0, 1, 249) from reset,
+       which raises the depth to 1 at A and carries downward out of depth at
+       once, then an upward carry into depth to (1, 0, 5). Back down with
+       upstream commands for the port's domain in the carry's frame and the
+       next 10, which must postpone the carry by 11 frames with
+       ``CARRY_WAIT`` set, and up again. Down once more with commands in 70
+       frames in a row, which must stop the series at its carry with
+       ``EQ_CANCEL`` and ``STOPPED``. Then a depth decrease at A with a walk
+       to (0, 0, 249), an upward carry into parity and a downward carry out
+       of parity
+   * - ``top_eq_scan``
+     - Sections 5.2 and 5.4
+     - Every port placed by its fiber length for a capture offset at
+       selection of 62, 66, 100, 130, 190, 194, 250, 262, 300, 318 or 322
+       (plus 7 codes for each further group of 11 ports), then every port
+       walked 255 codes up, down and up again at ``SIZE`` 3 and
+       ``SPACING`` 128 under commands and reads. The test predicts the
+       selection from the offset read at bring-up and the rules of Section
+       5.4, and after every step compares ``CAP_FALL``, ``CAP_HOLD`` and
+       the lane state, except within 3 codes of a change, which is within
+       the DDMTD error of the lane's own prediction. The round trip after
+       each series is not measured, because a calibration by series takes
+       246,504 frames on the small build
+   * - ``top_eq_load``
+     - Sections 9.2 and 9.4, slow control Section 8
+     - A command to every domain in every frame, block reads of 16 words to
+       ports 0 to 3 and single reads to every port as fast as the parent has
+       tags. Ports 0 to 3 walk 64 to 184 codes up and back. Every request
+       must complete as the model predicts. Then port 4 is sent to (0, 1,
+       249), whose first step is a downward carry, which under the commands
+       must stop after 64 frames with ``EQ_CANCEL``
+   * - ``top_eq_parent``
+     - Interface Section 3.1
+     - With ``+board_pll=1``, under random commands and reads to every
+       port, the parent steps its fine code 85 times by +3 codes and then
+       85 times by -3 codes, one step every 128 frames. No upstream frame
+       may be missing, every lane must stay ``UP``, the latency must be 16
+       cycles on every frame and every command must reach its endpoint at
+       its predicted time
+   * - ``top_eq_jump``
+     - Interface Section 9.1, testbench
+     - The serializer model of port 2 is forced 3 codes up and back, which
+       the endpoint's CDR must follow, then 4 and 40 codes up and back, each
+       of which must make it slip by the rounded bits, fail frames and
+       realign. Then the hub's upstream serializer is forced 7 codes up,
+       which must make the parent's CDR slip and realign, and released
+
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a
        time sync to every domain 24 frames ahead of the moved message, once
