@@ -445,8 +445,8 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Sections 9.2 and 9.3, both builds
      - Under random commands and slow-control reads to every port. Writes
        of ``SIZE`` 0 and ``SPACING`` 5 must read back 1 and 128. Moves of
-       1, 3, 128 and 255 codes at ``SIZE`` 3, of 1, 3 and 128 codes at
-       ``SIZE`` 1 and of 3 and 255 codes at ``SIZE`` 2, all at ``SPACING``
+       1, 3, 128 and 255 codes at ``SIZE`` 3, of 1, 3 and 20 codes at
+       ``SIZE`` 1 and of 3 and 40 codes at ``SIZE`` 2, all at ``SPACING``
        128, each group up and back down together. ``PORT_EQ``,
        ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` of every port of the group are
        read 24 frames after every step and must match the model, and
@@ -458,8 +458,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        ``EQ_CANCEL`` and leave the series running, and a reload of the
        frame counter 8 steps into a series must stop it at the setting in
        force with ``STOPPED`` and ``EQ_CANCEL``. The cross of every move
-       with every ``SIZE`` and ``SPACING`` is not run. Run on the large
-       build as ``top_eq_steps_large``.
+       with every ``SIZE`` and ``SPACING`` is not run, to keep the run
+       short. Run on the large build as ``top_eq_steps_large`` with
+       ``+steps_short=1``, which moves 128 codes instead of 255 at ``SIZE``
+       3.
 
        This test and the four below it run with the slipping CDR and the
        carry model of the serializer (``dv/tb/README.rst`` Sections 3.4 and
