@@ -135,6 +135,13 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
+   * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
+       ``top_eq_scan``, ``top_eq_load``
+     - Equalization steps not built. The lane applies the whole setting at
+       frame A, so the code at the serializers, ``PORT_EQ`` and the exit
+       cycles differ from the model's series, ``EQ_STEP``,
+       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
+       ends' CDR slips on the jumps, which fails replies to the port
    * - ``sc_unit_reserve_weights_large``
      - ``reserve_weights`` on the large build. Four domains hold at most 12
        pool entries (4 reserved and 8 shared), too few to keep every domain
