@@ -183,6 +183,7 @@ class nsk_top_eq_series extends nsk_top_base;
   // ===========================================================================
 
   task series_bring_up(output bit ok);
+    print_limit = plusarg_int("print_limit", print_limit);
     nsk_tb_interpolator::carry_model = 1;
     foreach (env.endpoints[p]) env.endpoints[p].cdr.slip_on = 1;
     env.parent.cdr.slip_on = 1;
