@@ -373,3 +373,16 @@ The gaps in the verification are listed below.
        the large build but took 349 s and 957 s on a loaded machine, so they
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.
+   * - Equalization series tests
+     - The series tests run the reference model's series rules, which the
+       default model leaves off so that the tests of the built lane keep
+       their rules. ``top_eq_scan`` does not measure the round trip after
+       each series, because a calibration by series takes 246,504 frames on
+       the small build. ``top_eq_steps`` runs a subset of the moves, sizes
+       and spacings of the plan, and on the large build it leaves out the
+       255-code move (``+steps_short=1``). The far-end CDR model follows
+       every step below half a unit interval at once, so it cannot tell a
+       series spaced too closely for a real CDR. No series test sends echo
+       requests. The slipping CDR and the carry model of the serializer are
+       off by default (``+cdr_slip=1`` turns them on), so the other tests
+       still see a far end that follows every jump.
