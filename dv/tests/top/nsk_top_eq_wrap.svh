@@ -39,8 +39,9 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
   endtask
 
   // The next step of the port waits for an empty frame: commands for its
-  // domain in that frame and the given number after it, with the random
-  // commands paused so that the parent's queue lines up with the frames
+  // domain in that frame and the given number after it. The random commands
+  // stay away from the domain and are paused until the parent's queue has
+  // been sent, because a queued raw frame would push the commands later.
   task carry_under_commands(nsk_ref_pkg::ref_eq_t target, int frames, int domain, output longint frame);
     longint at_frame;
     at_frame = bench.hub.count + 100;
@@ -50,6 +51,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     commands_paused = 1;
     while (env.parent.raw_queue.size() > 0) env.wait_cycles(2);
     commands_in_frames(frame, frames, domain);
+    while (env.parent.fc_queue.size() > 0) env.wait_cycles(2);
     commands_paused = 0;
   endtask
 
@@ -75,7 +77,6 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
 
     // Commands for the port's domain in the carry's frame and the next 10
     // postpone it by 11 frames
-    quiet_domains = '0;
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 11, domain, frame);
     wait_frame(frame + 5);
     read_reg(port_addr(WRAP_PORT, TOP_PORT_EQ_STEPS), steps);
@@ -87,12 +88,10 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
                 $sformatf("downward carry taken in frame %0h, 11 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
                           frame)));
     follow_series(64'(1) << WRAP_PORT, "series after a postponed carry");
-    quiet_domains = 8'(1 << domain);
     move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "upward carry into depth again");
 
     // Commands in 64 frames in a row stop the series at its carry
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
-    quiet_domains = '0;
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 70, domain, frame);
     wait_frame(frame + 70);
     void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
@@ -102,7 +101,6 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
 
     // Depth down by one frame at A, then up to the wrap and across it into
     // parity and back
-    quiet_domains = 8'(1 << domain);
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 249}, "up to the wrap");
     move(WRAP_PORT, '{depth: 0, parity: 1, fine: 5}, "upward carry into parity");
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 250}, "downward carry out of parity");
