@@ -475,7 +475,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
    * - ``top_eq_wrap``
      - Sections 9.3 and 9.4
      - Port 1 at ``SIZE`` 3 and ``SPACING`` 128, its domain kept free of
-       random commands except where stated. Setting (0, 1, 249) from reset,
+       random commands. Setting (0, 1, 249) from reset,
        which raises the depth to 1 at A and carries downward out of depth at
        once, then an upward carry into depth to (1, 0, 5). Back down with
        upstream commands for the port's domain in the carry's frame and the
