@@ -141,7 +141,10 @@ The tests in ``dv/known_failures.txt`` are listed below.
        frame A, so the code at the serializers, ``PORT_EQ`` and the exit
        cycles differ from the model's series, ``EQ_STEP``,
        ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
-       ends' CDR slips on the jumps, which fails replies to the port
+       ends' CDR slips on the jumps, which fails replies to the port.
+       ``top_eq_steps_large`` has not been run yet, because its build did
+       not finish on the loaded machine, so its failure is expected but not
+       seen
    * - ``sc_unit_reserve_weights_large``
      - ``reserve_weights`` on the large build. Four domains hold at most 12
        pool entries (4 reserved and 8 shared), too few to keep every domain
