@@ -89,9 +89,9 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     eq_move(2, at_frame, bench.hub.eq[2], 90);
     wait_frame(at_frame + 10 * 128 + 64);
     start_setting = bench.hub.eq[2];
-    eq_move(2, bench.hub.count + 100, start_setting, -40);
+    eq_move(2, bench.hub.count + 100, start_setting, -20);
     follow_series(64'h4, "replaced series");
-    void'(check(bench.hub.eq[2] == moved(start_setting, -40), "replaced series ended at the new setting"));
+    void'(check(bench.hub.eq[2] == moved(start_setting, -20), "replaced series ended at the new setting"));
     check_irq_bit(TOP_IRQ_EQ_CANCEL, 0, "no EQ_CANCEL for a replaced series");
 
     // A refused request halfway through leaves the series running
