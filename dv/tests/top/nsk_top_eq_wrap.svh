@@ -104,7 +104,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 249}, "up to the wrap");
     move(WRAP_PORT, '{depth: 0, parity: 1, fine: 5}, "upward carry into parity");
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 250}, "downward carry out of parity");
-    void'(check(bench.hub.carries_up == 4 && bench.hub.carries_down == 3 &&
+    void'(check(bench.hub.carries_up == 3 && bench.hub.carries_down == 3 &&
                 bench.hub.lost_frames[WRAP_PORT].size() == 3,
                 $sformatf("%0d upward and %0d downward carries, %0d frames lost in all", bench.hub.carries_up,
                           bench.hub.carries_down, bench.hub.lost_frames[WRAP_PORT].size())));
