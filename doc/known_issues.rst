@@ -141,7 +141,9 @@ The tests in ``dv/known_failures.txt`` are listed below.
        frame A, so the code at the serializers, ``PORT_EQ`` and the exit
        cycles differ from the model's series, ``EQ_STEP``,
        ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
-       ends' CDR slips on the jumps, which fails replies to the port.
+       ends' CDR slips on the jumps, which fails replies to the port. The
+       predicted capture selection and ``CAP_HOLD`` that ``top_eq_scan``
+       checks are not built either.
        ``top_eq_steps_large`` has not been run yet, because its build did
        not finish on the loaded machine, so its failure is expected but not
        seen
