@@ -127,6 +127,18 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
+   * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
+       ``top_eq_scan``, ``top_eq_load``
+     - Equalization steps not built. The lane applies the whole setting at
+       frame A, so the code at the serializers, ``PORT_EQ`` and the exit
+       cycles differ from the model's series, ``EQ_STEP``,
+       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
+       ends' CDR slips on the jumps, which fails replies to the port. The
+       predicted capture selection and ``CAP_HOLD`` that ``top_eq_scan``
+       checks are not built either.
+       ``top_eq_steps_large`` has not been run yet, because its build did
+       not finish on the loaded machine, so its failure is expected but not
+       seen
 
 1.3 Proofs
 ----------
@@ -417,3 +429,16 @@ The gaps in the verification are listed below.
        so they
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.
+   * - Equalization series tests
+     - The series tests run the reference model's series rules, which the
+       default model leaves off so that the tests of the built lane keep
+       their rules. ``top_eq_scan`` does not measure the round trip after
+       each series, because a calibration by series takes 246,504 frames on
+       the small build. ``top_eq_steps`` runs a subset of the moves, sizes
+       and spacings of the plan, and on the large build it leaves out the
+       255-code move (``+steps_short=1``). The far-end CDR model follows
+       every step below half a unit interval at once, so it cannot tell a
+       series spaced too closely for a real CDR. No series test sends echo
+       requests. The slipping CDR and the carry model of the serializer are
+       off by default (``+cdr_slip=1`` turns them on), so the other tests
+       still see a far end that follows every jump.

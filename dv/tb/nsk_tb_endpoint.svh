@@ -140,6 +140,9 @@ class nsk_tb_endpoint;
 
   // Replies sent and not yet credited when the last new CREDIT_RESET came
   int             in_flight_at_reset;
+  // Clock and data recovery of the downstream stream
+  nsk_tb_cdr      cdr;
+  int             hunt_words;
 
   function new(int port, int num_domains, nsk_tb_fiber from_hub, nsk_tb_fiber to_hub);
     this.port        = port;
@@ -205,6 +208,12 @@ class nsk_tb_endpoint;
     drop_acks        = 0;
     acks_dropped     = 0;
     in_flight_at_reset = 0;
+    init_cdr();
+  endfunction
+
+  function void init_cdr();
+    cdr        = new($sformatf("endpoint %0d", port));
+    hunt_words = 0;
   endfunction
 
   // Random transmit phase, a multiple of T/256
@@ -229,16 +238,31 @@ class nsk_tb_endpoint;
   // ===========================================================================
 
   task run();
-    tb_word_t word;
-    realtime  edge_time;
+    tb_word_t    word;
+    realtime     edge_time;
+    logic [39:0] data;
     forever begin
       from_hub.words_in_flight.get(word);
-      edge_time = word.t_start + 40.0 * T_UI + D_DES;
+      if (!cdr.take(word, data, edge_time)) continue;
       if (edge_time > $realtime) #(edge_time - $realtime);
-      receive_word(word.data, edge_time);
+      hunt();
+      receive_word(data, edge_time);
       send_word(edge_time);
     end
   endtask
+
+  // Word aligner: after a CDR slip, one bitslip every eight words until the
+  // header is back at its fixed position
+  function void hunt();
+    if (aligned || !cdr.off_boundary()) begin
+      hunt_words = 0;
+      return;
+    end
+    if (++hunt_words >= 8) begin
+      cdr.bitslip();
+      hunt_words = 0;
+    end
+  endfunction
 
   function void receive_word(logic [39:0] word, realtime edge_time);
     logic [79:0] frame;
