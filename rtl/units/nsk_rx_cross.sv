@@ -141,6 +141,7 @@ module nsk_rx_cross
   } path_t;
 
   logic                  lane_up;
+  logic                  path_check;
   logic [   PHASE_W-1:0] phase_q;
   logic                  phase_ok;
   logic                  phase_update;
@@ -151,7 +152,8 @@ module nsk_rx_cross
   logic                  low_margin;
   logic [SUBCYCLE_W-1:0] phase_sub_q;
 
-  assign lane_up = state == LANE_UP;
+  assign lane_up    = state == LANE_UP;
+  assign path_check = state == LANE_PHASE || state == LANE_CHECK;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
@@ -209,7 +211,10 @@ module nsk_rx_cross
       path_next.fall  = prefer_fall;
     end else if (state == LANE_ALIGN && phase_ok && !path.valid) begin
       path_next.fall = prefer_fall;
-    end else if (lane_up && phase_ready && phase_ok && low_margin && !follow_hold) begin
+    end else if (phase_ready && phase_ok && low_margin && (path_check || (lane_up && !follow_hold))) begin
+      // A kept path is also checked before the lane comes up. On a path with
+      // no margin the capture offset can be a cycle off the edge that took
+      // word 0, and the time unit then judges a frame-phase move wrongly.
       path_next.fall     = !path.fall;
       path_next.switched = 1'b1;
     end
