@@ -6,6 +6,7 @@ class nsk_test_latency extends nsk_tb_test;
   int relocks;
   int frames;
   bit new_phase;
+  int edge_ps;
   int ports_left;
 
   // Capture paths seen and their switches
@@ -15,6 +16,10 @@ class nsk_test_latency extends nsk_tb_test;
   int down_switches;
   int new_up_phases;
   int new_tx_phases;
+
+  localparam logic [11:0] TIME_STATUS_ADDR     = 12'h024;
+  localparam logic [11:0] TIME_MISMATCHES_ADDR = 12'h030;
+  localparam int          TIME_LOCKED          = 2;
 
   function new(nsk_tb_env env);
     super.new(env, "top_latency");
@@ -94,6 +99,75 @@ class nsk_test_latency extends nsk_tb_test;
     ports_left--;
   endtask
 
+  // Parent phase of the next upstream relock with +edge_ps. Even relocks put
+  // the upstream lane at T/2. Odd relocks move the capture by exactly one
+  // word and leave the lane edge_ps from its direct-path capture edge, on
+  // the side where the averaged phase can wrap: T - edge_ps for a move one
+  // word later, edge_ps for a move one word earlier. The lane phase moves by
+  // minus the parent's phase step, and the parent phase stays in [0, T).
+  task edge_phase(int index, output real next_phase, output bit ok);
+    realtime r;
+    real     phi;
+    real     step;
+    real     phase;
+    phase = env.parent.phase;
+    r     = serdes[env.up_lane].last_edge;
+    env.wait_cycles(2);
+    phi = rise_after(r) - r;
+    ok  = 1;
+    if (index % 2 == 0) begin
+      step = phi - T_CORE / 2.0;
+      if (phase + step < 0.0) step += T_CORE;
+      if (phase + step >= T_CORE) step -= T_CORE;
+    end else if (phase + phi + real'(edge_ps) < T_CORE) begin
+      step = phi + real'(edge_ps);
+    end else if (phase + phi >= T_CORE + real'(edge_ps)) begin
+      step = phi - T_CORE - real'(edge_ps);
+    end else begin
+      step = 0.0;
+      ok   = 0;
+    end
+    next_phase = phase + step;
+    note($sformatf("upstream relock %0d: parent phase %0.0f ps to %0.0f ps, lane phase %0.0f ps to %0.0f ps at the pins",
+                   index + 1, phase, next_phase, phi, index % 2 == 0 ? T_CORE / 2.0 :
+                   step > 0.0 ? T_CORE - real'(edge_ps) : real'(edge_ps)));
+  endtask
+
+  // The parent's messages follow its own count, so a hub count stepped the
+  // wrong way at a move shows as a mismatch of the next message. A short run
+  // may end before the first message, so only the edge runs, which wait a
+  // message period, require the time lock.
+  task check_time();
+    logic [31:0] status;
+    logic [31:0] mismatches;
+    bit          ok_status;
+    bit          ok_mismatches;
+    env.apb.read(TIME_STATUS_ADDR, status, ok_status);
+    env.apb.read(TIME_MISMATCHES_ADDR, mismatches, ok_mismatches);
+    void'(check(ok_status && ok_mismatches, "time status and mismatches readable"));
+    if (edge_ps >= 0) begin
+      void'(check(status[1:0] == 2'(TIME_LOCKED), $sformatf("time state %0d, expected locked", status[1:0])));
+    end
+    void'(check(mismatches == '0, $sformatf("%0d time-message mismatches", mismatches)));
+  endtask
+
+  // The extra step of a move is taken only on a loaded counter, and the
+  // first message often falls while the upstream lane is down for a relock
+  task wait_time_lock();
+    logic [31:0] status;
+    bit          ok;
+    longint      waited;
+    waited = 0;
+    status = '0;
+    while (waited < 3 * (1 << TIME_LOW_BITS) * 2) begin
+      env.apb.read(TIME_STATUS_ADDR, status, ok);
+      if (ok && status[1:0] == 2'(TIME_LOCKED)) break;
+      env.wait_cycles(1000);
+      waited += 1000;
+    end
+    void'(check(status[1:0] == 2'(TIME_LOCKED), $sformatf("time locked before the relocks, state %0d", status[1:0])));
+  endtask
+
   // Downstream relocks run alongside, since they must not disturb forwarding
   task relock_downstream();
     ports_left = env.num_ports;
@@ -108,9 +182,11 @@ class nsk_test_latency extends nsk_tb_test;
   virtual task run();
     bit     ok;
     longint capture;
+    real    next_phase;
     relocks   = plusarg_int("relocks", 3);
     frames    = plusarg_int("frames", 40);
     new_phase = plusarg_int("new_phase", 0) != 0;
+    edge_ps   = plusarg_int("edge_ps", -1);
     env.parent.tag_frames = 1;
     up_path   = PATH_RULE;
     down_path = new[env.num_ports];
@@ -122,11 +198,17 @@ class nsk_test_latency extends nsk_tb_test;
     read_path();
     measure();
     check_downstream();
+    if (edge_ps >= 0) wait_time_lock();
 
     for (int index = 0; index < relocks; index++) begin
       relock_downstream();
       env.forward.enabled = 0;
-      if (new_phase) begin
+      if (edge_ps >= 0) begin
+        edge_phase(index, next_phase, ok);
+        if (!check(ok, $sformatf("whole-word move to the capture edge before upstream relock %0d", index + 1))) break;
+        env.parent.set_phase(next_phase);
+        new_up_phases++;
+      end else if (new_phase) begin
         env.parent.set_phase(real'($urandom_range(12499, 0)));
         new_up_phases++;
       end
@@ -144,6 +226,15 @@ class nsk_test_latency extends nsk_tb_test;
       env.forward.expire(env.all_ports());
       check_downstream();
     end
+
+    // One message period after the last relock, so that a count left off
+    // by it meets a message
+    if (edge_ps >= 0) begin
+      env.forward.enable();
+      env.wait_cycles(2 * (1 << TIME_LOW_BITS) + 2 * frames + 64);
+      env.forward.expire(env.all_ports());
+    end
+    check_time();
 
     env.forward.report("latency");
     note($sformatf("latency: %0d upstream relocks, %0d relocks per downstream port",
