@@ -612,6 +612,14 @@ the first word 0 at the new parity is lower than that of the last word 0
 before it, and later otherwise. The extra step is taken only once the
 counter has been loaded (Section 7).
 
+The offset is a faithful measure of the capture edge only while the
+selected path keeps its margin. Near the capture edge of a path, the
+averaged phase can wrap to the other side of the edge, and the offset is
+then one cycle off the edge that took the word. A kept path is therefore
+checked against the new averaged phase in ``PHASE`` and ``CHECK`` and
+switched there on low margin, so that the lane never comes up on a path
+whose averaged phase gives less than T/8 of margin.
+
 The offset tells the direction only when the far end moves its launch by
 less than one word. A far end that moves its frames by a whole word at the
 same launch phase, as a parent does when it changes the equalization parity
