@@ -74,16 +74,6 @@ the best figure measured and the command that measured it.
        top-level calibration tests (about 930 s of CPU) and the large-build
        runs (about 1,300 s) are the largest parts, and shorter cases of the
        same checks have not been written.
-   * - Hub latency over 200 relocks per port at random recovered phases
-     - 16 cycles on every frame of every port over 200 relocks of seed 1
-       (``make latency``), with 869 time-message content checks failed from
-       upstream relock 122 on. ``top_latency_phase`` (8 relocks) passes
-     - At relock 122 the upstream lane came back on its direct path at an
-       averaged phase of 0 ps, on its capture edge, and the frame counter
-       was one frame off the parent's from then on. An offset read within
-       one DDMTD count of the edge can be one cycle off the edge that took
-       the word, so the direction test of interface Section 5.3 can misjudge
-       the move. This cause has not been confirmed.
    * - Frame count after a whole-word upstream move
      - Not measured. ``top_r1`` makes such moves but does not compare counts
      - A far end that moves its frames by a whole word at the same launch
