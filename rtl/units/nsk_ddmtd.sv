@@ -20,8 +20,16 @@ module nsk_ddmtd
   localparam int SAMPLE_W       = DDMTD_COUNT_W + 1;
   localparam int HALF_PERIOD    = 2 * DDMTD_N;
   localparam int DEGLITCH_LEN   = 16;
+  localparam int BEAT_TOLERANCE = 8;
   localparam int CROSS_W        = SAMPLE_W + 1;
   // verilog_format: on
+
+  // Samples of one lane come at least a beat period less the tolerance apart.
+  // The engine needs NUM_LANES core cycles between them, and 16 more cover
+  // the handshake.
+  if (NUM_LANES + 16 > DDMTD_N - BEAT_TOLERANCE) begin : g_lanes_check
+    $error("nsk_ddmtd: too many lanes for the averaging engine");
+  end
 
   // ===========================================================================
   // Helper counter
@@ -49,7 +57,8 @@ module nsk_ddmtd
   logic [SAMPLE_W-1:0] core_time;
 
   nsk_ddmtd_det #(
-    .DEGLITCH_LEN(DEGLITCH_LEN)
+    .DEGLITCH_LEN  (DEGLITCH_LEN),
+    .BEAT_TOLERANCE(BEAT_TOLERANCE)
   ) u_core_det (
     .clk_helper  (clk_helper),
     .rst_helper_n(rst_helper_n),
@@ -88,7 +97,8 @@ module nsk_ddmtd
     logic [ CROSS_W-1:0] recv_data;
 
     nsk_ddmtd_det #(
-      .DEGLITCH_LEN(DEGLITCH_LEN)
+      .DEGLITCH_LEN  (DEGLITCH_LEN),
+      .BEAT_TOLERANCE(BEAT_TOLERANCE)
     ) u_det (
       .clk_helper  (clk_helper),
       .rst_helper_n(rst_helper_n),

@@ -5,8 +5,9 @@
 module nsk_ddmtd_det
   import nsk_pkg::*;
 #(
-  parameter  int DEGLITCH_LEN = 16,
-  localparam int TIME_W       = DDMTD_COUNT_W + 1
+  parameter  int DEGLITCH_LEN   = 16,
+  parameter  int BEAT_TOLERANCE = 8,
+  localparam int TIME_W         = DDMTD_COUNT_W + 1
 ) (
   input  logic                     clk_helper,
   input  logic                     rst_helper_n,
@@ -16,7 +17,12 @@ module nsk_ddmtd_det
   output logic [       TIME_W-1:0] edge_time
 );
 
-  localparam int RUN_W = $clog2(DEGLITCH_LEN + 1);
+  // verilog_format: off
+  localparam int RUN_W   = $clog2(DEGLITCH_LEN + 1);
+  localparam int GAP_W   = DDMTD_COUNT_W;
+  localparam int GAP_MIN = DDMTD_N - BEAT_TOLERANCE;
+  localparam int GAP_MAX = DDMTD_N + BEAT_TOLERANCE;
+  // verilog_format: on
 
   typedef enum logic [1:0] {
     DET_WAIT_LOW = 2'd0,
@@ -113,6 +119,29 @@ module nsk_ddmtd_det
   end
 
   // ===========================================================================
+  // Beat check
+  // ===========================================================================
+
+  // A phase jump can raise the sampled level at the jump itself, which gives
+  // an edge at a time unrelated to either phase. An edge is therefore passed
+  // on only when the previous confirmed edge came one beat period earlier.
+
+  logic [GAP_W-1:0] gap;
+  logic             periodic;
+
+  assign periodic = gap >= GAP_W'(GAP_MIN) && gap <= GAP_W'(GAP_MAX);
+
+  always_ff @(posedge clk_helper) begin
+    if (!rst_helper_n) begin
+      gap <= '1;
+    end else if (confirm) begin
+      gap <= GAP_W'(1);
+    end else if (gap != '1) begin
+      gap <= gap + GAP_W'(1);
+    end
+  end
+
+  // ===========================================================================
   // Timestamp in half counts
   // ===========================================================================
 
@@ -136,8 +165,8 @@ module nsk_ddmtd_det
       edge_valid <= 1'b0;
       edge_time  <= '0;
     end else begin
-      edge_valid <= confirm;
-      if (confirm) begin
+      edge_valid <= confirm && periodic;
+      if (confirm && periodic) begin
         edge_time <= twice[TIME_W-1:0];
       end
     end
