@@ -8,13 +8,16 @@ module nsk_ddmtd_tb;
   import nsk_pkg::*;
 
   // verilog_format: off
-  localparam int  NUM_LANES     = 12;
+  localparam int  NUM_LANES     = LARGE_NUM_PORTS + 1;
   localparam real PERIOD        = 12500.0;
   localparam real HELPER_PERIOD = PERIOD * 240.0 / 239.0;
   localparam real COUNT_PS      = PERIOD / 239.0;
   localparam real BEAT_PS       = 239.0 * HELPER_PERIOD;
   localparam real TOLERANCE     = 1.0;
   localparam int  WATCHDOG      = 600_000;
+  localparam int  BEAT_CYCLES   = 239;
+  localparam int  BEAT_MARGIN   = 8;
+  localparam real JUMP_TOL      = 9.5;
   // verilog_format: on
 
   // ===========================================================================
@@ -182,6 +185,119 @@ module nsk_ddmtd_tb;
       $display("ERROR: watchdog after %0d core cycles", cycles);
       $display("ddmtd: 0 passed, 1 failed");
       $fatal(1);
+    end
+  end
+
+  // ===========================================================================
+  // Edge spacing and samples at phase jumps
+  // ===========================================================================
+
+  // While jump_check is set, every edge the detector passes on must come at
+  // least a beat period less the margin after the lane's previous one, and
+  // every sample must match the lane's phase before or after its last jump.
+  // Signals are read on the falling edge, half a cycle after they change.
+
+  bit  jump_check = 1'b0;
+  real prev_phase [NUM_LANES];
+  int  edge_count [NUM_LANES];
+  int  edge_total [NUM_LANES];
+  int  sample_count[NUM_LANES];
+  real worst_sample = 0.0;
+
+  function automatic real counts_at(input real phase_ps);
+    real delay;
+    delay = core_phase - phase_ps;
+    while (delay < 0.0) delay += PERIOD;
+    while (delay >= PERIOD) delay -= PERIOD;
+    return delay / COUNT_PS;
+  endfunction
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_jump_check
+    longint since_edge = 0;
+
+    always @(negedge clk_helper) begin
+      since_edge++;
+      if (dut.g_lane[l].lane_edge) edge_total[l]++;
+      if (jump_check && rst_helper_n && dut.g_lane[l].lane_edge) begin
+        if (edge_count[l] > 0 && since_edge < longint'(BEAT_CYCLES - BEAT_MARGIN)) begin
+          $display("ERROR: lane %0d edges %0d helper cycles apart at %0t", l, since_edge, $time);
+          errors++;
+        end
+        if (dut.g_lane[l].send) begin
+          $display("ERROR: lane %0d edge replaced a sample still crossing at %0t", l, $time);
+          errors++;
+        end
+        edge_count[l]++;
+        since_edge = 0;
+      end
+    end
+
+    always @(negedge clk_core) begin
+      if (jump_check && rst_core_n && dut.sample_valid[l]) begin
+        real measured;
+        real error_old;
+        real error_new;
+        real error;
+        measured  = real'(dut.sample[l]) / 2.0;
+        error_old = wrap_error(measured, counts_at(prev_phase[l]));
+        error_new = wrap_error(measured, counts_at(lane_phase[l]));
+        if (error_old < 0.0) error_old = -error_old;
+        if (error_new < 0.0) error_new = -error_new;
+        error = error_old < error_new ? error_old : error_new;
+        if (error > worst_sample) worst_sample = error;
+        if (error > JUMP_TOL) begin
+          $display("ERROR: lane %0d sample %0.1f is %0.1f counts from phases %0.1f and %0.1f at %0t",
+                   l, measured, error, counts_at(prev_phase[l]), counts_at(lane_phase[l]), $time);
+          errors++;
+        end
+        sample_count[l]++;
+      end
+    end
+  end
+
+  // Each lane jumps at its own random points of the beat, three to six beats
+  // apart, so that a sample follows at most one jump. A third of the jumps
+  // are small, as bitslips and equalization steps are. Another third come
+  // just after an edge and move the edge 32 to 54 counts later, which gives
+  // a second edge soon after the first, as at a relock.
+  int jumps_done = 0;
+
+  task automatic jump_lane(input int lane, input int jumps);
+    for (int n = 0; n < jumps; n++) begin
+      real step;
+      int  kind;
+      int  edges;
+      int  delay;
+      #((3.0 + real'($urandom % 3000) / 1000.0) * BEAT_PS);
+      kind = $urandom % 3;
+      if (kind == 0) begin
+        step = real'(1 + $urandom % 24) * COUNT_PS;
+        if ($urandom % 2 == 0) step = -step;
+      end else if (kind == 1) begin
+        edges = edge_total[lane];
+        delay = $urandom % 8;
+        wait (edge_total[lane] != edges);
+        repeat (delay) @(negedge clk_helper);
+        step = real'(32 + delay + $urandom % 16) * COUNT_PS;
+      end else begin
+        step = real'($urandom % 100_000) / 100_000.0 * PERIOD;
+      end
+      prev_phase[lane] = lane_phase[lane];
+      lane_phase[lane] = lane_phase[lane] + step;
+      while (lane_phase[lane] < 0.0) lane_phase[lane] += PERIOD;
+      while (lane_phase[lane] >= PERIOD) lane_phase[lane] -= PERIOD;
+    end
+    #(3.0 * BEAT_PS);
+    prev_phase[lane] = lane_phase[lane];
+    jumps_done++;
+  endtask
+
+  bit jump_start = 1'b0;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_jump
+    initial begin
+      wait (jump_start);
+      jump_lane(l, 25);
     end
   end
 
@@ -360,6 +476,42 @@ module nsk_ddmtd_tb;
       errors++;
     end
     close_case("core_reset");
+
+    // Phase jumps at random points of the beat on every lane
+    for (int l = 0; l < NUM_LANES; l++) begin
+      set_phase(l, 239.0 * real'(l) / real'(NUM_LANES) + 0.37);
+      prev_phase[l] = lane_phase[l];
+    end
+    wait_beats(40);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      skip[l]         = 1_000_000;
+      edge_count[l]   = 0;
+      sample_count[l] = 0;
+    end
+    jump_check = 1'b1;
+    jumps_done = 0;
+    jump_start = 1'b1;
+    wait (jumps_done == NUM_LANES);
+
+    // After the last jump every beat must give a sample again, and averages
+    // from the third on must match the model
+    for (int l = 0; l < NUM_LANES; l++) begin
+      skip[l]         = 2;
+      checked[l]      = 0;
+      sample_count[l] = 0;
+    end
+    wait_beats(56);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (sample_count[l] < 55) begin
+        $display("ERROR: lane %0d gave %0d samples in 56 beats after the jumps", l,
+                 sample_count[l]);
+        errors++;
+      end
+    end
+    jump_check = 1'b0;
+    $display("phase_jump: %0d jumps, worst sample %0.2f counts from the nearer phase",
+             25 * NUM_LANES, worst_sample);
+    close_case("phase_jump");
 
     $display("ddmtd: %0d passed, %0d failed", passed, failed);
     $finish;
