@@ -805,6 +805,55 @@ The built lane has the follow window but neither the prediction nor the
 holding register. It takes a fine-code change at once and has the limits
 listed in ``doc/known_issues.rst``.
 
+5.5 DDMTD Phase Measurement
+---------------------------
+
+``clk_helper`` runs at 239/240 of the core frequency, so each of its edges
+samples a clock T/239 later in that clock's cycle than the edge before. The
+sampled level of ``clk_core`` and of every ``rx_clk`` therefore repeats once
+per beat period. A helper counter numbers the 239 helper cycles of a beat.
+Each sampled clock has its own detector, which takes a rising edge of the
+level after a run of low samples and confirms it after a run of high ones.
+The edge time is the midpoint of the first and last rise between the two
+runs, in half counts. A lane's sample is the core edge time less the lane
+edge time, which is the lane phase of Section 5.2 in units of T/239. Samples
+cross into ``clk_core`` through the handshake of Section 3.1, and a shared
+engine visits every lane in turn and averages each lane's samples in blocks.
+The figures are given in the table below.
+
+.. list-table:: DDMTD figures
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Beat period
+     - 239 ``clk_helper`` cycles (about 3.0 us)
+   * - Low and high runs of the deglitcher
+     - 16 samples each
+   * - Spacing of a passed edge from the previous confirmed edge
+     - 231 to 247 ``clk_helper`` cycles
+   * - Samples per averaged phase
+     - 16 (one average per 16 beat periods)
+   * - Engine visit of a lane
+     - At least once in every ``NUM_LANES`` ``clk_core`` cycles
+
+A detector passes an edge on only when its previous confirmed edge came one
+beat period earlier, within 8 helper cycles. Every other confirmed edge is
+refused, but it still counts as the previous edge for the next one. The
+first edge after the release of ``rst_helper_n``, and the first after more
+than 247 cycles without a confirmed edge (a stopped clock, for example), are
+refused in the same way. A steady clock gives one sample per beat.
+
+A phase jump of the sampled clock (a relock, a bitslip or the far end
+moving) can give a second edge soon after the first, and it can raise the
+level at the jump itself, which gives an edge unrelated to either phase.
+Neither is passed on unless it lies within 8 counts of the time the old
+edge was due. So the samples of one lane are at least 231 helper cycles
+apart, and the engine takes each of them before the next one arrives.
+Every sample lies within 8 counts, plus the count of quantization, of the
+phase before or after the jump. A jump costs the lane one or two samples.
+
 6 Fast Control
 ==============
 
