@@ -517,7 +517,8 @@ class nsk_cal_base extends nsk_tb_test;
     foreach (env.endpoints[p]) seen_before[p] = env.endpoints[p].time_messages.size();
     waited  = 0;
     all_new = 0;
-    while (!all_new && waited < 10000) begin
+    // A time message leaves every 8,192 frames (16,384 cycles)
+    while (!all_new && waited < 32768) begin
       env.wait_cycles(100);
       waited += 100;
       all_new = 1;
