@@ -430,10 +430,12 @@ held head is ignored. A reply takes a staging entry when its body passes CRC,
 and the entry is freed when the reply is written to the reply buffer or
 discarded.
 
-A reply that finds all 32 entries of its port taken breaks the credit rule of
-Section 5.2. It is discarded and handled as a lost reply, so the port fails
-once the 32 replies staged before it have been looked up, and a credit reset
-starts (Section 7).
+Outside a credit reset, a reply that finds all 32 entries of its port taken
+breaks the credit rule of Section 5.2. It is discarded and handled as a lost
+reply, so the port fails once the 32 replies staged before it have been looked
+up, and a credit reset starts (Section 7). During a credit reset of the port
+the same reply is dropped, counts nothing and is no protocol error (Section
+5.2).
 
 5.2 Credits and sequence numbers
 --------------------------------
@@ -494,8 +496,12 @@ between. A reply that the priority of Section 8.3 puts ahead can lengthen the
 wait beyond these figures.
 
 A discarded head or a reply that finds the staging full during a credit reset
-joins the reset in progress. It starts no wait and no further failure, and the
-ack sets the grant count from the free entries as usual (Section 6).
+of its port is dropped and counts nothing. It is no protocol error, starts no
+wait and no further failure, and joins the reset in progress. The ack sets the
+grant count from the free entries as usual (Section 6). A far end that kept
+its counts over a core reset of the hub can overrun the staging in this way
+in the first credit reset after that core reset, because its kept count may
+hold credits that the hub never granted.
 
 Every loss is detected, because a reply needs a credit and a credit is
 returned only for a reply that the hub has received or counted as lost. A far
@@ -880,7 +886,7 @@ credit count is given below.
    * - Second lost reply while the failure waits
      - Joins it. Its credits are returned, and the count stays that of the first loss.
    * - Discarded head or full staging during a credit reset
-     - Joins the reset in progress. No wait starts and the port does not fail again. The ack sets the grant count from the free entries.
+     - Dropped, counts nothing and is no protocol error. It joins the reset in progress, no wait starts and the port does not fail again. The ack sets the grant count from the free entries.
    * - Request for a port whose failure waits for its staged replies
      - Not admitted. It waits until the failure has taken effect and its credit reset has ended.
    * - Second reply for one request
@@ -905,7 +911,7 @@ credit count is given below.
      - The reply is discarded as an orphan's. Its cell was released at the load.
    * - CREDIT_RESET from the parent with orphans sent downstream
      - CREDIT_ACK waits until the last orphan leaves the pool, at most ``glb.sc_timeout`` + 40 cycles after its admission. Repeats before that are not answered. The pool is empty at the ack, so the parent's next request finds its reserved entry free.
-   * - Reply on a port whose staging is full
+   * - Reply on a port whose staging is full, outside a credit reset
      - Discarded and handled as a lost reply, so the port fails once the 32 replies staged before it have been looked up, and a credit reset starts.
    * - Head that needs a shared link tag while every shared tag of its port is in use
      - The head waits and blocks only its own domain. Every other domain of the mask with nothing outstanding on the port is still admitted on its reserved share, and no deficit is spent.
@@ -1349,7 +1355,8 @@ not in the formal harness. The properties are listed below.
   is taken before the failure, and no request is admitted for the port while
   the failure waits.
 * No port takes more staging entries than its window, and a reply that finds
-  the staging full is handled as a lost reply.
+  the staging full is handled as a lost reply. Outside a credit reset of the
+  port no reply finds the staging full (``a_no_overflow``).
 * No staging row is read in the cycle it is written, and every holding
   register is empty at the port's next reply.
 * Outside a credit reset, the credits outstanding on a port equal its free

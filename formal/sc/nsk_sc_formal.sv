@@ -346,13 +346,13 @@ module nsk_sc_formal
       logic [        31:0] occ;
       logic                push;
 
-      assign resetting  = u_merge.g_rx[p].u_rx.resetting;
-      assign reset_id   = u_merge.g_rx[p].u_rx.reset_id;
-      assign twice      = u_merge.g_rx[p].u_rx.twice;
-      assign head_held  = u_merge.g_rx[p].u_rx.head_held;
-      assign granted    = u_merge.g_rx[p].u_rx.granted;
-      assign base       = u_merge.g_rx[p].u_rx.base;
-      assign expect_seq = u_merge.g_rx[p].u_rx.expect_seq;
+      assign resetting  = u_merge.u_receive.g_rx[p].u_rx.resetting;
+      assign reset_id   = u_merge.u_receive.g_rx[p].u_rx.reset_id;
+      assign twice      = u_merge.u_receive.g_rx[p].u_rx.twice;
+      assign head_held  = u_merge.u_receive.g_rx[p].u_rx.head_held;
+      assign granted    = u_merge.u_receive.g_rx[p].u_rx.granted;
+      assign base       = u_merge.u_receive.g_rx[p].u_rx.base;
+      assign expect_seq = u_merge.u_receive.g_rx[p].u_rx.expect_seq;
       assign occ        = 32'(u_merge.stage_occ[p]);
       assign push       = u_merge.push[p];
 
@@ -417,15 +417,15 @@ module nsk_sc_formal
       logic        hold_valid;
       logic [ 1:0] slot_wait;
 
-      assign hold_valid = u_merge.g_group[0].u_stage.hold_valid[p];
+      assign hold_valid = u_merge.u_receive.g_group[0].u_stage.hold_valid[p];
       assign staged = 32'(hold_valid)
-          + 32'(PTR_W'(u_merge.g_group[0].u_stage.write_ptr[p]
-                       - u_merge.g_group[0].u_stage.read_ptr[p]))
-          + 32'(u_merge.g_group[0].u_stage.read_pend
-                && u_merge.g_group[0].u_stage.pend_member == 3'(p))
-          + 32'(u_merge.g_group[0].u_stage.out_valid
-                && u_merge.g_group[0].u_stage.out_member == 3'(p));
-      assign slot_wait = 2'(p) - u_merge.slot;
+          + 32'(PTR_W'(u_merge.u_receive.g_group[0].u_stage.write_ptr[p]
+                       - u_merge.u_receive.g_group[0].u_stage.read_ptr[p]))
+          + 32'(u_merge.u_receive.g_group[0].u_stage.read_pend
+                && u_merge.u_receive.g_group[0].u_stage.pend_member == 3'(p))
+          + 32'(u_merge.u_receive.g_group[0].u_stage.out_valid
+                && u_merge.u_receive.g_group[0].u_stage.out_member == 3'(p));
+      assign slot_wait = 2'(p) - u_merge.u_receive.slot;
 
       // Properties, each one expression
       logic no_overflow;
@@ -446,7 +446,7 @@ module nsk_sc_formal
       logic waiting_ok;
       logic taken_ok;
 
-      assign no_overflow = !u_merge.stage_overflow[p];
+      assign no_overflow = resetting || !u_merge.stage_overflow[p];
       assign hold_empty = !push || !hold_valid || u_merge.hold_write[p];
       assign staged_ok = occ == staged;
       assign hold_slot = !hold_valid || (since_push >= 3'd1 && since_push <= 3'd4
@@ -548,8 +548,8 @@ module nsk_sc_formal
         if (rst_core_n && p == 0) begin
           c_window_full : cover (occ == REPLY_WINDOW && synced);
           c_gap_counted : cover (hub_head && synced && unseen != '0 && !dn_lost[p]);
-          c_reset_staged : cover (u_merge.ack_taken[p] && !twice && occ != 0);
-          c_first_ack : cover (u_merge.ack_taken[p] && twice);
+          c_reset_staged : cover (u_merge.u_receive.ack_taken[p] && !twice && occ != 0);
+          c_first_ack : cover (u_merge.u_receive.ack_taken[p] && twice);
         end
       end
     end
@@ -558,11 +558,11 @@ module nsk_sc_formal
     logic read_out;
     logic members_ok;
 
-    assign read_out = !u_merge.g_group[0].u_stage.read_pend
-                      || (!u_merge.g_group[0].u_stage.out_valid && !u_merge.slot[0]);
-    assign members_ok = u_merge.g_group[0].u_stage.pend_member < 3'(NUM_PORTS)
-                        && u_merge.g_group[0].u_stage.out_member < 3'(NUM_PORTS)
-                        && u_merge.g_group[0].u_stage.rr_member < 3'(NUM_PORTS);
+    assign read_out = !u_merge.u_receive.g_group[0].u_stage.read_pend
+                      || (!u_merge.u_receive.g_group[0].u_stage.out_valid && !u_merge.u_receive.slot[0]);
+    assign members_ok = u_merge.u_receive.g_group[0].u_stage.pend_member < 3'(NUM_PORTS)
+                        && u_merge.u_receive.g_group[0].u_stage.out_member < 3'(NUM_PORTS)
+                        && u_merge.u_receive.g_group[0].u_stage.rr_member < 3'(NUM_PORTS);
 
     always_ff @(posedge clk_core) begin
       if (rst_core_n) begin

@@ -161,7 +161,7 @@ module nsk_sc_sim;
     if (rst_core_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         pushes += int'(u_fv.u_merge.push[p]);
-        acks += int'(u_fv.u_merge.ack_taken[p]);
+        acks += int'(u_fv.u_merge.u_receive.ack_taken[p]);
         full_windows += int'(u_fv.u_merge.push[p]
                              && 32'(u_fv.u_merge.stage_occ[p]) == REPLY_WINDOW - 1);
       end

@@ -142,9 +142,11 @@ module nsk_sc_merge_chk
     a_loss_in_order :
     assert property (waiting && stage_pop[p] |-> looked_up != staged_at_loss);
 
-    // The far ends of the testbenches keep to the window
+    // The far ends of the testbenches keep to the window. A far end that kept
+    // its counts over a core reset of the hub may overrun it during the credit
+    // reset, where the reply is dropped and joins the reset.
     a_no_overflow :
-    assert property (!stage_overflow[p]);
+    assert property (!resetting[p] |-> !stage_overflow[p]);
 
     // A holding register is written out before the port's next reply
     a_hold_empty :
