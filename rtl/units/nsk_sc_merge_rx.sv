@@ -58,6 +58,7 @@ module nsk_sc_merge_rx
   logic                      is_ack;
   logic                      body_ok;
   logic                      head_drop;
+  logic                      head_cut;
   logic       [   SEQ_W-1:0] head_seq;
   logic       [   SEQ_W-1:0] gap;
   logic       [CREDIT_W-1:0] granted_add;
@@ -80,6 +81,10 @@ module nsk_sc_merge_rx
   // paired with the body of a later reply
   assign body_ok = is_body && head_held && !lost;
   assign head_drop = head_held && ((eof && !body_ok) || lost);
+
+  // A head that ends in the cycle of a link loss is never held, so it is
+  // discarded at once and its credit returned like any discarded head
+  assign head_cut = is_head && lost;
   assign gap = head_seq - expect_seq;
   assign stage_overflow = body_ok && stage_occ == OCC_W'(REPLY_WINDOW);
   assign push = body_ok && !stage_overflow;
@@ -91,7 +96,8 @@ module nsk_sc_merge_rx
 
   // A reply lost to CRC shows as a sequence gap or a head without a body. A
   // far end that overruns the window is treated the same way.
-  assign loss_found = !resetting && ((is_head && gap != '0) || head_drop || stage_overflow);
+  assign loss_found = !resetting && ((is_head && gap != '0) || head_drop || head_cut
+                                     || stage_overflow);
 
   // The port fails only after the replies staged ahead of the loss have been
   // taken by the select stage, so they are delivered however fast the staging
@@ -104,7 +110,7 @@ module nsk_sc_merge_rx
 
   // Replies counted lost in this cycle
   always_comb begin
-    lost_count = CREDIT_W'(stage_overflow) + CREDIT_W'(head_drop);
+    lost_count = CREDIT_W'(stage_overflow) + CREDIT_W'(head_drop) + CREDIT_W'(head_cut);
     if (is_head) begin
       lost_count = lost_count + CREDIT_W'(gap);
     end

@@ -898,6 +898,53 @@ task automatic test_few_credits();
   check_windows("few_credits");
 endtask
 
+// A reply head that ends in the cycle of a link loss is discarded and counted
+// lost, so the grant count still covers every reply the far end started
+task automatic test_lost_head();
+  int n;
+  int left;
+  ep_extra_delay[0] = 10;
+  issue_wait(0, 0, OP_READ, 32'h500);
+  allow_any_final();
+
+  // Loss in the cycle the head reaches the hub
+  n = 0;
+  forever begin
+    @(negedge clk_core);
+    if (!phase && ep_wire_delay[0] == 0 && ep_wire[0].size() == 0 && ep_out[0].size() != 0
+        && ep_out[0][0].kind == UP_KIND_REPLY_HEAD) begin
+      break;
+    end
+    n++;
+    if (n > 4000) begin
+      fail("lost_head: no reply head from port 0");
+      return;
+    end
+  end
+  lost_req[0] = 1'b1;
+  @(posedge clk_core);
+  @(negedge clk_core);
+  lane_up[0] = 1'b0;
+  frames(4);
+
+  left = int'(CREDIT_W'(credit.count[0] - ep_sent[0]));
+  if (left != REPLY_WINDOW) begin
+    fail($sformatf("lost_head: %0d credits left after the loss, want %0d", left, REPLY_WINDOW));
+  end
+
+  // Relock and clean traffic
+  frames(20);
+  lane_up[0]        = 1'b1;
+  relock_req[0]     = 1'b1;
+  ep_extra_delay[0] = 0;
+  drain(2000, "lost_head down");
+  frames(20);
+  for (int i = 0; i < 8; i++) issue_wait(i % NUM_DOMAINS, 0, OP_READ, 32'h600 + 32'(4 * i));
+  drain(2000, "lost_head after relock");
+  frames(100);
+  check_windows("lost_head");
+endtask
+
 // Bursts of 1 to 33 lost upstream reply frames during block reads. The parent
 // fails its link as a hub does, and no word is out of place.
 task automatic test_reply_burst_up();
@@ -966,6 +1013,7 @@ task automatic run_test(string name);
     "window_reset":   test_window_reset();
     "few_credits":    test_few_credits();
     "reply_burst_up": test_reply_burst_up();
+    "lost_head":      test_lost_head();
     "loss_order":     test_loss_order();
     "loss_expiry":    test_loss_expiry();
     "flood_weighted": test_flood_weighted();

@@ -74,6 +74,7 @@ tests=(
   "small reply_burst_up 1"
   "small loss_order 1"
   "small loss_expiry 1"
+  "small lost_head 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -87,6 +88,7 @@ tests=(
   "large reserve_weights 1"
   "large loss_order 1"
   "large loss_expiry 1"
+  "large lost_head 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
