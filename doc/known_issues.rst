@@ -183,10 +183,12 @@ The state of the required proofs is given below.
        port that keeps the credit rule and leaves reset with the hub, the
        staging never overflows (``prove_far`` at a window of 2 and
        ``prove_far_32`` at 32). A far end that keeps its counts over a core
-       reset of the hub overflows the staging in the first credit reset
-       (``bmc_kept``, listed in ``formal/known_failures.txt``). The reply is
-       dropped and no count moves, but the bound of the checker does not
-       hold then. Reply contents, the discard of stale replies and the sender
+       reset of the hub overflows the staging (``bmc_kept``, listed in
+       ``formal/known_failures.txt``). The overflow check now holds outside a
+       credit reset of the port only, as the specification accepts a dropped
+       reply during that reset, but the bounded check still fails at step 13
+       in a trace where the first credit reset has not started, because the
+       harness lets replies arrive before the relock that starts it. Reply contents, the discard of stale replies and the sender
        are outside the proof.
 
 1.4 Design Limitations
