@@ -102,11 +102,11 @@ module nsk_sc_merge_rx
   // The port fails only after the replies staged ahead of the loss have been
   // taken by the select stage, so they are delivered however fast the staging
   // drains. A take in the loss cycle is not counted.
-  assign untaken    = stage_occ - OCC_W'(stage_pop);
-  assign wait_done  = waiting && wait_count == '0;
+  assign untaken = stage_occ - OCC_W'(stage_pop);
+  assign wait_done = waiting && wait_count == '0;
   assign reply_lost = wait_done || (loss_found && !waiting && untaken == '0);
-  assign fail_wait  = waiting || (loss_found && untaken != '0);
-  assign occ_next   = stage_occ + OCC_W'(push) - OCC_W'(stage_pop);
+  assign fail_wait = waiting || (loss_found && untaken != '0);
+  assign occ_next = stage_occ + OCC_W'(push) - OCC_W'(stage_pop);
 
   // Replies counted lost in this cycle
   always_comb begin
