@@ -426,9 +426,9 @@ rate, and the staging memory of 11 ports costs little (Section 5.3).
 
 A reply head is held until the next frame end. If that frame is not a body
 that passes CRC, or the lane is lost, the head is discarded. A body without a
-held head is ignored. A reply takes a staging entry when its body passes CRC,
-and the entry is freed when the reply is written to the reply buffer or
-discarded.
+held head is ignored. A reply takes a staging entry when its body passes CRC.
+The entry is freed, and its credit returned, when the select stage takes the
+reply (Section 4.4), whether the reply is then written or discarded.
 
 Outside a credit reset, a reply that finds all 32 entries of its port taken
 breaks the credit rule of Section 5.2. It is discarded and handled as a lost
@@ -744,10 +744,11 @@ that count after a reset is whatever the parent had granted.
 The credit loop L is the time from a reply head leaving a sender to the
 credit for it reaching the sender. It contains both fiber passes (0.196
 frames per metre each), the serializer, deserializer and frame delays of both
-ends (about 2.4 frames), the receiver's staging time (4 frames in the
-testbench) and the sender's own receive and send pipelines (taken as 3
-frames). A reply takes two frames, so a link runs at line rate while its
-window is at least L / 2. The loops of the uplink lengths under test are
+ends (about 2.4 frames), the receiver's staging time (about 4 frames in the
+testbench, whose parent frees an entry 2 frames after the reply arrives and
+sends the grant in a frame built up to one frame later) and the sender's own
+receive and send pipelines (taken as 3 frames). A reply takes two frames, so
+a link runs at line rate while its window is at least L / 2. The loops of the uplink lengths under test are
 given below.
 
 ===========  =============  ==================  =======
@@ -760,10 +761,11 @@ Uplink       Credit loop L  Replies in flight   Window
 100 m        49 frames      25                  32
 ===========  =============  ==================  =======
 
-A window of 32 covers a loop of up to 64 frames. A parent hub whose drain is
-busy with other ports can hold a reply in staging longer and lengthen the
-loop beyond that, but the parent's drain then sets the rate and the window
-does not.
+A window of 32 covers a loop of up to 64 frames. The longest staging time of
+the parent hub is 19 frames, which keeps the loop of a 100 m uplink within
+64 frames (49 - 4 + 19 = 64). A parent hub whose drain is busy with other
+ports can hold a reply in staging longer and lengthen the loop beyond that,
+but the parent's drain then sets the rate and the window does not.
 
 With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
@@ -930,7 +932,7 @@ credit count is given below.
    * - Read slot and write of the same port in one cycle
      - The read takes only entries written in earlier cycles, so it never addresses the row being written.
    * - Credit reset with a whole window of replies in flight
-     - The replies arrive during the reset and are staged in the entries their credits stand for. They are stale after the generation step and discarded, uncounted. On the ack the grant count is the base plus the free entries, so no entry is granted twice.
+     - The replies arrive during the reset and are staged in the entries their credits stand for. They are stale after the generation step, discarded and counted in ``sc_stale_reply`` (``SC_STALE``), and their freed entries do not step the grant count. On the ack the grant count is the base plus the free entries, so no entry is granted twice.
    * - Far end that uses fewer credits than granted
      - Allowed. The grant count runs ahead of its sent count by up to 32, and only its own rate is lower.
    * - Grant count more than 32 ahead of the sent count
@@ -1158,21 +1160,24 @@ that holds two replies sends the second only after the flooding domain's
 quantum of 15 replies. The top-level test at 15 to 1
 (``top_sc_flood_weighted``), with one victim reading single words, gives 4
 frames. The bound of Section 8.3 therefore holds at unequal weights only
-while a light domain never holds two replies at once.
+while a light domain never holds two replies at once. The flood rise at 100 m
+with the parent's staging at its longest of 19 frames is the worst of five
+seeds of ``top_sc_flood_staging`` (``make flood_staging``).
 
-=======================================  ======================  ======================
-Figure                                   Small build             Large build
-=======================================  ======================  ======================
-Replies upstream in 20,000 frames        9,954                   9,965
-Largest share error over domains         under 0.1 %             0.2 %
-Reply latency p99, alone                 19 frames               19 frames
-Reply latency p99, with a flood          25 frames               23 frames
-Flood rise of domain 1 p99, 1 m          3 frames                not measured
-Flood rise of domain 1 p99, 100 m        3 frames                2 frames
-Upstream replies per frame, 100 m        not measured            not measured
-Shared-tag share error, reserve_weights  2.6 %                   under 0.1 %, two domains
-Flood rise of domain 1 p99, 15 to 1      194 frames (fails)      not measured
-=======================================  ======================  ======================
+===============================================  ======================  ======================
+Figure                                           Small build             Large build
+===============================================  ======================  ======================
+Replies upstream in 20,000 frames                9,954                   9,965
+Largest share error over domains                 under 0.1 %             0.2 %
+Reply latency p99, alone                         19 frames               19 frames
+Reply latency p99, with a flood                  25 frames               23 frames
+Flood rise of domain 1 p99, 1 m                  3 frames                not measured
+Flood rise of domain 1 p99, 100 m                3 frames                2 frames
+Flood rise at 100 m, parent staging 19 frames    3 frames                not measured
+Upstream replies per frame, 100 m                not measured            not measured
+Shared-tag share error, reserve_weights          2.6 %                   under 0.1 %, two domains
+Flood rise of domain 1 p99, 15 to 1              194 frames (fails)      not measured
+===============================================  ======================  ======================
 
 The fairness and flood tests use a parent that returns credits at once, so the
 credit loop of a long uplink is not covered by them. The flood test at uplink
@@ -1260,8 +1265,9 @@ too few to keep each of them backlogged. Their FIFOs were empty in up to 20 %
 of the cycles and the shares missed by up to 45 %. Two domains hold up to 10
 entries, 4 of them at the port, which keeps both FIFOs backlogged.
 
-The tests ``flood_start``, ``expiry_lookup`` and ``staging_group`` are not
-yet written. The others are cases of the unit testbench
+The tests ``flood_start``, ``expiry_lookup`` and ``staging_group`` run at the
+top level (``top_sc_flood_start``, ``top_sc_expiry_lookup`` and
+``top_sc_staging_group``). The others are cases of the unit testbench
 (``dv/unit/sc/run.sh``), where ``flood_weighted`` runs the flooder at weight
 15 and the equal weights are the ``flood`` test.
 
@@ -1333,8 +1339,10 @@ next pointers of the RAM model (``formal/README.rst`` Section 3). The task
 ``cover`` shows that every cell can be held, that a write can take the last
 free cell and that a read can return a cell while the map holds others. The
 proof runs on the dual-port RAM model of the small build only. The staging
-overflow check (``a_no_overflow``) is not in it, because the harness has no
-far-end credit model, and it is checked in simulation. An earlier version of
+overflow check (``a_no_overflow``) is in the proof. The tasks ``prove_far``
+(window 2) and ``prove_far_32`` (window 32) add a far end on every port that
+keeps the credit rule, and prove without bound that no reply finds the
+staging full outside a credit reset of its port. An earlier version of
 the harness, with the forwarder included, found the fault in the release
 count of a block read completed at once by the hub (Section 3.1), which is
 fixed and covered by the ``errors`` test. The harness runs the staging
