@@ -748,8 +748,8 @@ ends (about 2.4 frames), the receiver's staging time (about 4 frames in the
 testbench, whose parent frees an entry 2 frames after the reply arrives and
 sends the grant in a frame built up to one frame later) and the sender's own
 receive and send pipelines (taken as 3 frames). A reply takes two frames, so
-a link runs at line rate while its window is at least L / 2. The loops of the uplink lengths under test are
-given below.
+a link runs at line rate while its window is at least L / 2. The loops of the
+uplink lengths under test are given below.
 
 ===========  =============  ==================  =======
 Uplink       Credit loop L  Replies in flight   Window
