@@ -18,7 +18,10 @@ itself.
 Replies on every link flow on credits. The receiver of a link grants its
 window as a running count, and the sender starts a reply only while it holds
 a credit. The window of every link covers its credit loop up to 100 m, so no
-link is credit-bound and the upstream lane runs at line rate.
+link is credit-bound. The upstream lane runs at line rate while the domains
+that hold replies gain at least 16 of deficit per gain cycle together. When
+only one or two domains of weight 1 hold replies, the reader waits for gain
+cycles and sends below line rate (Section 8.3).
 
 ``nsk_sc_fwd`` owns the request pool, the reservation of pool entries and
 link tags, admission, the per-port link state, timers and generations, and
@@ -766,6 +769,15 @@ the parent hub is 19 frames, which keeps the loop of a 100 m uplink within
 64 frames (49 - 4 + 19 = 64). A parent hub whose drain is busy with other
 ports can hold a reply in staging longer and lengthen the loop beyond that,
 but the parent's drain then sets the rate and the window does not.
+
+The reader also sets the rate when few domains hold replies. A domain of
+weight 1 gains 4 per gain cycle and a reply costs 16 (Section 8.1), so a lone
+domain of weight 1 sends one reply in at least 5 cycles against 4 at line
+rate. With every weight at 1, ``dv/tb/run.sh top_sc_staging_group 1`` on the
+small build sent its 224 reply heads 5.35 cycles apart on average, because
+the end of its drain leaves one or two domains with replies. The flood bound
+above holds at this rate, because the victim's reply starts with a deficit
+of 16 and waits for no gain cycle.
 
 With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
