@@ -775,9 +775,8 @@ weight 1 gains 4 per gain cycle and a reply costs 16 (Section 8.1), so a lone
 domain of weight 1 sends one reply in at least 5 cycles against 4 at line
 rate. With every weight at 1, ``dv/tb/run.sh top_sc_staging_group 1`` on the
 small build sent its 224 reply heads 5.35 cycles apart on average, because
-the end of its drain leaves one or two domains with replies. The flood bound
-above holds at this rate, because the victim's reply starts with a deficit
-of 16 and waits for no gain cycle.
+the end of its drain leaves one or two domains with replies. The flood
+figures of Section 12 were measured with this reader.
 
 With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
