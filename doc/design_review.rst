@@ -300,7 +300,7 @@ the change in ``top_eq_traffic``. The findings marked "Specified, not built"
 are fixed in the specification by the series of equalization steps
 (interface Sections 5.2, 5.4 and 9), which the RTL does not have yet, so they
 stay open in the design and are listed in ``doc/known_issues.rst``. Their
-tests are planned and not yet written.
+tests are written and listed as failing until the steps are built.
 
 .. list-table:: Review of the follow window
    :header-rows: 1
@@ -322,7 +322,7 @@ tests are planned and not yet written.
        selection and a holding register, so no upstream frame is lost and
        the 30-frame reply bound and the quiet frames are removed
        (interface 5.4, 9.2)
-     - ``top_eq_load`` (planned)
+     - ``top_eq_load`` (listed as failing until the steps are built)
    * - W2
      - A move that leaves the capture margin below T/8 is followed, about
        100 us later, by a path switch from the falling-edge to the direct
@@ -331,7 +331,7 @@ tests are planned and not yet written.
      - Specified, not built. The lane changes selection only where both
        selections deliver at the same edge, at predicted offsets 192, 320
        and 448 (interface 5.2, 5.4)
-     - ``top_eq_scan`` (planned)
+     - ``top_eq_scan`` (listed as failing until the steps are built)
    * - W3
      - A move that ends on the capture edge leaves the capture without margin
        until the third averaged phase, so frames can fail at random and the
@@ -340,7 +340,7 @@ tests are planned and not yet written.
      - Specified, not built. The selection follows the predicted phase,
        the averaged phase plus every commanded step, ahead of the measured
        one (interface 5.4)
-     - ``top_eq_scan`` (planned)
+     - ``top_eq_scan`` (listed as failing until the steps are built)
    * - W4
      - The quiet frames and the drop window together can reach 95 frames,
        more than the minimum lead of 64 frames
@@ -366,7 +366,7 @@ tests are planned and not yet written.
        least 128 frames between them, and the child's core clock follows
        through its board PLL, so the upstream capture keeps more than T/8
        of margin and needs no window (interface 3.1, 9.2)
-     - ``top_eq_parent`` (planned)
+     - ``top_eq_parent`` (passes with the parent's series on the built lane)
    * - W7
      - An echo measured in the window uses a capture offset that lags the
        move, so calibration steps can be off by up to 183 ps
@@ -374,7 +374,7 @@ tests are planned and not yet written.
      - Specified, not built. No echo is measured before the third averaged
        phase after the port's latest step, and an echo overtaken by a step
        is measured again (interface 9.5)
-     - ``top_eq_steps``, ``top_cal_spread`` (planned with the series)
+     - ``top_eq_steps`` (listed as failing until the steps are built), ``top_cal_spread``
    * - W8
      - A lost or failed frame drops the port from one frame of aggregation,
        so an almost-full in it reaches the domain late or throttle toggles
@@ -392,7 +392,7 @@ tests are planned and not yet written.
        and D, in one frame. A downward carry loses one frame and is taken
        only in an empty frame, postponed for up to 64 frames, after which
        the series stops (interface 9.4)
-     - ``top_eq_wrap`` (planned)
+     - ``top_eq_wrap`` (listed as failing until the steps are built)
    * - W10
      - Requests held in the forwarder during quiet frames keep ageing
      - Medium
@@ -400,13 +400,13 @@ tests are planned and not yet written.
        only at a downward carry, so ``glb.sc_timeout`` must exceed the
        longest round trip by 192 frames (interface 9.4, EQ-2). The built lane
        keeps the 97-frame rule
-     - ``top_eq_load`` (planned)
+     - ``top_eq_load`` (listed as failing until the steps are built)
    * - W11
      - The 32-frame limit had no margin and no end point
      - Medium
      - Specified, not built. The bound is removed with the quiet frames
        (interface 9.2)
-     - ``top_eq_load`` (planned)
+     - ``top_eq_load`` (listed as failing until the steps are built)
    * - W12
      - How failures in the window count towards ``LOSS_BAD`` was open
      - Medium
@@ -414,7 +414,7 @@ tests are planned and not yet written.
        does not. Specified, not built: ``LOSS_BAD`` is at least 3, so the
        frame lost at a downward carry and one random error never take the
        far end out of ``UP`` (registers 4.2)
-     - ``rx_lane_unit`` ``follow_fine_change``, ``top_eq_wrap`` (planned)
+     - ``rx_lane_unit`` ``follow_fine_change``, ``top_eq_wrap`` (listed as failing until the steps are built)
    * - W13
      - The rules referred to an ``UP`` to ``CHECK`` transition that the lock
        table did not define, and the window state at a relock was open
@@ -446,7 +446,7 @@ tests are planned and not yet written.
      - Specified, not built. The quiet frames are removed. It is held with
        slow-control bytes and echo requests while a downward carry waits
        (interface 9.4)
-     - ``top_eq_wrap`` (planned)
+     - ``top_eq_wrap`` (listed as failing until the steps are built)
    * - W17
      - The interpolator at a code change was specified only as a static
        delay, so what the far end receives in frame A - 1 on a large
@@ -456,14 +456,14 @@ tests are planned and not yet written.
        in the cycle of the change, bits already serialized keep the old
        code, and a step of s codes stretches or shortens one bit period by
        s codes. The carries are modelled as well (interface 9.3)
-     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_jump`` (planned)
+     - ``top_eq_steps``, ``top_eq_wrap`` (listed as failing until the steps are built), ``top_eq_jump`` (passes)
    * - W18
      - The lost frame was named too narrowly
      - Low
      - Specified, not built. No upstream frame is lost at a step. The only
        loss is the empty downstream frame of a downward carry
        (interface 9.4)
-     - ``top_eq_steps``, ``top_eq_wrap`` (planned)
+     - ``top_eq_steps``, ``top_eq_wrap`` (listed as failing until the steps are built)
 
 The review of the status hold in aggregation (``doc/interface.rst`` Section
 8), made on the changed specification before the RTL, gave the findings
@@ -566,13 +566,13 @@ before the RTL, gave the findings below.
      - A child hub as far end cannot answer within 30 frames
      - Low
      - Specified, not built, as W1
-     - ``top_eq_parent`` (planned)
+     - ``top_eq_parent`` (passes with the parent's series on the built lane)
    * - Q6
      - A fine-code wrap also changes parity, which the quiet-frame rule
        ignores
      - Low
      - Specified, not built, as W9
-     - ``top_eq_wrap`` (planned)
+     - ``top_eq_wrap`` (listed as failing until the steps are built)
    * - Q7
      - The 95-frame timeout margin left out frame A, a time message and an
        echo sent ahead of the held bytes
@@ -640,8 +640,8 @@ window and the steps are not built yet, so their tests do not exist, and
      - Steps of 1 to 3 codes, ``SPACING`` frames apart for CDR and
        board-PLL settling, and a SerDes model that slips bits on a larger
        jump (interface 9.2). Specified, not built
-     - ``top_eq_steps``, ``top_eq_jump`` and the other planned series
-       tests (``doc/verification.rst`` Section 4)
+     - ``top_eq_jump`` (passes), ``top_eq_steps`` and the other series
+       tests (listed as failing until the steps are built)
 
 The review of the slow-control specification for the reply window of 32,
 made on the specification before any of its RTL, gave the findings below.
@@ -814,8 +814,8 @@ the findings below.
        and the lane stays ``UP``. ``CAP_FORCE`` holds the path, and
        software must not force a port with a series (interface 5.4, 9.2,
        9.4, 9.6, registers 4.3)
-     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_scan``, not written.
-       Not built
+     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_scan``, listed as
+       failing. Not built
    * - SL-1
      - The count of staged replies loaded at a loss includes a reply that
        the select stage took in the cycle before, so word 6 of a block read
@@ -826,7 +826,7 @@ the findings below.
        uses the same count. Failing one cycle after the last take is safe,
        because a port's next reply reaches the select stage two cycles
        after the previous one at the earliest (slow control 5.2)
-     - ``sc_loss_order`` (``sc_unit``, both builds), not written. Not built
+     - ``sc_unit`` ``loss_order``, both builds
    * - SL-2
      - An expiry during the wait makes the staged words stale, and the
        large build looks up fewer of 20 staged words than the small build
@@ -835,8 +835,7 @@ the findings below.
      - An expiry or link loss during the wait takes effect when the count
        reaches zero, which adds the drain of up to 32 replies to the bound
        of slow control 7.3
-     - ``sc_loss_expiry`` (``sc_unit``, both builds), not written. Not
-       built
+     - ``sc_unit`` ``loss_expiry``, both builds
    * - SL-3
      - Three slow-control rules read two ways: how long a reply head is
        held, an expiry or link loss while a lost-reply failure waits, and a
@@ -846,5 +845,5 @@ the findings below.
        the wait joins that failure, with one generation step and one credit
        reset. A discarded head or full staging during a credit reset joins
        the reset in progress
-     - ``sc_loss_expiry`` for the second, not written. None for the
-       others
+     - ``sc_unit`` ``loss_expiry`` for the second and ``lost_head`` for a
+       head lost with the lane. None for the others
