@@ -25,17 +25,23 @@ the best figure measured and the command that measured it.
      - Best figure
      - Reason and state
    * - ``make pnr`` of the small build, whole
-     - Four runs, none routed. The fourth (340,143 cells, 162,904 without
-       ABC buffers, 13 macros) ended the setup repair of clock tree
-       synthesis at -0.73 ns (2,939 endpoints) and was in hold repair
-       (-0.56 ns) when it was stopped after about 3 h 40 min
-       (``syn/README.rst`` Section 7.2)
-     - The first run stopped at macro placement at 1800 x 1800 um
-       (``MPL-0065``). The second, on the design before the phase register
-       copies, was in clock tree synthesis when stopped, with -19.15 ns
-       worst setup slack after placement. The third ran on a machine loaded
-       by several test builds, and floorplan alone took 53 minutes. No
-       routed, DRC or slack figure exists (``syn/README.rst`` Section 7).
+     - Five runs, none routed. The fifth, with bounded repair
+       (``syn/config_small.mk``), synthesized 340,195 cells (163,685 without
+       ABC buffers) and 17 macros, was placed in 37 minutes, ended the setup
+       repair of clock tree synthesis at -0.446 ns (from -14.5 ns, 529
+       endpoints left) and had brought the hold repair from -1.934 ns on
+       13,646 endpoints to -1.198 ns (-32.3 ns total) when it was stopped
+       about 3 h 10 min after its start (``syn/README.rst`` Section 7.2)
+     - The fifth run took the RTL before the registered reset tree, on four
+       cores of a machine that also ran a long latency measurement and
+       testbench builds at lower priority. Its worst setup paths at the
+       start of clock tree synthesis were synchronous resets of the transmit
+       lanes behind the buffered reset input, which the reset tree now
+       removes. The worst hold path is a pool-entry address of the forwarder
+       at a receive crossing. The first run stopped at macro placement at
+       1800 x 1800 um (``MPL-0065``). The second, third and fourth were
+       stopped in clock tree synthesis, global placement and hold repair. No
+       routed, DRC or sign-off slack figure exists.
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
      - Three runs, none routed. The third, with the macros in rows, ended
        the setup repair of clock tree synthesis at -1.10 ns worst slack
@@ -83,15 +89,17 @@ the best figure measured and the command that measured it.
        sync or ``AUTO_RESYNC``, and ``TIME_MISMATCHES`` counts every later
        message.
    * - Hub latency over 200 relocks per port, large build
-     - 16 cycles on every frame over 8 of 200 relocks (``make
-       latency_large``, split run stopped, without new phases), and over 70
-       of 200 in an earlier single run
-     - ``make latency_large`` runs eight seeds of 25 relocks, two at a
-       time, passes ``+new_phase=1`` and passes only on exactly 200 relocks
-       per port with latency 16 throughout. It has not been run with new
-       phases. On a loaded machine the large testbench took about 100
-       minutes to build and each relock about 3 minutes, so a full run takes
-       about 5 hours.
+     - 16 cycles on every frame of every port over 200 relocks at random
+       phases, with every content check passed, but five of the eight seeds
+       failed the DDMTD engine's ``a_no_overrun`` assertion at a relock
+       (``make latency_large LATENCY_JOBS=4``, about 32 minutes of one core
+       per seed)
+     - Two samples of one lane came closer than the averaging engine serves
+       them when a relock jumped the lane's phase. The detector now passes an
+       edge only one beat period after the previous one (interface Section
+       5.5, ``ddmtd_unit`` ``phase_jump``). The run was made before that
+       change and before the registered reset tree, and has not been
+       repeated.
 
 1.2 Failing Tests
 -----------------
