@@ -324,6 +324,16 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
+   * - Reply heads after a credit reset under bit errors
+     - On one intermediate state of the design, ``top_sc_errors`` (bit
+       errors on every link for 50,000 frames, seed 1) reported two reply
+       heads sent by the hub after a good ``CREDIT_RESET`` frame had reached
+       its upstream pins and before its ``CREDIT_ACK``. The same test passes
+       on the design as it stands and on the state before, so the case
+       depends on where the errors fall. The checker takes every good frame
+       at the pins as taken by the hub, also while the hub's upstream lane is
+       in ``CHECK`` after bad frames and passes nothing on. Whether the hub
+       or the checker is at fault has not been found.
    * - Flood limit at a parent hub's longest staging time and at unequal
        weights
      - ``make flood_sweep`` passes on five seeds with the testbench parent's
