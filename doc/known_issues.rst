@@ -348,12 +348,9 @@ The gaps in the verification are listed below.
    * - Cover points not hit
      - ``cg_sc_fwd_pool.cp_accept.dropped``: the parent model now follows
        the reservation rule, so no top-level test drops a request, and a
-       test with a parent that breaks the rule is not written.
-       ``cg_time_move.cp_step.extra``: the time message comes every 8,192
-       frames, after the first relocks of ``top_latency_phase``, so the
-       counter is not loaded when the capture moves and the extra step is
-       not taken at the top level. The unit test ``cmd_unit`` ``phase_step``
-       takes it. Both bins are listed in ``dv/cov_known_unhit.txt``.
+       test with a parent that breaks the rule is not written. The bin is
+       listed in ``dv/cov_known_unhit.txt``. ``cg_time_move.cp_step.extra``
+       is now hit by ``top_latency_move`` and has left the list.
    * - Slow-control tests of the specification at the top level
      - Every test of slow control Section 12 now has a top-level form, but
        ``top_sc_staging_overlap`` reaches only the surroundings of model
