@@ -72,14 +72,17 @@ the best figure measured and the command that measured it.
        builds have not been timed after buffering.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
-     - 68 min 24 s on two cores of a loaded machine before the five tests
-       added last, and 84 min 38 s with them on two cores of a more heavily
-       loaded machine (``taskset -c 0,1 .ci/run``). Not measured on eight
-       cores
-     - The test stage alone takes 52 minutes on two cores. The five
-       top-level calibration tests (about 930 s of CPU) and the large-build
-       runs (about 1,300 s) are the largest parts, and shorter cases of the
-       same checks have not been written.
+     - 31 min 37 s and 8,496 s of CPU on eight cores, four of them shared
+       with a layout run, in a run whose proof stage stopped early on a
+       harness that no longer elaborated (since corrected; the corrected
+       proofs took about 1,900 s of wall time alone on the loaded machine).
+       Earlier: 84 min 38 s on two cores of a loaded machine
+       (``taskset -c 0,1 .ci/run``). Not measured on two idle cores
+     - At 8,496 s of CPU the run cannot finish within 60 minutes on two
+       cores. The test stage takes 6,455 s of CPU, with the new equalization
+       series and slow-control tests, the calibration tests and the
+       large-build runs as the largest parts. Shorter cases of the same
+       checks have not been written.
    * - Frame count after a whole-word upstream move
      - Not measured. ``top_r1`` makes such moves but does not compare counts
      - A far end that moves its frames by a whole word at the same launch
