@@ -31,7 +31,7 @@ the best figure measured and the command that measured it.
        repair of clock tree synthesis at -0.446 ns (from -14.5 ns, 529
        endpoints left) and had brought the hold repair from -1.934 ns on
        13,646 endpoints to -1.198 ns (-32.3 ns total) when it was stopped
-       about 3 h 10 min after its start (``syn/README.rst`` Section 7.2)
+       about 3 h 40 min after its start (``syn/README.rst`` Section 7.2)
      - The fifth run took the RTL before the registered reset tree, on four
        cores of a machine that also ran a long latency measurement and
        testbench builds at lower priority. Its worst setup paths at the
