@@ -328,15 +328,17 @@ The gaps in the verification are listed below.
    * - Item
      - Reason
    * - Reply heads after a credit reset under bit errors
-     - On one intermediate state of the design, ``top_sc_errors`` (bit
-       errors on every link for 50,000 frames, seed 1) reported two reply
-       heads sent by the hub after a good ``CREDIT_RESET`` frame had reached
-       its upstream pins and before its ``CREDIT_ACK``. The same test passes
-       on the design as it stands and on the state before, so the case
-       depends on where the errors fall. The checker takes every good frame
-       at the pins as taken by the hub, also while the hub's upstream lane is
-       in ``CHECK`` after bad frames and passes nothing on. Whether the hub
-       or the checker is at fault has not been found.
+     - ``top_sc_errors`` (bit errors on every link for 50,000 frames, seed
+       1) passed before the changes of this revision and passes on the
+       plain testbench build of the design as it stands, but fails on the
+       coverage build that continuous integration uses, whose random initial
+       state differs: two reply heads are sent by the hub after a good
+       ``CREDIT_RESET`` frame reached its upstream pins and before its
+       ``CREDIT_ACK`` (cycles 98,544 and 98,594). The checker takes every
+       good frame at the pins as taken by the hub, also while the hub's
+       upstream lane is in ``CHECK`` after bad frames and passes nothing
+       on, so the fault may be the checker's or the hub's. It has not been
+       found, and the test is listed in ``dv/known_failures.txt``.
    * - Flood limit at a parent hub's longest staging time and at unequal
        weights
      - ``make flood_sweep`` passes on five seeds with the testbench parent's
