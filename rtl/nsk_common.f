@@ -18,6 +18,7 @@ rtl/if/nsk_domcmd_if.sv
 rtl/if/nsk_agg_if.sv
 rtl/if/nsk_slot_if.sv
 rtl/if/nsk_eq_if.sv
+rtl/if/nsk_step_if.sv
 rtl/if/nsk_echo_if.sv
 rtl/if/nsk_scdn_if.sv
 rtl/if/nsk_credit_if.sv

@@ -54,6 +54,7 @@ package nsk_pkg;
 
   // Sub-cycle time in T/256 units, as used by calibration
   localparam int SUBCYCLE_W         = 8;
+  localparam int CAP_OFFSET_W       = 10;   // capture offset, held cycle included
   localparam int RTT_W              = 24;   // round trip in T/256 units
 
   // ===========================================================================
