@@ -28,6 +28,17 @@ test:
 	dv/run_tests.sh
 
 # =============================================================================
+# Initial state: top-level tests on further initial-state seeds, outside CI
+# =============================================================================
+
+.PHONY: init_seeds
+
+INIT_SEEDS ?= 101 102 103 104 105
+
+init_seeds:
+	INIT_SEEDS="$(INIT_SEEDS)" dv/run_tests.sh
+
+# =============================================================================
 # Flood sweep: reply latency rise per uplink length, outside CI
 # =============================================================================
 

@@ -20,6 +20,21 @@ if [ "${#entries[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# With INIT_SEEDS set, each top-level test runs once per initial-state seed
+# instead, its stimulus seed and plusargs kept
+if [ -n "${INIT_SEEDS:-}" ]; then
+  expanded=()
+  for e in "${entries[@]}"; do
+    name=${e%%[[:space:]]*}
+    cmd=$(echo "${e#*[[:space:]]}" | sed 's/^[[:space:]]*//')
+    [[ "$cmd" == dv/tb/run.sh* ]] || continue
+    for init in $INIT_SEEDS; do
+      expanded+=("$name.init$init INIT_SEED=$init $cmd")
+    done
+  done
+  entries=("${expanded[@]}")
+fi
+
 # CPU time (user and system, build included) goes beside the wall time, so
 # that the cost of each test on a smaller machine can be read from the log
 run_one() {
@@ -52,7 +67,7 @@ while read -r verdict name secs cpu; do
   [[ "$cpu" =~ ^[0-9]+$ ]] && cpu_total=$((cpu_total + cpu))
   secs="$secs, cpu ${cpu}s"
   expected_fail=0
-  if [ -f "$known" ] && grep -qx "$name" <(grep -v '^\s*#' "$known" | awk '{print $1}'); then
+  if [ -f "$known" ] && grep -qx "${name%.init*}" <(grep -v '^\s*#' "$known" | awk '{print $1}'); then
     expected_fail=1
   fi
   if [ "$verdict" = PASS ]; then
@@ -74,5 +89,6 @@ if [ $((pass + fail + xfail)) -eq 0 ]; then
 fi
 echo "known issues: $xfail listed test(s) failed as expected (see doc/known_issues.rst)"
 echo "cpu time of the tests run: ${cpu_total}s"
+[ -n "${INIT_SEEDS:-}" ] && echo "initial-state seeds $INIT_SEEDS: $((pass + fail + xfail)) runs"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]

@@ -3,6 +3,8 @@
 # run.sh : build the top-level testbench and run one test
 # =============================================================================
 # Usage: dv/tb/run.sh [--large] <test> [seed] [plusargs...]
+# INIT_SEED sets the initial-state seed (+verilator+seed), the stimulus seed
+# unless set
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -14,6 +16,7 @@ fi
 test=${1:?usage: dv/tb/run.sh [--large] <test> [seed] [plusargs...]}
 seed=${2:-1}
 shift $(( $# >= 2 ? 2 : 1 ))
+init_seed=${INIT_SEED:-$seed}
 
 build=${BUILD_DIR:-$root/build}/tb_$size
 cov_flags=""
@@ -42,7 +45,7 @@ fi
 # same binary gives the same log and coverage, and is taken from the store.
 run_key=""
 if [ $shared = 1 ]; then
-  run_key=$build/runs/$test.$seed.$(printf '%s\n' "$@" | md5sum | cut -c1-12)
+  run_key=$build/runs/$test.$seed.$init_seed.$(printf '%s\n' "$@" | md5sum | cut -c1-12)
   mkdir -p "$build/runs"
   cov_run="+verilator+coverage+file+$run_key.dat"
 elif [ -n "$cov_file" ]; then
@@ -108,16 +111,19 @@ flock -u 9
 
 # Runs of one test and seed with other plusargs can run at the same time,
 # so their logs are kept apart by a key of the plusargs
-log=$build/$test.$seed.log
-[ $# -gt 0 ] && log=$build/$test.$seed.$(printf '%s\n' "$@" | md5sum | cut -c1-12).log
+tag=$test.$seed
+[ "$init_seed" != "$seed" ] && tag=$tag.init$init_seed
+log=$build/$tag.log
+[ $# -gt 0 ] && log=$build/$tag.$(printf '%s\n' "$@" | md5sum | cut -c1-12).log
 if [ -n "$run_key" ] && [ -f "$run_key.log" ] && [ -f "$run_key.dat" ] && [ "$run_key.log" -nt "$binary" ]; then
   echo "run.sh: $test seed $seed already run on this binary, log and coverage taken from $run_key.log"
   cp "$run_key.log" "$log"
   cat "$log"
 else
   rm -f "$run_key.log" "$run_key.dat"
-  "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +verilator+error+limit+1000 $cov_run "$@" 2>&1 | tee "$log"
+  echo "run.sh: $test stimulus seed $seed, initial-state seed $init_seed" | tee "$log"
+  "$binary" +test="$test" +seed="$seed" +verilator+seed+"$init_seed" +verilator+rand+reset+2 \
+    +verilator+error+limit+1000 $cov_run "$@" 2>&1 | tee -a "$log"
   [ -n "$run_key" ] && [ -f "$run_key.dat" ] && cp "$log" "$run_key.log"
 fi
 [ -n "$run_key" ] && [ -n "$cov_file" ] && [ -f "$run_key.dat" ] && cp "$run_key.dat" "$cov_file"
