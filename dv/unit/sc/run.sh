@@ -103,10 +103,10 @@ failed=0
 # Optional arguments: a part of the test names to run, and one build
 only=${1:-}
 builds=${2:-small large}
+logs=$out
 if [ -n "$only" ]; then
   tests+=("${failing[@]}")
-  # A named run builds in its own folder, so it can run beside the full list
-  out=$out/$only
+  logs=$out/$only
 fi
 
 for build in $builds; do
@@ -121,24 +121,42 @@ for build in $builds; do
   dir=$out/$build
   defines=()
   [ "$build" = small ] && defines=(+define+NSK_SMALL_BUILD)
-  mkdir -p "$dir"
+  mkdir -p "$dir" "$logs/$build"
+
+  # A named run shares the binary of the full list. Runs started together
+  # wait on one lock, and the binary is built again only when a source is
+  # newer than it.
+  exec 9>"$dir/.build.lock"
+  flock 9
+  stale=1
+  if [ -x "$dir/sim" ]; then
+    stale=0
+    for file in "${sources[@]}" dv/unit/sc/* "$0"; do
+      [ "$file" -nt "$dir/sim" ] && stale=1 && break
+    done
+  fi
+
   # Random initial state: nothing may rely on initial values
-  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 -Mdir "$dir" \
-       --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
+  if [ $stale -eq 1 ] && ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 -Mdir "$dir" \
+       --output-split 3000 --output-groups 16 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
        --x-assign unique --x-initial unique \
        "${defines[@]}" +incdir+dv/unit/sc --top-module nsk_sc_tb -o sim "${sources[@]}" \
        > "$dir/build.log" 2>&1; then
+    rm -f "$dir/sim"
+    flock -u 9
     echo "sc: $build build FAILED (see $dir/build.log)"
     failed=$((failed + 1))
     continue
   fi
+  flock -u 9
   for entry in "${tests[@]}"; do
     set -- $entry
     [ "$1" = "$build" ] || continue
     [ -z "$only" ] || [[ "$2" == *"$only"* ]] || continue
-    log=$dir/$2_$3.log
+    log=$logs/$build/$2_$3.log
+    echo "initial-state seed: $3" >"$log"
     timeout 600 "$dir/sim" +test="$2" +seed="$3" +verilator+rand+reset+2 +verilator+seed+"$3" \
-      > "$log" 2>&1
+      >> "$log" 2>&1
     if [ $? -eq 0 ] && grep -q "^PASS $2" "$log" && ! grep -qi "assertion failed" "$log"; then
       echo "PASS sc $build $2 seed $3"
       passed=$((passed + 1))
