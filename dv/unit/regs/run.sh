@@ -43,14 +43,16 @@ for build in large small; do
   [ "$build" = small ] && defines=(+define+NSK_SMALL_BUILD)
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-MULTIDRIVEN -j 0 -Mdir "$dir" \
-      --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
+      --output-split 3000 --output-groups 16 --x-assign unique --x-initial unique \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --top-module nsk_regs_tb "${defines[@]}" "${sources[@]}" >"$dir/build.log" 2>&1; then
     cat "$dir/build.log"
     echo "FAIL $build build"
     failed=$((failed + 1))
     continue
   fi
-  "$dir/Vnsk_regs_tb" +verilator+seed+1 >"$dir/run.log" 2>&1
+  echo "[$build] initial-state seed: 1"
+  "$dir/Vnsk_regs_tb" +verilator+rand+reset+2 +verilator+seed+1 >"$dir/run.log" 2>&1
   grep -E '^(PASS|FAIL|ERROR|INFO)|Assertion|%Error' "$dir/run.log"
   summary=$(grep '^SUMMARY' "$dir/run.log" | tail -n 1)
   if [ -z "$summary" ]; then

@@ -31,7 +31,7 @@ variants=${RX_LANE_VARIANTS:-0 1}
 for uplink in $variants; do
   dir=$out/uplink$uplink
   mkdir -p "$dir"
-  ( verilator --binary --timing --assert -Wno-fatal -j 4 --output-split 3000 --output-split-cfuncs 300 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique \
+  ( verilator --binary --timing --assert -Wno-fatal -j 4 --output-split 3000 --output-split-cfuncs 300 --output-groups 16 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --x-assign unique --x-initial unique \
       -Mdir "$dir" --top-module nsk_rx_lane_tb -GUPLINK=$uplink -GSEED=$((7 + uplink)) \
       "${sources[@]}" >"$dir/build.log" 2>&1 && echo ok >"$dir/build.ok" ) &
 done
@@ -48,8 +48,9 @@ for uplink in $variants; do
     continue
   fi
   rm -f "$dir/build.ok"
-  "$dir/Vnsk_rx_lane_tb" +verilator+rand+reset+2 +verilator+seed+$((11 + uplink)) >"$dir/run.log" 2>&1
-  grep -E '^(PASS|FAIL|ERROR)|Assertion|watchdog|frames checked' "$dir/run.log" | sed "s/^/[uplink=$uplink] /"
+  echo "initial-state seed: $((11 + uplink))" >"$dir/run.log"
+  "$dir/Vnsk_rx_lane_tb" +verilator+rand+reset+2 +verilator+seed+$((11 + uplink)) >>"$dir/run.log" 2>&1
+  grep -E '^(PASS|FAIL|ERROR)|Assertion|watchdog|frames checked|^initial-state seed' "$dir/run.log" | sed "s/^/[uplink=$uplink] /"
   line=$(grep -E '^rx_lane: [0-9]+ passed, [0-9]+ failed' "$dir/run.log" | tail -n 1)
   if [ -z "$line" ] || grep -q 'Assertion failed\|%Error' "$dir/run.log"; then
     echo "[uplink=$uplink] testbench did not finish cleanly, see $dir/run.log"
