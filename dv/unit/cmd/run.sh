@@ -69,7 +69,8 @@ for entry in "${builds[@]}"; do
   for t in $tests; do
     if [ -n "$filter" ] && [[ "$name/$t" != *$filter* ]]; then continue; fi
     log=$out/${name}_$t.log
-    "$out/$name/Vnsk_cmd_tb" +test="$t" +verilator+seed+7 +verilator+rand+reset+2 >"$log" 2>&1
+    echo "initial-state seed: 7" >"$log"
+    "$out/$name/Vnsk_cmd_tb" +test="$t" +verilator+seed+7 +verilator+rand+reset+2 >>"$log" 2>&1
     if grep -q "^PASS $t" "$log" && ! grep -q -i "assert\|%Error" "$log"; then
       echo "PASS $name/$t"
       pass=$((pass + 1))

@@ -35,7 +35,7 @@ for entry in "${builds[@]}"; do
   dir=$out/$name
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 -Mdir "$dir" \
-      -DNSK_SRAM_MACROS -GNUM_MEMBERS="$members" -MAKEFLAGS OPT_FAST=-O1 \
+      -DNSK_SRAM_MACROS -GNUM_MEMBERS="$members" -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique \
       --top-module nsk_sc_stage_tb "${sources[@]}" >"$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     for t in $tests; do echo "FAIL $name/$t (build)"; fail=$((fail + 1)); done
@@ -44,7 +44,8 @@ for entry in "${builds[@]}"; do
   for t in $tests; do
     if [ -n "$filter" ] && [[ "$name/$t" != *$filter* ]]; then continue; fi
     log=$out/${name}_$t.log
-    "$dir/Vnsk_sc_stage_tb" +test="$t" +verilator+seed+3 >"$log" 2>&1
+    echo "initial-state seed: 3" >"$log"
+    "$dir/Vnsk_sc_stage_tb" +test="$t" +verilator+rand+reset+2 +verilator+seed+3 >>"$log" 2>&1
     if grep -q "^PASS $t" "$log" && ! grep -q -i "assert\|%Error" "$log"; then
       echo "PASS $name/$t"
       pass=$((pass + 1))
