@@ -2111,131 +2111,244 @@ and its CPU time (user and system over every child process) to
      - Beside ``mutants``, takes the runs of the test stage from the run
        store
 
-Three measures keep the run short. With ``NSK_TB_SHARED_COVERAGE=1`` every
-small-build run of ``dv/tb/run.sh`` uses the coverage model in
-``build/tb_small_cov``, so the small testbench is built once for the tests
-and the coverage run. Each run on that model keeps its log and coverage
-data under ``build/tb_small_cov/runs``, keyed by test, seed and plusargs,
-and a later run with the same key on the same binary takes both from there
-instead of simulating again. The key is complete because the model's only
-inputs are the seed and the plusargs. Every Verilator build compiles
-through ccache (``OBJCACHE=ccache``, cache in ``build/ccache``), so the
-Verilator runtime is compiled once per run and a mutant recompiles only its
-own module. The testbench sources carry ``verilator coverage_off``, because
-``make coverage`` counts the RTL alone.
+``dv/run_tests.sh`` prints the wall and CPU time of every test, with a
+build counted in the first test that needs it, and the total at the end.
 
-CPU time of every test is printed by ``dv/run_tests.sh`` beside its wall
-time, and the total at the end, with the build counted in the first test
-that needs it.
+12.2 Testbench Builds
+---------------------
 
-12.2 Time on Two Cores
+Every testbench is built once per run and shared by all the tests that use
+it. A run waits on a lock in its build directory, so that tests started
+together build once, and builds again only when a source is newer than the
+binary. The builds are listed below.
+
+.. list-table:: Testbench builds of CI
+   :header-rows: 1
+   :widths: 24 24 32 20
+
+   * - Testbench
+     - Directory
+     - Shared by
+     - C++ optimization
+   * - Top level, small build, coverage model
+     - ``build/tb_small_cov``
+     - Every small-build line of ``dv/tests.list`` and ``make coverage``
+     - ``-Os``
+   * - Top level, large build
+     - ``build/tb_large``
+     - Every ``--large`` line
+     - ``-O1`` (fast path)
+   * - ``cmd``, ``regs``, ``sc``, ``rx_lane``, ``tx_lane`` units
+     - ``build/unit_<unit>``
+     - The lines of the unit, including the named runs of
+       ``dv/unit/sc/run.sh``
+     - ``-O0``
+   * - ``cal``, ``ddmtd``, ``sc_stage`` units
+     - ``build/unit_<unit>``
+     - The lines of the unit
+     - ``-O1`` (fast path)
+
+With ``NSK_TB_SHARED_COVERAGE=1`` (set by ``.ci/run``) every small-build run
+of ``dv/tb/run.sh`` uses the coverage model, so the small testbench is built
+once for the tests and the coverage run. Each run on that model keeps its log
+and coverage data under ``build/tb_small_cov/runs``, keyed by test, stimulus
+seed, initial-state seed and plusargs, and a later run with the same key on
+the same binary takes both from there instead of simulating again. The key is
+complete because these are the model's only inputs. The testbench sources
+carry ``verilator coverage_off``, because ``make coverage`` counts the RTL
+alone.
+
+The unit testbenches compile at ``-O0`` where their runs last seconds and the
+build minutes. ``cal`` and ``ddmtd`` stay at ``-O1``, because their runs take
+longer than the build saves.
+
+Every Verilator build compiles through ccache (``OBJCACHE=ccache``, cache in
+``build/ccache``). From a clean clone the cache is empty, so ccache saves only
+what is compiled twice in one run: the Verilator runtime of each build and
+the unchanged modules of each mutant. Every compile was cacheable in the
+measured test stage, and 14 % of them hit.
+
+12.3 Initial State
+------------------
+
+The testbenches of CI are built with ``--x-initial unique`` and
+``--x-assign unique`` and run with ``+verilator+rand+reset+2``, so every
+variable without a reset starts from a random value. The initial-state seed
+(``+verilator+seed``) is fixed per test and written to the test's log as
+``initial-state seed``. Note that Verilator draws the initial values from the
+same generator as ``$urandom``, so a new initial-state seed also moves the
+stimulus of a testbench that draws it from ``$urandom``. The seeds are listed
+below.
+
+.. list-table:: Initial-state seeds
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Testbench
+     - Initial-state seed
+   * - Top level (``dv/tb/run.sh``)
+     - The stimulus seed of the test, or ``INIT_SEED`` when set
+   * - ``ddmtd``, ``pkg``, ``regs``
+     - 1
+   * - ``cal``
+     - 1, with zero initial values (see below)
+   * - ``sc_stage``
+     - 3
+   * - ``cmd``
+     - 7
+   * - ``rx_lane``, ``tx_lane``
+     - 11 for the downstream-facing lane, 12 for the upstream-facing lane
+   * - ``sc``
+     - The seed of the test case
+
+``make init_seeds`` runs every top-level line of ``dv/tests.list`` once on
+each of the initial-state seeds 101 to 105 (``INIT_SEEDS``), with the
+stimulus seed and plusargs of the line, and ends with the summary of
+``dv/run_tests.sh``. A listed failure of ``dv/known_failures.txt`` counts as
+expected on every seed. The target is outside CI and has not been run whole.
+Of it, ``top_smoke`` was run on initial-state seed 101 and passed (155,106
+checks).
+
+``cal_unit`` is built the same way but still runs from zero initial values
+(``+verilator+rand+reset+0``). From random initial values on seed 1 the
+sample range assertion of ``nsk_ddmtd_chk`` (``a_sample_range``) fails on
+lane 10 at 5.68 ms, and the cause has not been found. The build with zero
+initial values passes (9 of 9). The simulation twins of ``make formal`` are
+not yet built for random initial values.
+
+12.4 Flops Without Reset
+------------------------
+
+``make elab`` lists, on each build, every flop of ``rtl/units`` and
+``rtl/lib`` that has no reset. Yosys reads the design with its hierarchy
+kept and every register array as flops, runs ``proc``, and finds the
+synchronous and asynchronous resets with ``opt_dff``. A flop counts as reset
+when its reset or its D input comes from a reset input (``rst_*``,
+``*_rst_*``) through gates alone. The RAM models are read on their own,
+because their arrays are SRAM macros in synthesis and only their read data
+registers are flops.
+
+Each register found must be listed in ``syn/unreset_flops.txt`` by module
+and name, with the reason it is written before it is read. The step fails on
+a register that is not listed, on a listed register that is no longer found,
+and on an entry without a reason. The list holds the registers below, the
+same on both builds. None of them is control state.
+
+.. list-table:: Registers without reset
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Module
+     - Register
+     - Kind
+   * - ``nsk_ram_sp``, ``nsk_ram_dp``
+     - ``rdata``, ``a_rdata``, ``b_rdata``
+     - Read data of the RAM models
+   * - ``nsk_sc_fwd_port``
+     - ``ser_req``
+     - Copy of the admitted request
+   * - ``nsk_sc_fwd_queue``
+     - ``ent_next``
+     - Link of a pool entry
+   * - ``nsk_sc_merge_stage``
+     - ``hold_entry``
+     - Holding register before the staging macro
+   * - ``nsk_rx_cross``
+     - ``fall_q``
+     - Falling-edge capture stage
+   * - ``nsk_reset_reg``
+     - ``level_q``
+     - Reset tree stage
+   * - ``nsk_agg``, ``nsk_sc_merge``
+     - ``valid_q``, ``wr_meta``
+     - Reset in the RTL, one bit of each kept by Yosys as a plain flop
+
+12.5 Time on Two Cores
 ----------------------
 
-The testbench builds split their C++ into 16 groups whatever the core count
-(``--output-groups 16``), because the default of one group per job joined
-the split files into two files of about 38 MB on two cores. The fast path of
-the large testbench and the unit benches compile at ``-O1``. The large build
-then took 670 to 710 s of CPU instead of about 1,620 s.
+The last passing run of ``.ci/run`` under ``taskset -c 0,1`` on an otherwise
+idle machine took 110 min 53 s and 11,996 s of CPU. Its test stage took
+87 min and 9,321 s of CPU, with the proofs (28 min) beside it, and the mutants
+took 14 min. The same run took about 24 minutes on eight cores.
 
-A run of ``.ci/run`` with these settings, on a fresh clone with an empty
-HOME, pinned to two cores (``taskset -c 4,5``) of a machine whose other six
-cores were loaded by other builds, passed every stage in 4104 s (68 min
-24 s) and 7,857 s of CPU. The test stage took 3127 s (5,667 s of CPU) with
-lint (82 s), elaboration (110 s) and the proofs (730 s) beside it, then the
-mutants 976 s (1,762 s of CPU) with coverage beside them. The run was made
-before the tests ``top_fc_gaps``, ``top_time_status``, ``top_reset_short``,
-``top_reset_first_large`` and ``top_latency_phase`` were added. The aim of
-60 minutes on two cores is not met, and the run was not measured on eight
-cores.
+The changes of this section were measured per test with ``dv/run_tests.sh``,
+in the environment of ``.ci/run`` (``NSK_TB_SHARED_COVERAGE=1``,
+``OBJCACHE=ccache`` from an empty cache), under ``nice -n 10 taskset -c 0-4``
+on a machine whose load average stood at 40 to 52 from other work. Before is
+``TEST_JOBS=4 make test`` on the preceding state, and after is
+``TEST_JOBS=5 dv/run_tests.sh _unit`` on this one. The figures are listed
+below. ``cmd_unit``, whose build and run did not change, moved by 41 s, which
+gives the scatter of CPU times on the loaded machine.
 
-A later run of the whole suite, with those tests, on a fresh clone with an
-empty HOME under ``taskset -c 0,1`` while the other cores ran synthesis and
-other builds, took 5078 s (84 min 38 s) and 8,692 s of CPU. Lint, elab,
-formal (1375 s), test (4072 s, 6,343 s of CPU, 68 passed and the two listed
-failures) and coverage passed. The mutant stage (1005 s) failed on one row
-whose line had moved by two lines in the same change. The row was corrected
-and its mutant rerun alone.
-
-An earlier run of ``.ci/run`` with the large-build tests, pinned to two cores
-(``taskset -c 0,1``) while every other process of the machine was kept on
-the other six, took 4007 s (66 min 47 s) and 7,301 s of CPU, with a peak
-resident size of 2.2 GB. Its stages took the wall times below. The test
-stage failed on ``top_sc_flood_50m`` only, because the three runs of
-``top_sc_flood`` at 20, 50 and 73.5 m wrote one log file at the same time
-and the summary line of the 50 m run was lost. ``dv/tb/run.sh`` now keys
-the log by the plusargs, and that run passed again alone.
-
-.. list-table:: CI on two cores
+.. list-table:: CPU time of the unit tests
    :header-rows: 1
-   :widths: 20 20 60
-
-   * - Stage
-     - Wall time
-     - CPU time
-   * - lint
-     - 31 s
-     - 31 s
-   * - test
-     - 2801 s
-     - 5125 s
-   * - formal (beside test)
-     - 527 s
-     - 262 s
-   * - elab
-     - 52 s
-     - 59 s
-   * - coverage
-     - 2 s
-     - 3 s (runs taken from the test stage)
-   * - mutants
-     - 1121 s
-     - 1821 s
-
-An earlier run, before the large-build tests, took 4143 s and passed. Its
-stages took the wall times below, read from the file times of that run.
-
-.. list-table:: Earlier CI on two cores
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Stage
-     - Wall time
-     - Largest parts
-   * - lint
-     - about 65 s
-     -
-   * - test
-     - 2044 s
-     - Large testbench build 970 s (``top_smoke_large`` 1050 s in all),
-       small build 563 s, unit tests with their builds 1489 s
-   * - elab
-     - 68 s
-     -
-   * - formal
-     - 204 s
-     -
-   * - coverage
-     - 954 s
-     - Coverage build 853 s, seven runs 100 s
-   * - mutants
-     - about 810 s
-     - 18 rows, one at a time
-
-The tests added in this plan cost the CPU times below on the large build,
-measured on a loaded machine. The time of the small-build tests is given
-in Section 7.
-
-.. list-table:: CPU time of the large-build tests
-   :header-rows: 1
-   :widths: 40 60
+   :widths: 40 20 20 20
 
    * - Test
-     - CPU time
-   * - ``top_all_full_large``
-     - 20 s
-   * - ``top_reaction_large``
-     - 111 s
-   * - ``top_timed_large``
-     - 63 s
-   * - ``top_isolation`` on the large build
-     - 38 s
+     - Before (s)
+     - After (s)
+     - Change
+   * - ``regs_unit``
+     - 294
+     - 192
+     - ``-O0``
+   * - ``sc_unit``
+     - 469
+     - 214
+     - ``-O0``, large build left to the named run
+   * - ``sc_unit_reserve_weights_large``
+     - 283
+     - 116
+     - Builds the shared large binary at ``-O0`` instead of its own
+   * - ``sc_unit_flood_weighted``
+     - 11
+     - 5
+     - Shares the small binary
+   * - ``rx_lane_unit``
+     - 90
+     - 84
+     - ``-O0``
+   * - ``cal_unit``
+     - 78
+     - 62
+     - None
+   * - ``cmd_unit``
+     - 174
+     - 133
+     - None
+   * - ``sc_stage_unit``
+     - 9
+     - 16
+     - Random initial state
+   * - Sum
+     - 1,408
+     - 822
+     -
+
+``make elab`` took 24 s of CPU on the small build and 99 s on the large
+build with the scan of Section 12.4, against 59 s for both in an earlier
+measured run.
+
+The large testbench was timed file by file, with a timing wrapper in place of
+ccache (``OBJCACHE``) and ``dv/tb/run.sh --large top_all_full 1``. Its
+sixteen fast-path groups took 4 to 28 s of CPU each, the group of the
+testbench classes (``Vnsk_tb_top_vm_classes_15.cpp``) 50 s, and all C++ 327 s,
+with Verilator itself taking 66 s more. No class file takes minutes, so the
+class files were left as they are.
+
+The test stage before the change spent, among the tests measured,
+``top_fair_large`` 793 s (with the large build, about 390 s), ``top_smoke``
+404 s (with the small coverage build, about 395 s), ``top_reaction_large``
+153 s and ``top_sc_lost_large`` 125 s.
+
+The time of ``.ci/run`` on two cores was not measured after the change. It
+is estimated from the CPU time of the last passing run, less the 586 s saved
+by the unit tests and plus the 64 s added by ``make elab``, which gives
+11,474 s. Half of that is 5,737 s, and the last run spent 655 s beyond half
+its CPU time in its serial parts and tails, so the estimate is 6,392 s
+(107 min). The saving of the mutant stage, whose builds of the ``sc``,
+``regs``, ``rx_lane`` and ``tx_lane`` benches now compile at ``-O0``, is not
+counted. The aim of 60 minutes on two cores is not met. The measured unit
+tests and the few small ones not yet measured leave about 7,700 s of the
+9,321 s of the test stage to the top-level tests and their two builds, and
+shorter cases of the longest of them are needed.
