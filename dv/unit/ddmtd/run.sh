@@ -21,7 +21,7 @@ sources=(
 )
 
 if ! verilator --binary --timing --assert --timescale 1ps/1fs -Wno-fatal -j 0 -Mdir "$out" \
-     --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 \
+     --output-split 3000 --output-groups 16 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique \
      --top-module nsk_ddmtd_tb "${sources[@]}" >"$out/build.log" 2>&1; then
   cat "$out/build.log"
   echo "ddmtd: 0 passed, 1 failed"
@@ -29,9 +29,11 @@ if ! verilator --binary --timing --assert --timescale 1ps/1fs -Wno-fatal -j 0 -M
 fi
 
 # Verilator's own closing lines start with "- " and are kept out of the log
-"$out/Vnsk_ddmtd_tb" +verilator+seed+1 >"$out/raw.log" 2>&1
+echo "initial-state seed: 1" >"$out/run.log"
+"$out/Vnsk_ddmtd_tb" +verilator+rand+reset+2 +verilator+seed+1 >"$out/raw.log" 2>&1
 status=$?
-grep -v '^- ' "$out/raw.log" | tee "$out/run.log"
+grep -v '^- ' "$out/raw.log" >>"$out/run.log"
+cat "$out/run.log"
 if [ "$status" -ne 0 ] || ! grep -q '^ddmtd: [0-9]* passed, 0 failed' "$out/run.log"; then
   grep -q '^ddmtd: ' "$out/run.log" || echo "ddmtd: 0 passed, 1 failed"
   exit 1
