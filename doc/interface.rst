@@ -1038,6 +1038,30 @@ must therefore exceed the clear round trip of the domain's ports (hub to
 endpoint, the endpoint's reaction and back) plus ``LOSS_BAD`` frames, because
 a port can hold a fill from before the clear for ``LOSS_BAD`` - 1 frames.
 
+Throttle off and FIFO clear wait for a position in a local queue of 8 entries
+per domain, in the order they were issued. A throttle off withdrawn by a
+throttle on keeps its entry until it reaches the head of the queue, and is
+then removed without being sent. A full queue drops no command. The rules
+below apply to a command that finds the queue full, which can happen when
+upstream commands take positions 0 and 1 for many frames.
+
+- A throttle off is kept and offered again in every cycle until it is
+  queued. The domain leaves throttling (``THROTTLING`` of ``DOM_STATUS``) in
+  the cycle its throttle off is queued and never earlier. While it waits,
+  the domain issues no throttle on, because its ports have not been released.
+  If the release condition ends while it waits, the throttle off is no longer
+  offered and the domain stays throttling.
+- A FIFO clear is kept and offered again in every frame until it is queued,
+  even when the fill has fallen below ``CLEAR_LEVEL`` meanwhile. The hold-off
+  starts in the frame the clear is queued.
+- Each command that finds the queue full is counted once in ``DOM_DROPS``,
+  however long it waits. ``DOM_CLEARS`` counts a FIFO clear when it is
+  queued.
+
+So every port of the domain receives a throttle off after the domain's last
+throttle on, and one FIFO clear for each count of ``DOM_CLEARS``, once
+upstream leaves a position free.
+
 The two reaction figures are measured from the core cycle c in which the last
 word of the endpoint's frame is captured. The chain is given in the table
 below. The selector decides once per frame, in the cycle before the slot
@@ -1563,6 +1587,13 @@ in the table below.
      - Merged in position 2
    * - Throttle-on while the same domain's throttle-off waits
      - The throttle-off is withdrawn
+   * - Throttle-off or FIFO clear and a full local queue
+     - The command is kept and offered again, the domain stays throttling
+       until its throttle-off is queued (Section 8)
+   * - Almost-full while the domain's throttle-off waits for room in the
+       queue
+     - No throttle-on is issued and the throttle-off is no longer offered.
+       The domain stays throttling
    * - Local commands of several domains in one frame
      - Round robin over domains, at most ``POS_LIMIT`` positions
    * - Timed command and local command in one frame

@@ -857,7 +857,9 @@ offset.
      - ``DOM_DROPS``
      - WC
      - 0x00000000
-     - Local commands dropped on a full queue
+     - Local commands that found the local queue full, each counted once
+       however long it waits. None is dropped (``doc/interface.rst``
+       Section 8)
    * - 0x1C
      - ``DOM_REPLIES``
      - RO, WC

@@ -43,13 +43,42 @@ module nsk_dom_chk
 
   // Almost-full seen at c+1 puts throttle on into the selector's input at
   // c+2, unless the domain already throttles
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     a_throttle_now :
     assert property (almost_full[d] && !throttling[d] |=> throttle_on[d]);
     a_off_withdrawn :
     assert property (head_valid[d] && head_code[d] == CODE_THROTTLE_OFF |-> !throttling[d]);
     a_taken_valid :
     assert property (head_taken[d] |-> head_valid[d]);
+    a_head_code :
+    assert property (head_valid[d] |-> head_code[d] inside {CODE_THROTTLE_OFF, CODE_FIFO_CLEAR});
+  end
+
+  // ===========================================================================
+  // Local queue, nothing lost
+  // ===========================================================================
+
+  // The controller signals are read by name from the bound unit. They are
+  // gathered into vectors first, because Verilator 5.052 sampled a net local
+  // to one generate block in the assertion of another.
+  logic [NUM_DOMAINS-1:0] off_queued;
+  logic [NUM_DOMAINS-1:0] clear_due;
+  logic [NUM_DOMAINS-1:0] queue_full;
+  logic [NUM_DOMAINS-1:0] clear_wait;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_queue_signals
+    assign off_queued[d] = g_dom[d].u_ctrl.push && !g_dom[d].u_ctrl.full
+                        && (g_dom[d].u_ctrl.push_code == CODE_THROTTLE_OFF);
+    assign clear_due[d]  = g_dom[d].u_ctrl.clear_due;
+    assign queue_full[d] = g_dom[d].u_ctrl.full;
+    assign clear_wait[d] = g_dom[d].u_ctrl.clear_wait_q;
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_queue
+    a_release_queued :
+    assert property (throttling[d] && !off_queued[d] |=> throttling[d]);
+    a_clear_kept :
+    assert property (clear_due[d] && queue_full[d] |=> clear_wait[d]);
   end
 
 endmodule

@@ -37,17 +37,21 @@ module nsk_dom_ctrl
   // ===========================================================================
 
   // A zero throttle_on threshold or clear_level turns that fill check off
-  logic fill_high;
-  logic fill_low;
-  logic clear_due;
-
-  assign fill_high = fill_valid && (on_level != '0) && (max_fill >= on_level);
-  assign fill_low  = (on_level == '0) || !fill_valid || (max_fill < off_level);
-
+  logic        fill_high;
+  logic        fill_low;
+  logic        clear_fill;
+  logic        clear_due;
+  logic        clear_wait_q;
   logic [15:0] holdoff_q;
 
-  assign clear_due = sel && (holdoff_q == '0) && fill_valid && (clear_level != '0)
-                  && (max_fill >= clear_level);
+  assign fill_high  = fill_valid && (on_level != '0) && (max_fill >= on_level);
+  assign fill_low   = (on_level == '0) || !fill_valid || (max_fill < off_level);
+  assign clear_fill = (holdoff_q == '0) && fill_valid && (clear_level != '0)
+                   && (max_fill >= clear_level);
+
+  // A clear that found the queue full is offered again in every frame until
+  // it is queued, whatever the fill by then
+  assign clear_due  = sel && (clear_wait_q || clear_fill);
 
   // ===========================================================================
   // Throttle state
@@ -55,19 +59,25 @@ module nsk_dom_ctrl
 
   logic throttling_q;
   logic pending_q;
+  logic full;
   logic turn_on;
+  logic off_due;
   logic turn_off;
 
   // Throttle off waits until the last throttle on has been taken, so the two
-  // never leave in one frame in the wrong order.
+  // never leave in one frame in the wrong order. The domain stays throttling
+  // until its throttle off is in the queue, because the endpoints are only
+  // released by that command.
   assign turn_on  = !throttling_q && (almost_full || fill_high);
-  assign turn_off = throttling_q && !almost_full && fill_low && !pending_q && !clear_due;
+  assign off_due  = throttling_q && !almost_full && fill_low && !pending_q && !clear_due;
+  assign turn_off = off_due && !full;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       throttling_q <= 1'b0;
       pending_q    <= 1'b0;
       holdoff_q    <= '0;
+      clear_wait_q <= 1'b0;
     end else begin
       if (turn_on) throttling_q <= 1'b1;
       else if (turn_off) throttling_q <= 1'b0;
@@ -75,8 +85,10 @@ module nsk_dom_ctrl
       if (turn_on) pending_q <= 1'b1;
       else if (throttle_taken) pending_q <= 1'b0;
 
-      if (clear_due) holdoff_q <= clear_holdoff;
+      if (clear_due && !full) holdoff_q <= clear_holdoff;
       else if (sel && holdoff_q != '0) holdoff_q <= holdoff_q - 1'b1;
+
+      if (clear_due) clear_wait_q <= full;
     end
   end
 
@@ -90,12 +102,13 @@ module nsk_dom_ctrl
   logic  [      PTR_W-1:0] wr_ptr_q;
   logic  [      CNT_W-1:0] count_q;
   logic                    push;
+  logic                    push_ok;
   code_t                   push_code;
-  logic                    full;
   logic                    head_dead;
   logic                    pop;
 
-  assign push      = clear_due || turn_off;
+  assign push      = clear_due || off_due;
+  assign push_ok   = push && !full;
   assign push_code = clear_due ? CODE_FIFO_CLEAR : CODE_THROTTLE_OFF;
   assign full      = (count_q == CNT_W'(QUEUE_DEPTH));
   assign head_dead = (count_q != '0) && !entry_live_q[rd_ptr_q];
@@ -116,13 +129,13 @@ module nsk_dom_ctrl
           if (entry_code_q[i] == CODE_THROTTLE_OFF) entry_live_q[i] <= 1'b0;
         end
       end
-      if (push && !full) begin
+      if (push_ok) begin
         entry_code_q[wr_ptr_q] <= push_code;
         entry_live_q[wr_ptr_q] <= 1'b1;
         wr_ptr_q               <= wr_ptr_q + 1'b1;
       end
       if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q <= count_q + CNT_W'(push && !full) - CNT_W'(pop);
+      count_q <= count_q + CNT_W'(push_ok) - CNT_W'(pop);
     end
   end
 
@@ -149,16 +162,22 @@ module nsk_dom_ctrl
   // Outputs
   // ===========================================================================
 
+  // A command held back by a full queue is counted once, however long it
+  // waits
   logic clear_q;
   logic qfull_q;
+  logic off_held_q;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      clear_q <= 1'b0;
-      qfull_q <= 1'b0;
+      clear_q    <= 1'b0;
+      qfull_q    <= 1'b0;
+      off_held_q <= 1'b0;
     end else begin
       clear_q <= clear_due && !full;
-      qfull_q <= push && full;
+      qfull_q <= (off_due && full && !off_held_q) || (clear_due && full && !clear_wait_q);
+      if (turn_off) off_held_q <= 1'b0;
+      else if (off_due && full) off_held_q <= 1'b1;
     end
   end
 

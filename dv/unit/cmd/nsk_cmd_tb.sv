@@ -132,6 +132,7 @@ module nsk_cmd_tb
 
   // Event counts from the status pulses
   int n_tq_fired, n_tq_late, n_tq_reject, n_mismatch, n_moved, n_reload, n_crc_drop, n_wait;
+  int n_clear, n_qfull;
 
   function automatic void fail(input string msg);
     errors++;
@@ -496,6 +497,8 @@ module nsk_cmd_tb
       n_reload += int'(ftime.reload);
       n_crc_drop += int'(stat.up_crc_cmd_drop);
       n_wait += $countones(stat.dom_wait);
+      n_clear += int'(stat.dom_clear[0]);
+      n_qfull += int'(stat.dom_qfull[0]);
     end
   end
 
@@ -614,6 +617,8 @@ module nsk_cmd_tb
     n_reload = 0;
     n_crc_drop = 0;
     n_wait = 0;
+    n_clear = 0;
+    n_qfull = 0;
   endtask
 
   // Frames sent from now on are numbered from parent_count
@@ -707,6 +712,7 @@ module nsk_cmd_tb
       "drop_window":       t_drop_window();
       "reset_traffic":     t_reset_traffic();
       "reply_order":       t_reply_order();
+      "queue_full":        t_queue_full();
       default:             fail("unknown test");
     endcase
     tick(40);

@@ -1033,3 +1033,68 @@ task automatic t_reset_traffic();
   if (k < 0) fail("no frame 40 after reset");
   else expect_cmd(k, mk(8'h70, 8'b0010), "timed command inserted after reset");
 endtask
+
+// ===========================================================================
+// Full local queue under a long run of upstream commands
+// ===========================================================================
+
+task automatic t_queue_full();
+  longint n0;
+  int     c0;
+  int     from;
+  int     sent;
+  int     members;
+
+  strict_hub  = 1'b0;
+  check_order = 1'b1;
+  hub_codes   = {CODE_THROTTLE_OFF, CODE_FIFO_CLEAR};
+  start_upstream();
+  tick(20);
+
+  // Upstream fills positions 0 and 1 of 120 frames, so nothing local leaves
+  n0 = parent_count + 4;
+  for (int i = 0; i < 120; i++) begin
+    up_plan[n0+i] = cmd_frame(mk(code_t'(8'h60 + i % 16), 8'b0010),
+                              mk(code_t'(8'h90 + i % 16), 8'b0100), '0);
+  end
+  wait_sent(n0, c0);
+  while (cyc < c0 + SLOT_DELAY) tick();
+  from = cyc;
+
+  // Clears every third frame fill the queue of domain 0 while it throttles
+  cfg.dom[0].clear_level   = 8'd100;
+  cfg.dom[0].clear_holdoff = 16'd2;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (port_dmask[p][0]) begin
+      ep_fill[p] = 8'd200;
+      ep_af[p]   = 8'b0001;
+    end
+  end
+  tick(80);
+  if (n_qfull == 0) fail("the local queue never filled");
+
+  // The domain is released while the queue is full, and the fill falls
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ep_fill[p] = '0;
+    ep_af[p]   = '0;
+  end
+  tick(40);
+  if (!stat.dom_throttling[0]) fail("domain 0 left throttling with its throttle off not queued");
+  wait_sent(n0 + 119, c0);
+  tick(SLOT_DELAY + 80);
+
+  // Every clear and the throttle off left once the upstream run ended
+  if (n_qfull < 2) fail($sformatf("%0d commands held back, want a clear and a throttle off", n_qfull));
+  if (n_clear < 9) fail($sformatf("%0d clears issued, want 9 or more", n_clear));
+  members = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (port_mask(p) [0]) members++;
+  sent = count_code_for(CODE_FIFO_CLEAR, 0, from);
+  if (sent != n_clear * members)
+    fail($sformatf("%0d clears reached the ports, %0d issued to %0d ports", sent, n_clear, members));
+  if (stat.dom_throttling[0]) fail("domain 0 still throttles at the end");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (port_mask(p) [0] && last_thr[p][0] != CODE_THROTTLE_OFF)
+      fail($sformatf("port %0d of domain 0 left throttled", p));
+  end
+  if (domcmd.head_valid != '0) fail("local commands left in the queues");
+endtask
