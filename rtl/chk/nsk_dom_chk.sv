@@ -69,7 +69,7 @@ module nsk_dom_chk
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_queue_signals
     assign off_queued[d] = g_dom[d].u_ctrl.push && !g_dom[d].u_ctrl.full
                         && (g_dom[d].u_ctrl.push_code == CODE_THROTTLE_OFF);
-    assign clear_due[d]  = g_dom[d].u_ctrl.clear_due;
+    assign clear_due[d] = g_dom[d].u_ctrl.clear_due;
     assign queue_full[d] = g_dom[d].u_ctrl.full;
     assign clear_wait[d] = g_dom[d].u_ctrl.clear_wait_q;
   end

@@ -44,14 +44,14 @@ module nsk_dom_ctrl
   logic        clear_wait_q;
   logic [15:0] holdoff_q;
 
-  assign fill_high  = fill_valid && (on_level != '0) && (max_fill >= on_level);
-  assign fill_low   = (on_level == '0) || !fill_valid || (max_fill < off_level);
+  assign fill_high = fill_valid && (on_level != '0) && (max_fill >= on_level);
+  assign fill_low = (on_level == '0) || !fill_valid || (max_fill < off_level);
   assign clear_fill = (holdoff_q == '0) && fill_valid && (clear_level != '0)
                    && (max_fill >= clear_level);
 
   // A clear that found the queue full is offered again in every frame until
   // it is queued, whatever the fill by then
-  assign clear_due  = sel && (clear_wait_q || clear_fill);
+  assign clear_due = sel && (clear_wait_q || clear_fill);
 
   // ===========================================================================
   // Throttle state
