@@ -935,8 +935,10 @@ upstream left free, in this order:
    position 0 or 1 (upstream or local) merges into it with the union mask.
    It takes no position and does not count against ``POS_LIMIT``.
 
-A local command that finds no free position waits for a later frame and the
-wait is counted. A throttle-on withdraws any throttle-off of the same domain
+The selector decides for every candidate at once, in the cycle before the
+slot register loads (Section 8), and the timed command is one of its
+candidates. A local command that finds no free position waits for a later
+frame and the wait is counted. A throttle-on withdraws any throttle-off of the same domain
 that is still waiting, so the ports of that domain may see two throttle-ons
 in a row. A controller issues throttle-off only after its previous
 throttle-on has been taken.
@@ -982,7 +984,10 @@ is not later than the last one queued, or not later than the current count,
 or whose code is zero, is rejected and counted. A command fires in the frame whose count equals its
 fire frame, at every enabled port of its domain mask. If no command position
 is free in that frame, it leaves in the next frame with a free position and is
-reported late (status, counter and interrupt). The head is checked in every
+reported late (status, counter and interrupt). The selector takes the head of
+the queue in its decision cycle, so a head that reaches the output of the
+queue only in the sel cycle of its fire frame is not in that frame's decision
+and leaves late in the same way. The head is checked in every
 frame, so if a reload moves the count past its fire frame, the head is
 removed and reported late instead of blocking the queue. A command whose
 fire frame is stepped over at a frame-phase move is treated in the same way,

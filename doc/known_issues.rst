@@ -159,12 +159,13 @@ The state of the required proofs is given below.
    * - Property
      - State
    * - Arbiter bounded wait, 4 domains
-     - Proved by k-induction (``make formal``) on ``nsk_arb_select`` with a
-       free timed candidate. In the product the selector decides a cycle
-       ahead of the frame with its timed input tied off, and the timed
-       command joins the registered decision in ``nsk_fc_arb`` by a second
-       copy of the merge and position rule, which the proof does not cover.
-       The two copies should become one
+     - Proved by k-induction at depth 4 (``make formal``, ``fc_arb_wait
+       prove``) on ``nsk_fc_arb`` as the hub instantiates it, with the
+       decision register, the frame phase and a free timed input. The timed
+       command is a candidate of the one selector. A head is taken within 4
+       decisions in which upstream leaves position 0 or 1 free and
+       ``POS_LIMIT`` is not zero. 8 domains and the per-port slices are not
+       in the proof
    * - Alignment invariant to bitslip
      - Proved for the last downstream lane of a 4-port configuration and
        for the uplink instance, at every bit offset and phase

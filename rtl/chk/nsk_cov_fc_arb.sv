@@ -72,6 +72,8 @@ module nsk_cov_fc_arb
   logic                          merged_up_q;
   logic                          merged_hub_q;
   logic        [            1:0] throttle_src_q;
+  logic                          timed_merged_q;
+  logic                          timed_placed_q;
 
   always_comb begin
     for (int k = 0; k < NUM_POSITIONS; k++) begin
@@ -99,16 +101,20 @@ module nsk_cov_fc_arb
     };
   end
 
-  // Local merges are decided the cycle before the sel cycle that samples them
+  // Merges are decided the cycle before the sel cycle that samples them
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       merged_up_q    <= 1'b0;
       merged_hub_q   <= 1'b0;
       throttle_src_q <= '0;
+      timed_merged_q <= 1'b0;
+      timed_placed_q <= 1'b0;
     end else if (decide) begin
       merged_up_q    <= merged_up;
       merged_hub_q   <= merged_hub;
       throttle_src_q <= throttle_src;
+      timed_merged_q <= timed_merged;
+      timed_placed_q <= timed_placed;
     end
   end
 
@@ -157,7 +163,7 @@ module nsk_cov_fc_arb
     cp_local_into_upstream: coverpoint merged_up_q {bins hit = {1'b1};}
     cp_local_into_local: coverpoint merged_hub_q {bins hit = {1'b1};}
     cp_timed: coverpoint {
-      timed_merged, timed_placed
+      timed_merged_q, timed_placed_q
     } {
       bins placed = {2'b01}; bins merged = {2'b10};
     }
@@ -184,6 +190,6 @@ bind nsk_fc_arb nsk_cov_fc_arb #(
     .grant_first (grant_first),
     .head_code   (domcmd.head_code),
     .throttle_on (domcmd.throttle_on),
-    .timed_merged(timed_merged),
-    .timed_placed(timed_placed)
+    .timed_merged(u_select.cand_merged[NUM_DOMAINS]),
+    .timed_placed(u_select.cand_placed[NUM_DOMAINS])
 );

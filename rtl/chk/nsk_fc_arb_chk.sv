@@ -5,8 +5,9 @@
 module nsk_fc_arb_chk
   import nsk_pkg::*;
 #(
-    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
-    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+    parameter  int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter  int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS,
+    localparam int PTR_W       = $clog2(NUM_DOMAINS)
 ) (
     input logic                         clk_core,
     input logic                         rst_core_n,
@@ -19,7 +20,11 @@ module nsk_fc_arb_chk
     input dmask_t                       throttle_on,
     input logic       [NUM_DOMAINS-1:0] head_valid,
     input logic       [NUM_DOMAINS-1:0] head_taken,
+    input logic       [            1:0] pos_limit,
+    input logic       [      PTR_W-1:0] rr_ptr,
     input logic                         timed_valid,
+    input cmd_t                         timed_cmd,
+    input logic                         timed_grant,
     input logic                         timed_taken,
     input dmask_t                       dmask      [    NUM_PORTS],
     input logic                         slot_valid,
@@ -46,6 +51,46 @@ module nsk_fc_arb_chk
   assert property (head_taken != '0 |-> decide && (head_taken & ~head_valid) == '0);
   a_timed_taken :
   assert property (timed_taken |-> sel && timed_valid);
+
+  // The timed head of the decision is still offered, unchanged, in the sel
+  // cycle that takes it
+  a_timed_kept :
+  assert property (decide && timed_valid |=> timed_valid && timed_cmd == $past(timed_cmd));
+  a_timed_decided :
+  assert property (decide && timed_grant |=> timed_taken);
+
+  // ===========================================================================
+  // Bounded wait
+  // ===========================================================================
+
+  // A queue head is taken within NUM_DOMAINS decisions, counting only those
+  // in which upstream leaves position 0 or 1 free and the limit is not zero.
+  // The distance check is the induction helper of the proof.
+  localparam int WAIT_W = 4;
+
+  logic                               counted;
+  logic [NUM_DOMAINS-1:0][WAIT_W-1:0] wait_count;
+  logic [NUM_DOMAINS-1:0][ PTR_W-1:0] distance;
+
+  assign counted = decide && (pos_limit != '0) && (up_cmd[0].mask == '0 || up_cmd[1].mask == '0);
+
+  always_ff @(posedge clk_core) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!rst_core_n || !head_valid[d] || head_taken[d]) wait_count[d] <= '0;
+      else if (counted) wait_count[d] <= wait_count[d] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) distance[d] = PTR_W'(d) - rr_ptr;
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_wait
+    a_bounded_wait :
+    assert property (wait_count[d] < WAIT_W'(NUM_DOMAINS));
+    a_wait_distance :
+    assert property (head_valid[d] |-> WAIT_W'(distance[d]) + wait_count[d] < WAIT_W'(NUM_DOMAINS));
+  end
 
   // ===========================================================================
   // Upstream padding
@@ -146,7 +191,11 @@ bind nsk_fc_arb nsk_fc_arb_chk #(
     .throttle_on(domcmd.throttle_on),
     .head_valid (domcmd.head_valid),
     .head_taken (domcmd.head_taken),
+    .pos_limit  (cfg.glb.pos_limit),
+    .rr_ptr     (rr_ptr_q),
     .timed_valid(ftime.timed_valid),
+    .timed_cmd  (ftime.timed_cmd),
+    .timed_grant(timed_grant),
     .timed_taken(ftime.timed_taken),
     .dmask      (member.dmask),
     .slot_valid (slot.valid),

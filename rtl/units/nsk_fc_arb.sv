@@ -22,7 +22,6 @@ module nsk_fc_arb
 
   // Sel edges between the upstream eof register and the selector stage
   localparam int PAD_FRAMES = 5;
-  localparam int HUB_POSITIONS = 2;
 
   logic sel;
 
@@ -120,15 +119,14 @@ module nsk_fc_arb
   // Hub-wide command selector
   // ===========================================================================
 
-  cmd_t                           select_cmd   [NUM_POSITIONS];
+  // The time queue offers its head from the decision cycle on and keeps it
+  // through the sel cycle, so the timed command is one more candidate here.
+  cmd_t                           select_cmd  [NUM_POSITIONS];
   logic [        NUM_DOMAINS-1:0] head_grant;
   logic [        NUM_DOMAINS-1:0] grant_first;
+  logic                           timed_grant;
   logic [$clog2(NUM_DOMAINS)-1:0] rr_ptr_q;
   logic [$clog2(NUM_DOMAINS)-1:0] rr_next;
-  // The timed command joins in the sel cycle, after the decision register
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           select_timed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   nsk_arb_select #(
       .NUM_DOMAINS(NUM_DOMAINS)
@@ -139,12 +137,12 @@ module nsk_fc_arb
       .head_valid (domcmd.head_valid),
       .head_code  (domcmd.head_code),
       .throttle_on(domcmd.throttle_on),
-      .timed_valid(1'b0),
-      .timed_cmd  ('0),
+      .timed_valid(ftime.timed_valid),
+      .timed_cmd  (ftime.timed_cmd),
       .pos_cmd    (select_cmd),
       .head_grant (head_grant),
       .grant_first(grant_first),
-      .timed_grant(select_timed),
+      .timed_grant(timed_grant),
       .rr_next    (rr_next)
   );
 
@@ -164,68 +162,42 @@ module nsk_fc_arb
   // Decision register
   // ===========================================================================
 
-  cmd_t decision_q[NUM_POSITIONS];
+  cmd_t decision_q    [NUM_POSITIONS];
+  logic timed_grant_q;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       for (int k = 0; k < NUM_POSITIONS; k++) decision_q[k] <= '0;
+      timed_grant_q <= 1'b0;
     end else if (decide) begin
       for (int k = 0; k < NUM_POSITIONS; k++) decision_q[k] <= select_cmd[k];
+      timed_grant_q <= timed_grant;
     end
   end
 
   // ===========================================================================
-  // Timed command
+  // Timed command handshake
   // ===========================================================================
 
-  // The timed command comes last in the order of the selector, so joining
-  // it here gives the same positions as one decision over all candidates.
-  // The time queue hands over its head only in a sel cycle.
+  // A head that first reaches the queue's register stage in the sel cycle
+  // was not in the decision, so it is not taken and leaves late.
   cmd_t pos_cmd[NUM_POSITIONS];
-  logic timed_merged;
-  logic timed_placed;
-  logic timed_grant;
   logic timed_waited_q;
 
-  always_comb begin
-    logic [1:0] used;
-
-    used = '0;
-    for (int k = 0; k < HUB_POSITIONS; k++) begin
-      if (up_cmd[k].mask == '0 && decision_q[k].mask != '0) used = used + 1'b1;
-    end
-    for (int k = 0; k < NUM_POSITIONS; k++) pos_cmd[k] = decision_q[k];
-    timed_merged = 1'b0;
-    timed_placed = 1'b0;
-
-    if (ftime.timed_valid && ftime.timed_cmd.code != CODE_NONE) begin
-      for (int k = 0; k < HUB_POSITIONS; k++) begin
-        if (!timed_merged && pos_cmd[k].mask != '0 && pos_cmd[k].code == ftime.timed_cmd.code) begin
-          pos_cmd[k].mask = pos_cmd[k].mask | ftime.timed_cmd.mask;
-          timed_merged    = 1'b1;
-        end
-      end
-      for (int k = 0; k < HUB_POSITIONS; k++) begin
-        if (!timed_merged && !timed_placed && used < cfg.glb.pos_limit && pos_cmd[k].mask == '0) begin
-          pos_cmd[k]   = ftime.timed_cmd;
-          timed_placed = 1'b1;
-        end
-      end
-    end
+  for (genvar k = 0; k < NUM_POSITIONS; k++) begin : g_pos_cmd
+    assign pos_cmd[k] = decision_q[k];
   end
-
-  assign timed_grant = timed_merged || timed_placed;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       timed_waited_q <= 1'b0;
     end else if (sel) begin
-      timed_waited_q <= ftime.timed_valid && !timed_grant;
+      timed_waited_q <= ftime.timed_valid && !timed_grant_q;
     end
   end
 
-  assign ftime.timed_taken = sel && timed_grant;
-  assign ftime.timed_late  = sel && timed_grant && timed_waited_q;
+  assign ftime.timed_taken = sel && timed_grant_q;
+  assign ftime.timed_late  = sel && timed_grant_q && timed_waited_q;
 
   // ===========================================================================
   // Per-port slices
