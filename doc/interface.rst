@@ -1051,8 +1051,8 @@ below apply to a command that finds the queue full, which can happen when
 upstream commands take positions 0 and 1 for many frames.
 
 - A throttle off is kept and offered again in every cycle until it is
-  queued. The domain leaves throttling (``THROTTLING`` of ``DOM_STATUS``) in
-  the cycle its throttle off is queued and never earlier. While it waits,
+  queued. The domain leaves throttling (``THROTTLING`` of ``DOM_STATUS``)
+  only when its throttle off is queued. While it waits,
   the domain issues no throttle on, because its ports have not been released.
   If the release condition ends while it waits, the throttle off is no longer
   offered and the domain stays throttling.
@@ -1063,9 +1063,10 @@ upstream commands take positions 0 and 1 for many frames.
   however long it waits. ``DOM_CLEARS`` counts a FIFO clear when it is
   queued.
 
-So every port of the domain receives a throttle off after the domain's last
-throttle on, and one FIFO clear for each count of ``DOM_CLEARS``, once
-upstream leaves a position free.
+So once upstream leaves a position free, every enabled and unfenced member
+port of a domain that has left throttling receives a throttle off after the
+domain's last throttle on, and every such port receives one FIFO clear for
+each count of ``DOM_CLEARS``.
 
 The two reaction figures are measured from the core cycle c in which the last
 word of the endpoint's frame is captured. The chain is given in the table
