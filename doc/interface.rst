@@ -935,8 +935,10 @@ upstream left free, in this order:
    position 0 or 1 (upstream or local) merges into it with the union mask.
    It takes no position and does not count against ``POS_LIMIT``.
 
-A local command that finds no free position waits for a later frame and the
-wait is counted. A throttle-on withdraws any throttle-off of the same domain
+The selector decides for every candidate at once, in the cycle before the
+slot register loads (Section 8), and the timed command is one of its
+candidates. A local command that finds no free position waits for a later
+frame and the wait is counted. A throttle-on withdraws any throttle-off of the same domain
 that is still waiting, so the ports of that domain may see two throttle-ons
 in a row. A controller issues throttle-off only after its previous
 throttle-on has been taken.
@@ -982,7 +984,10 @@ is not later than the last one queued, or not later than the current count,
 or whose code is zero, is rejected and counted. A command fires in the frame whose count equals its
 fire frame, at every enabled port of its domain mask. If no command position
 is free in that frame, it leaves in the next frame with a free position and is
-reported late (status, counter and interrupt). The head is checked in every
+reported late (status, counter and interrupt). The selector takes the head of
+the queue in its decision cycle, so a head that reaches the output of the
+queue only in the sel cycle of its fire frame is not in that frame's decision
+and leaves late in the same way. The head is checked in every
 frame, so if a reload moves the count past its fire frame, the head is
 removed and reported late instead of blocking the queue. A command whose
 fire frame is stepped over at a frame-phase move is treated in the same way,
@@ -1037,6 +1042,31 @@ the threshold when the hold-off ends gives another clear. ``DOM_HOLDOFF``
 must therefore exceed the clear round trip of the domain's ports (hub to
 endpoint, the endpoint's reaction and back) plus ``LOSS_BAD`` frames, because
 a port can hold a fill from before the clear for ``LOSS_BAD`` - 1 frames.
+
+Throttle off and FIFO clear wait for a position in a local queue of 8 entries
+per domain, in the order they were issued. A throttle off withdrawn by a
+throttle on keeps its entry until it reaches the head of the queue, and is
+then removed without being sent. A full queue drops no command. The rules
+below apply to a command that finds the queue full, which can happen when
+upstream commands take positions 0 and 1 for many frames.
+
+- A throttle off is kept and offered again in every cycle until it is
+  queued. The domain leaves throttling (``THROTTLING`` of ``DOM_STATUS``)
+  only when its throttle off is queued. While it waits,
+  the domain issues no throttle on, because its ports have not been released.
+  If the release condition ends while it waits, the throttle off is no longer
+  offered and the domain stays throttling.
+- A FIFO clear is kept and offered again in every frame until it is queued,
+  even when the fill has fallen below ``CLEAR_LEVEL`` meanwhile. The hold-off
+  starts in the frame the clear is queued.
+- Each command that finds the queue full is counted once in ``DOM_DROPS``,
+  however long it waits. ``DOM_CLEARS`` counts a FIFO clear when it is
+  queued.
+
+So once upstream leaves a position free, every enabled and unfenced member
+port of a domain that has left throttling receives a throttle off after the
+domain's last throttle on, and every such port receives one FIFO clear for
+each count of ``DOM_CLEARS``.
 
 The two reaction figures are measured from the core cycle c in which the last
 word of the endpoint's frame is captured. The chain is given in the table
@@ -1563,6 +1593,13 @@ in the table below.
      - Merged in position 2
    * - Throttle-on while the same domain's throttle-off waits
      - The throttle-off is withdrawn
+   * - Throttle-off or FIFO clear and a full local queue
+     - The command is kept and offered again, the domain stays throttling
+       until its throttle-off is queued (Section 8)
+   * - Almost-full while the domain's throttle-off waits for room in the
+       queue
+     - No throttle-on is issued and the throttle-off is no longer offered.
+       The domain stays throttling
    * - Local commands of several domains in one frame
      - Round robin over domains, at most ``POS_LIMIT`` positions
    * - Timed command and local command in one frame
