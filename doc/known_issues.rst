@@ -327,18 +327,6 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
-   * - Reply heads after a credit reset under bit errors
-     - ``top_sc_errors`` (bit errors on every link for 50,000 frames, seed
-       1) passed before the changes of this revision and passes on the
-       plain testbench build of the design as it stands, but fails on the
-       coverage build that continuous integration uses, whose random initial
-       state differs: two reply heads are sent by the hub after a good
-       ``CREDIT_RESET`` frame reached its upstream pins and before its
-       ``CREDIT_ACK`` (cycles 98,544 and 98,594). The checker takes every
-       good frame at the pins as taken by the hub, also while the hub's
-       upstream lane is in ``CHECK`` after bad frames and passes nothing
-       on, so the fault may be the checker's or the hub's. It has not been
-       found, and the test is listed in ``dv/known_failures.txt``.
    * - Flood limit at a parent hub's longest staging time and at unequal
        weights
      - ``make flood_sweep`` passes on five seeds with the testbench parent's

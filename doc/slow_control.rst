@@ -819,7 +819,12 @@ late binding still left a rise of 11 frames at 100 m.
 --------------------------------
 
 On a CREDIT_RESET with a new identifier the hub applies Section 6 as the far
-end. Requests not yet answered are marked as orphans. An orphan that has not
+end. The hub takes the message, like every frame of its parent, only from
+its upstream lane in LANE_UP (interface Section 5.1). A CREDIT_RESET that
+arrives while the lane is in ALIGN, PHASE or CHECK is not taken, even when
+it passes CRC, and the hub goes on sending replies on the credits it holds.
+The parent's repeat (Section 6) is taken once the lane is up. Requests not
+yet answered are marked as orphans. An orphan that has not
 been admitted is dropped, and the final reply of an orphan already sent
 downstream is discarded with its cells released. Replies already in the
 buffer are skipped by the reader without being sent. A reply in the reply

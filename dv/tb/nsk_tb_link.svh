@@ -302,6 +302,11 @@ virtual class nsk_tb_listener;
   // Frame presented by a transmit lane, word 0 at core edge index cycle
   virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
   endfunction
+
+  // Downstream-format frame that a lane in UP passed to the hub's core, in
+  // the cycle of its frame end
+  virtual function void core_frame(int lane, int kind, logic [34:0] payload, int credit, longint cycle);
+  endfunction
 endclass
 
 class nsk_tb_monitor;
@@ -314,6 +319,9 @@ class nsk_tb_monitor;
   bit             tx_word1[];
   bit             zero_check;
   longint         nonzero_words;
+
+  // Set by the harness when it reports the frames the hub's core takes
+  bit             core_view;
 
   function new(int lanes);
     rx_prev       = new[lanes];
@@ -350,6 +358,10 @@ class nsk_tb_monitor;
     end
     rx_prev[lane]   = word;
     rx_prev_r[lane] = r;
+  endfunction
+
+  function void core_frame(int lane, int kind, logic [34:0] payload, int credit, longint cycle);
+    foreach (listeners[index]) listeners[index].core_frame(lane, kind, payload, credit, cycle);
   endfunction
 
   function void tx_word(int lane, logic [39:0] word, longint cycle);

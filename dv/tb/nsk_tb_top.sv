@@ -204,6 +204,28 @@ module nsk_tb_top;
   end
 
   // ===========================================================================
+  // Upstream frames taken by the core
+  // ===========================================================================
+
+  // The hub takes a frame from its parent only while its upstream lane is
+  // UP, so a frame that passes CRC at the pins in ALIGN, PHASE or CHECK is
+  // not taken. The slow-control checkers follow the frames the lane passes
+  // on. A netlist keeps no such names, and there they follow the pins.
+`ifndef NSK_GATE
+  initial begin
+    while (!env_ready) #(1000.0);
+    monitor.core_view = 1;
+  end
+
+  always @(posedge clk_core) begin
+    if (env_ready && monitor.core_view && dut.up_rx.eof && dut.up_rx.crc_ok) begin
+      monitor.core_frame(NUM_PORTS, int'(dut.up_rx.dn.kind), dut.up_rx.dn.payload, int'(dut.up_rx.dn.credit),
+                         core_cycle);
+    end
+  end
+`endif
+
+  // ===========================================================================
   // Cycle watchdog
   // ===========================================================================
 

@@ -58,6 +58,8 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
   longint      orphan_bodies;
   longint      lost_heads;
   longint      split_replies;
+  longint      pin_resets;
+  longint      core_resets;
 
   function new(int lanes);
     up_lane         = lanes - 1;
@@ -68,17 +70,33 @@ class nsk_sc_reply_monitor extends nsk_tb_listener;
     orphan_bodies   = 0;
     lost_heads      = 0;
     split_replies   = 0;
+    pin_resets      = 0;
+    core_resets     = 0;
     acks            = 0;
     link            = new("uplink_credits");
   endfunction
 
-  // Grant counts and credit resets from the parent, as the hub takes them
+  // Grant counts and credit resets from the parent, as the hub takes them.
+  // A frame that passes CRC at the pins while the upstream lane is not UP is
+  // not taken, so the frames passed to the core are used where the harness
+  // reports them.
   virtual function void rx_frame(int lane, logic [79:0] frame, realtime r);
     tb_dn_t fields;
     if (lane != up_lane) return;
     fields = dn_decode(frame);
-    if (int'(fields.kind) == DN_CREDIT_RESET) link.reset_seen_at(fields.payload[34], int'(fields.credit), core_cycle);
-    else link.grant_seen(int'(fields.credit), core_cycle);
+    if (int'(fields.kind) == DN_CREDIT_RESET) pin_resets++;
+    if (!monitor.core_view) parent_frame(int'(fields.kind), fields.payload, int'(fields.credit), core_cycle);
+  endfunction
+
+  virtual function void core_frame(int lane, int kind, logic [34:0] payload, int credit, longint cycle);
+    if (lane != up_lane) return;
+    if (kind == DN_CREDIT_RESET) core_resets++;
+    parent_frame(kind, payload, credit, cycle);
+  endfunction
+
+  function void parent_frame(int kind, logic [34:0] payload, int credit, longint cycle);
+    if (kind == DN_CREDIT_RESET) link.reset_seen_at(payload[34], credit, cycle);
+    else link.grant_seen(credit, cycle);
   endfunction
 
   virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);

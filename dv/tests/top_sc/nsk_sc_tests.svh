@@ -349,7 +349,67 @@ class nsk_sc_errors extends nsk_sc_base;
     env.wait_cycles(window / 5);
     env.relock(9, 60);
     env.wait_cycles(window / 10);
+    if (plusarg_int("reset_in_relock", 0) != 0) slow_replies(5);
     env.relock(env.up_lane, 80);
+    if (plusarg_int("reset_in_relock", 0) != 0) reset_in_relock();
+  endtask
+
+  // Reads whose replies come back 400 frames later, so that the hub has
+  // replies to send while its upstream lane relocks
+  task slow_replies(int port);
+    nsk_sc_expect item;
+    int           delay;
+    int           seen;
+    longint       start;
+    delay = env.endpoints[port].reply_delay;
+    seen  = env.endpoints[port].requests_seen;
+    start = core_cycle;
+    env.endpoints[port].reply_delay = 400;
+    for (int n = 0; n < 4; n++) begin
+      read_port(port, 32'h0B00_0000 + 32'(4 * n), item);
+      item.hub_may_end = 1;
+    end
+    while (env.endpoints[port].requests_seen < seen + 4 && core_cycle < start + 4000) env.wait_cycles(10);
+    env.endpoints[port].reply_delay = delay;
+  endtask
+
+  // CREDIT_RESET from the parent every 200 cycles until the hub's upstream
+  // lane is UP again. The frames pass CRC at the pins, but a lane in ALIGN,
+  // PHASE or CHECK passes nothing to the core, so the hub takes only those
+  // that arrive once it is UP and goes on sending replies before.
+  task reset_in_relock();
+    logic [31:0] status;
+    bit          ok;
+    longint      start;
+    longint      last_reset;
+    longint      pins_before;
+    longint      core_before;
+    longint      heads_before;
+    int          sent;
+    start        = core_cycle;
+    last_reset   = -1;
+    sent         = 0;
+    pins_before  = replies.pin_resets;
+    core_before  = replies.core_resets;
+    heads_before = replies.heads;
+    status       = '0;
+    while (core_cycle < start + 40000) begin
+      env.apb.read(lane_reg(env.up_lane, env.num_ports, PORT_STATUS), status, ok);
+      if (ok && status[2:0] == 3'(LANE_UP_STATE)) break;
+      if (last_reset < 0 || core_cycle - last_reset >= 200) begin
+        env.parent.credit_reset_pending = 1;
+        last_reset = core_cycle;
+        sent++;
+      end
+      env.wait_cycles(20);
+    end
+    note($sformatf("%s: %0d CREDIT_RESET sent in the upstream relock, %0d good at the pins, %0d taken, %0d reply heads",
+                   name, sent, replies.pin_resets - pins_before, replies.core_resets - core_before,
+                   replies.heads - heads_before));
+    void'(check(ok && status[2:0] == 3'(LANE_UP_STATE), "upstream lane UP again after its relock"));
+    void'(check(replies.pin_resets - pins_before > replies.core_resets - core_before,
+                "a CREDIT_RESET passed CRC at the upstream pins while the upstream lane was not UP"));
+    void'(check(replies.heads > heads_before, "reply heads sent while the upstream lane was not UP"));
   endtask
 
   virtual task run();
