@@ -128,12 +128,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
-   * - ``top_sc_reserve_weights``
-     - Four domains of weights 1, 3, 5 and 7 on one port with a quota of 6.
-       The test passed on the forwarder before its quota became a registered
-       per-port value and the weight rule a shared module. After that change
-       the shared tags of port 1 go 29.6 % off domain 2's weight share
-       (limit 3 %) on seed 1. The cause has not been found.
    * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
        ``top_eq_scan``, ``top_eq_load``
      - Equalization steps not built. The lane applies the whole setting at

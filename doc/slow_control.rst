@@ -281,6 +281,10 @@ its deficit is at least 16. The deficit therefore stays below 76 and fits in
 tags of a port are granted in proportion to the weights of the domains that
 contend for them.
 
+The start value is a turn without a gain round, so a domain whose FIFO
+empties and fills again between its grants takes more than its weight. The
+shares hold among domains that stay backlogged.
+
 Note that the deficit must not be reset while the head waits for a tag of a
 full port. Every contender would then meet the next free tag with the same
 deficit, and the heaviest domain would take every shared tag.

@@ -473,53 +473,142 @@ endclass
 // Shared link tags granted by weight on one port
 // =============================================================================
 
-// One request of each domain is left unanswered by the endpoint, so every
-// domain holds its reserved tag for the whole run and each later request of
-// the port takes one of the two shared tags. Every request head at the
-// port's pins then counts as one shared grant.
+// Requests of one port in the hub's domain FIFOs, as seen at the pins. A
+// request joins its FIFO when its second body passes the upstream pins and
+// leaves it when its head leaves on the port.
+class nsk_sc_hub_fifo extends nsk_tb_listener;
+  int num_ports;
+  int port;
+  int arrived[8];
+  int left[8];
+  bit head_valid;
+  int head_domain;
+
+  function new(int ports, int watched);
+    num_ports  = ports;
+    port       = watched;
+    head_valid = 0;
+    foreach (arrived[d]) arrived[d] = 0;
+    foreach (left[d]) left[d] = 0;
+  endfunction
+
+  function int waiting(int domain);
+    return arrived[domain] - left[domain];
+  endfunction
+
+  virtual function void rx_frame(int lane, logic [79:0] frame, realtime r);
+    tb_dn_t fields;
+    if (lane != num_ports) return;
+    fields = dn_decode(frame);
+    case (int'(fields.kind))
+      DN_SC_HEAD: begin
+        head_valid  = int'(fields.payload[34:29]) == port;
+        head_domain = int'(fields.payload[22:20]);
+      end
+      DN_SC_BODY: begin
+        if (head_valid && sc_body_index(fields.payload)) begin
+          arrived[head_domain]++;
+          head_valid = 0;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  virtual function void tx_frame(int lane, logic [79:0] frame, longint cycle);
+    tb_dn_t fields;
+    if (lane != port) return;
+    fields = dn_decode(frame);
+    if (int'(fields.kind) == DN_SC_HEAD) left[int'(fields.payload[22:20])]++;
+  endfunction
+endclass
+
+// One request of each contending domain is left unanswered by the endpoint,
+// so every contender holds its reserved tag for the whole run and each later
+// request of the port takes one of the two shared tags. Every request head at
+// the port's pins then counts as one shared grant. The small build runs four
+// contenders of weights 1, 3, 5 and 7, the large build two of weights 1 and 7.
+//
+// The shares hold only while every contender stays backlogged, because a
+// domain FIFO that empties starts again at a deficit of 16. The parent's tags
+// therefore go to the contender with the fewest requests not yet sent on the
+// port, and the uplink is kept at 1 m, so that the replies and new requests
+// in flight leave enough of the parent's tags in the hub's FIFOs.
 class nsk_sc_reserve_weights extends nsk_sc_window_base;
 
-  localparam int PORT  = 1;
-  localparam int QUOTA = 6;
+  localparam int PORT = 1;
 
-  int weight[4];
-  bit running;
+  int             contenders;
+  int             quota;
+  int             weight[8];
+  int             total_weight;
+  int             issued[8];
+  longint         empty_cycles[8];
+  longint         counted_cycles;
+  bit             running;
+  nsk_sc_hub_fifo fifo;
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_sc_reserve_weights");
-    weight  = '{1, 3, 5, 7};
-    running = 0;
-  endfunction
-
-  function int parent_held(int domain);
-    int count;
-    count = 0;
-    foreach (env.parent.tag_owner[t]) begin
-      if (env.parent.tag_owner[t] >= 0 && int'(env.parent.requests[env.parent.tag_owner[t]].request.domain) == domain)
-        count++;
+    contenders   = (env.num_domains > 4) ? 2 : 4;
+    quota        = contenders + 2;
+    total_weight = 0;
+    foreach (weight[d]) weight[d] = 0;
+    for (int d = 0; d < contenders; d++) begin
+      weight[d] = 1 + 6 * d / (contenders - 1);
+      total_weight += weight[d];
     end
-    return count;
+    foreach (issued[d]) issued[d] = 0;
+    foreach (empty_cycles[d]) empty_cycles[d] = 0;
+    counted_cycles = 0;
+    running        = 0;
+    fifo           = new(env.num_ports, PORT);
+    monitor.add(fifo);
   endfunction
 
-  // Keeps the pool as full as the parent's rule allows, fewest held first
+  // Requests of a domain sent by the parent and not yet sent on the port
+  function int queued(int domain);
+    return issued[domain] - fifo.left[domain];
+  endfunction
+
+  // Keeps the pool as full as the parent's rule allows, fewest queued first
   task keep_full();
     nsk_sc_expect item;
     int           domain;
+    int           next;
     int           sent;
     sent = 0;
+    next = 0;
     while (running) begin
-      domain = 0;
-      for (int d = 1; d < 4; d++) if (parent_held(d) < parent_held(domain)) domain = d;
-      if (!offer_read(PORT, domain, 32'h0800_0000 + 32'(4 * sent), $sformatf("read %0d of domain %0d", sent, domain), item))
+      domain = next;
+      for (int k = 1; k < contenders; k++) begin
+        int d;
+        d = (next + k) % contenders;
+        if (queued(d) < queued(domain)) domain = d;
+      end
+      if (!offer_read(PORT, domain, 32'h0800_0000 + 32'(4 * sent), $sformatf("read %0d of domain %0d", sent, domain),
+                      item)) begin
         env.wait_cycles(2);
-      else sent++;
+      end else begin
+        issued[domain]++;
+        sent++;
+        next = (domain + 1) % contenders;
+      end
+    end
+  endtask
+
+  // Cycles in which a contender's FIFO at the hub holds no request
+  task watch_fifos();
+    while (pins.counting) begin
+      counted_cycles++;
+      for (int d = 0; d < contenders; d++) if (fifo.waiting(d) <= 0) empty_cycles[d]++;
+      env.wait_cycles(1);
     end
   endtask
 
   virtual task run();
     bit           ok;
-    nsk_sc_expect anchor[4];
-    nsk_sc_expect item;
+    nsk_sc_expect anchor[8];
     int           rejects_before;
     int           rejects_after;
     int           total;
@@ -531,28 +620,32 @@ class nsk_sc_reserve_weights extends nsk_sc_window_base;
     int           frames;
     longint       deadline;
     fibers(64'd1 << PORT, 1.0);
+    rx_fiber[env.up_lane].set_length(1.0, 0.0);
+    tx_fiber[env.up_lane].set_length(1.0, 0.0);
     bring_up(ok);
     if (!ok) return;
-    void'(check(env.num_domains == 4, "reserve_weights is a small-build case"));
     frames = plusarg_int("frames", 20000);
     counter(SC_REG_REJECTS, rejects_before);
-    for (int d = 0; d < 4; d++) domain_weight(d, weight[d]);
-    port_ctrl(PORT, 8'h0F, QUOTA);
+    for (int d = 0; d < contenders; d++) domain_weight(d, weight[d]);
+    port_ctrl(PORT, 8'((1 << contenders) - 1), quota);
 
     // Reserved tags held for the run. The parent's own timer is stopped too,
     // because it would end the held reads and reset the uplink.
     write_timeout(0);
     env.parent.timeout_frames = 0;
-    env.endpoints[PORT].ignore_requests = 4;
-    for (int d = 0; d < 4; d++) begin
+    env.endpoints[PORT].ignore_requests = contenders;
+    for (int d = 0; d < contenders; d++) begin
       status_request(PORT, SC_HOP_HUB, d, OP_READ, 32'h0810_0000 + 32'(4 * d), 0, SC_ST_TIMEOUT,
                      $sformatf("held read of domain %0d", d), anchor[d]);
+      issued[d] = 1;
     end
-    while (env.endpoints[PORT].requests_ignored < 4 && core_cycle < anchor[3].issued + 20000) env.wait_cycles(2);
-    void'(check(env.endpoints[PORT].requests_ignored == 4, "four held reads reached the endpoint"));
+    while (env.endpoints[PORT].requests_ignored < contenders && core_cycle < anchor[contenders-1].issued + 20000)
+      env.wait_cycles(2);
+    void'(check(env.endpoints[PORT].requests_ignored == contenders,
+                $sformatf("%0d held reads reached the endpoint", contenders)));
     env.endpoints[PORT].reply_delay = 1;
     pins.watch_port = PORT;
-    for (int d = 0; d < 4; d++) pins.held[d] = 1;
+    for (int d = 0; d < contenders; d++) pins.held[d] = 1;
 
     running = 1;
     fork
@@ -560,38 +653,42 @@ class nsk_sc_reserve_weights extends nsk_sc_window_base;
     join_none
     env.wait_cycles(2000);
     pins.counting = 1;
+    fork
+      watch_fifos();
+    join_none
     env.wait_cycles(2 * frames);
     pins.counting = 0;
     running = 0;
 
     // The held reads end by a timeout once the rest have completed
     deadline = core_cycle + 40000;
-    while (open_requests.size() > 4 && core_cycle < deadline) env.wait_cycles(50);
+    while (open_requests.size() > contenders && core_cycle < deadline) env.wait_cycles(50);
     write_timeout(NORMAL_TIMEOUT);
     wait_all(40000, "held reads");
     env.parent.timeout_frames = 16000;
 
     total = 0;
-    for (int d = 0; d < 4; d++) total += pins.grants[d];
+    for (int d = 0; d < contenders; d++) total += pins.grants[d];
     worst        = 0.0;
     worst_domain = -1;
-    for (int d = 0; d < 4; d++) begin
+    for (int d = 0; d < contenders; d++) begin
       share     = total > 0 ? real'(pins.grants[d]) / total : 0.0;
-      target    = real'(weight[d]) / 16.0;
+      target    = real'(weight[d]) / real'(total_weight);
       deviation = 100.0 * (share > target ? share - target : target - share) / target;
       if (deviation > worst) begin
         worst        = deviation;
         worst_domain = d;
       end
-      $display("FIGURE shared_tag_share_dom%0d grants=%0d weight=%0d share=%0.4f", d, pins.grants[d], weight[d],
-               share);
+      $display("FIGURE shared_tag_share_dom%0d grants=%0d weight=%0d share=%0.4f fifo_empty=%0.2f%%", d,
+               pins.grants[d], weight[d], share,
+               counted_cycles > 0 ? 100.0 * real'(empty_cycles[d]) / real'(counted_cycles) : 0.0);
     end
     void'(check(total > 0 && worst <= 3.0,
                 $sformatf("shared tags of port %0d: domain %0d %0.2f%% off its weight share over %0d grants, limit 3%%",
                           PORT, worst_domain, worst, total)));
-    void'(check(pins.most_held <= QUOTA && pins.most_shared <= QUOTA - 4,
+    void'(check(pins.most_held <= quota && pins.most_shared <= quota - contenders,
                 $sformatf("port %0d held %0d tags and %0d shared at most, quota %0d", PORT, pins.most_held,
-                          pins.most_shared, QUOTA)));
+                          pins.most_shared, quota)));
     counter(SC_REG_REJECTS, rejects_after);
     void'(check(rejects_after == rejects_before,
                 $sformatf("SC_REJECTS rose by %0d", rejects_after - rejects_before)));
