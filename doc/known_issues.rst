@@ -128,12 +128,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
-   * - ``top_sc_reserve_weights``
-     - Four domains of weights 1, 3, 5 and 7 on one port with a quota of 6.
-       The test passed on the forwarder before its quota became a registered
-       per-port value and the weight rule a shared module. After that change
-       the shared tags of port 1 go 29.6 % off domain 2's weight share
-       (limit 3 %) on seed 1. The cause has not been found.
    * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
        ``top_eq_scan``, ``top_eq_load``
      - Equalization steps not built. The lane applies the whole setting at
@@ -328,18 +322,6 @@ The gaps in the verification are listed below.
 
    * - Item
      - Reason
-   * - Reply heads after a credit reset under bit errors
-     - ``top_sc_errors`` (bit errors on every link for 50,000 frames, seed
-       1) passed before the changes of this revision and passes on the
-       plain testbench build of the design as it stands, but fails on the
-       coverage build that continuous integration uses, whose random initial
-       state differs: two reply heads are sent by the hub after a good
-       ``CREDIT_RESET`` frame reached its upstream pins and before its
-       ``CREDIT_ACK`` (cycles 98,544 and 98,594). The checker takes every
-       good frame at the pins as taken by the hub, also while the hub's
-       upstream lane is in ``CHECK`` after bad frames and passes nothing
-       on, so the fault may be the checker's or the hub's. It has not been
-       found, and the test is listed in ``dv/known_failures.txt``.
    * - Flood limit at a parent hub's longest staging time and at unequal
        weights
      - ``make flood_sweep`` passes on five seeds with the testbench parent's
