@@ -83,6 +83,21 @@ set_max_delay 2.5 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_cor
 set_min_delay 0.0 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
 
 # =============================================================================
+# Helper clock
+# =============================================================================
+
+# clk_helper runs from its own source at 80 x 239/240 MHz, so it has no phase
+# relation to any other clock, and STA finds no common period with clk_core
+# (STA-1010) and times its crossings at an arbitrary edge pair. Every path
+# between clk_helper and the core or a receive clock passes through
+# nsk_sync_bit (the sampled clocks and the handshake request and acknowledge)
+# or is the held word of nsk_sync_handshake, so the helper clock is declared
+# asynchronous to all the others.
+set_clock_groups -asynchronous -name helper_async \
+  -group [get_clocks clk_helper] \
+  -group [get_clocks {clk_core up_rx_clk dn_rx_clk_*}]
+
+# =============================================================================
 # Synchronizer wrappers
 # =============================================================================
 
