@@ -30,39 +30,55 @@ module nsk_sc_merge_acct
     output logic     [    CELLS_W-1:0] dom_cells [NUM_DOMAINS]
 );
 
+  // The reservation arrives late through the forwarder's admission, so a
+  // granted take is registered and added to the counts one cycle later. Every
+  // count output is the register plus the pending take, which gives the same
+  // value in every cycle as adding the take at once, and no path runs from
+  // the reservation into the counters.
+
   // ===========================================================================
-  // Reservation check
+  // Pending take
   // ===========================================================================
 
-  // Checked against the counts at the start of the cycle
-  logic [CELLS_W-1:0] rsv_min_free;
-  logic [CELLS_W-1:0] rsv_take_min;
-  logic [CELLS_W-1:0] rsv_take_pool;
+  logic               take_valid;
+  logic [  DOM_W-1:0] take_dom;
+  logic [WORDS_W-1:0] take_min;
+  logic [WORDS_W-1:0] take_pool;
+  logic [CELLS_W-1:0] pending_min   [NUM_DOMAINS];
+  logic [CELLS_W-1:0] pending_pool  [NUM_DOMAINS];
+  logic [CELLS_W-1:0] pending_total;
 
   always_comb begin
-    logic [DOM_W-1:0] d;
-    d = DOM_W'(rsv_domain);
-    rsv_min_free  = (CELLS_W'(dom_cfg[d].min_cells) > CELLS_W'(min_used[d]))
-                    ? CELLS_W'(dom_cfg[d].min_cells) - CELLS_W'(min_used[d]) : '0;
-    rsv_take_min = (CELLS_W'(rsv_cells) < rsv_min_free) ? CELLS_W'(rsv_cells) : rsv_min_free;
-    rsv_take_pool = CELLS_W'(rsv_cells) - rsv_take_min;
-    pool_free = (pool_cells > pool_total) ? pool_cells - pool_total : '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      pending_min[d]  = '0;
+      pending_pool[d] = '0;
+      if (take_valid && 32'(take_dom) == d) begin
+        pending_min[d]  = CELLS_W'(take_min);
+        pending_pool[d] = CELLS_W'(take_pool);
+      end
+    end
+    pending_total = take_valid ? CELLS_W'(take_pool) : '0;
   end
 
-  assign rsv_ready = rsv_valid && 32'(rsv_domain) < NUM_DOMAINS && rsv_take_pool <= pool_free;
-
   // ===========================================================================
-  // Counts per domain
+  // Counts
   // ===========================================================================
 
+  logic [CELLS_W-1:0] min_base    [NUM_DOMAINS];
+  logic [CELLS_W-1:0] pool_base   [NUM_DOMAINS];
+  logic [CELLS_W-1:0] total_base;
   logic [CELLS_W-1:0] pool_release[NUM_DOMAINS];
+  logic [CELLS_W-1:0] total_next;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_acct
     logic [CELLS_W-1:0] release_cells;
     logic [CELLS_W-1:0] release_pool;
-    logic [CELLS_W-1:0] take_min;
-    logic [CELLS_W-1:0] take_pool;
 
+    assign min_used[d]  = min_base[d] + pending_min[d];
+    assign pool_used[d] = pool_base[d] + pending_pool[d];
+    assign dom_cells[d] = min_used[d] + pool_used[d];
+
+    // Released to the pool first while the domain holds pool cells
     always_comb begin
       release_cells = '0;
       if (wr_valid && 32'(wr_dom) == d) begin
@@ -72,66 +88,87 @@ module nsk_sc_merge_acct
         release_cells = release_cells + 1'b1;
       end
       release_pool = (release_cells < pool_used[d]) ? release_cells : pool_used[d];
-      take_min     = '0;
-      take_pool    = '0;
-      if (rsv_ready && 32'(rsv_domain) == d) begin
-        take_min  = rsv_take_min;
-        take_pool = rsv_take_pool;
-      end
     end
 
     assign pool_release[d] = release_pool;
 
-    // The releases come from registers and the takes from the reservation,
-    // which arrives late through the forwarder's admission. The releases are
-    // therefore subtracted first and the take is added last.
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
-        min_used[d]  <= '0;
-        pool_used[d] <= '0;
+        min_base[d]  <= '0;
+        pool_base[d] <= '0;
       end else begin
-        min_used[d]  <= (min_used[d] - (release_cells - release_pool)) + take_min;
-        pool_used[d] <= (pool_used[d] - release_pool) + take_pool;
+        min_base[d]  <= min_used[d] - (release_cells - release_pool);
+        pool_base[d] <= pool_used[d] - release_pool;
       end
     end
-
-    assign dom_cells[d] = min_used[d] + pool_used[d];
   end
 
-  // ===========================================================================
-  // Pool total
-  // ===========================================================================
-
-  // At most one domain takes in a cycle, so the take enters once, after the
-  // releases of every domain. A take never exceeds rsv_cells, so it is added
-  // in the low WORDS_W bits and the carry selects a high part computed early.
-  localparam int HIGH_W = CELLS_W - WORDS_W;
-
-  logic [CELLS_W-1:0] pool_kept;
-  logic [ HIGH_W-1:0] kept_high_next;
-  logic [WORDS_W-1:0] pool_take;
-  logic [  WORDS_W:0] low_sum;
-  logic [CELLS_W-1:0] pool_total_next;
+  assign pool_total = total_base + pending_total;
 
   always_comb begin
-    pool_kept = pool_total;
+    total_next = pool_total;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      pool_kept = pool_kept - pool_release[d];
+      total_next = total_next - pool_release[d];
     end
   end
-
-  assign kept_high_next = pool_kept[CELLS_W-1:WORDS_W] + 1'b1;
-  assign pool_take = rsv_ready ? rsv_take_pool[WORDS_W-1:0] : '0;
-  assign low_sum = {1'b0, pool_kept[WORDS_W-1:0]} + {1'b0, pool_take};
-  assign pool_total_next = {
-    low_sum[WORDS_W] ? kept_high_next : pool_kept[CELLS_W-1:WORDS_W], low_sum[WORDS_W-1:0]
-  };
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      pool_total <= '0;
+      total_base <= '0;
     end else begin
-      pool_total <= pool_total_next;
+      total_base <= total_next;
+    end
+  end
+
+  // ===========================================================================
+  // Reservation check
+  // ===========================================================================
+
+  // A request of n cells is granted when n fits in the free minimum of its
+  // domain and the free pool together. Both are found for every domain from
+  // the counts, so only the domain choice and one compare follow the request.
+  logic [CELLS_W-1:0] min_free      [NUM_DOMAINS];
+  logic [  CELLS_W:0] room          [NUM_DOMAINS];
+  logic [CELLS_W-1:0] rsv_min_free;
+  logic [  CELLS_W:0] rsv_room;
+  logic [WORDS_W-1:0] rsv_take_min;
+  logic [WORDS_W-1:0] rsv_take_pool;
+
+  assign pool_free = (pool_cells > pool_total) ? pool_cells - pool_total : '0;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      min_free[d] = (CELLS_W'(dom_cfg[d].min_cells) > min_used[d])
+                    ? CELLS_W'(dom_cfg[d].min_cells) - min_used[d] : '0;
+      room[d] = {1'b0, min_free[d]} + {1'b0, pool_free};
+    end
+  end
+
+  assign rsv_min_free = min_free[DOM_W'(rsv_domain)];
+  assign rsv_room = room[DOM_W'(rsv_domain)];
+  assign rsv_ready = rsv_valid && 32'(rsv_domain) < NUM_DOMAINS &&
+      (CELLS_W + 1)'(rsv_cells) <= rsv_room;
+
+  always_comb begin
+    if (CELLS_W'(rsv_cells) < rsv_min_free) begin
+      rsv_take_min = rsv_cells;
+    end else begin
+      rsv_take_min = WORDS_W'(rsv_min_free);
+    end
+    rsv_take_pool = rsv_cells - rsv_take_min;
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      take_valid <= 1'b0;
+      take_dom   <= '0;
+      take_min   <= '0;
+      take_pool  <= '0;
+    end else begin
+      take_valid <= rsv_ready;
+      take_dom   <= DOM_W'(rsv_domain);
+      take_min   <= rsv_take_min;
+      take_pool  <= rsv_take_pool;
     end
   end
 
