@@ -10,6 +10,10 @@ flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
 config=$root/syn/config_$build.mk
 max_fanout=${NSK_MAX_FANOUT:-16}
 
+# A quarter of the core period, the setup slack every core path must keep
+# before placement
+core_margin=3.1
+
 export TMPDIR=/tmp
 if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
   export TERM=xterm
@@ -66,11 +70,54 @@ foreach corner {slow fast} {
 }
 report_tns -digits 3
 report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} -digits 3
+
+# Core path groups
+proc register_group {pin} {
+  set name [get_full_name \$pin]
+  regsub {/[^/]*\$} \$name {} name
+  regsub {\\\$_.*\$} \$name {} name
+  regsub -all {\[[0-9]+\]} \$name {} name
+  return \$name
+}
+proc is_port {pin} {
+  if {[catch {set inst [\$pin instance]}]} { return 1 }
+  return [expr {[\$inst liberty_cell] eq "NULL"}]
+}
+set core [get_clocks clk_core]
+set ends [find_timing_paths -path_delay max -corner slow -from \$core -to \$core \\
+  -group_path_count 50000 -endpoint_path_count 1 -slack_max [expr {$core_margin + 4.0}]]
+set groups {}
+foreach path_end \$ends {
+  set start [get_property \$path_end startpoint]
+  set end [get_property \$path_end endpoint]
+  if {[is_port \$start] || [is_port \$end]} { continue }
+  set key [register_group \$end]
+  if {[dict exists \$groups \$key]} { continue }
+  set depth -1
+  foreach point [get_property \$path_end points] {
+    if {[get_property [get_property \$point pin] direction] eq "output"} { incr depth }
+  }
+  dict set groups \$key [list [get_property \$path_end slack] \$depth [register_group \$start]]
+}
+set under 0
+set shown 0
+foreach key [dict keys \$groups] {
+  lassign [dict get \$groups \$key] slack depth start
+  if {\$slack < $core_margin} { incr under }
+  if {\$shown < 10} {
+    puts [format "core group %7.3f ns %4d cells %s <- %s" \$slack \$depth \$key \$start]
+    incr shown
+  }
+}
+puts "core groups under $core_margin ns slow: \$under"
 TCL
 openroad -no_init -no_splash -exit time.tcl > time.log 2>&1 || { tail -20 time.log; echo "time $build: timing failed"; exit 1; }
 
 for corner in slow fast; do
   grep -q "^worst setup slack $corner: -\?[0-9]" time.log || { echo "time $build: no slack for the $corner corner"; exit 1; }
 done
-grep -E '^(worst|tns)' time.log
-echo "time $build: paths in $work/time.log"
+grep -E '^(worst|tns|core group)' time.log
+grep -q "^core groups under " time.log || { echo "time $build: report section missing: core path groups"; exit 1; }
+under=$(sed -n "s/^core groups under .* slow: //p" time.log)
+echo "time $build: $under core path groups under $core_margin ns, paths in $work/time.log"
+[ "$under" = 0 ]
