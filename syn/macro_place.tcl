@@ -43,18 +43,26 @@ proc nsk_place_macros {} {
   set macros [lsort -index 1 $macros]
   set macros [lsort -integer -decreasing -index 0 $macros]
 
+  # Every macro blocks both vertical layers, so a middle row that filled the
+  # core would leave only the halo gaps for every wire between the halves.
+  # A middle row therefore keeps two fifths of the core width free. The
+  # bottom and top rows sit on the core edge and may fill it.
+  set full [expr {$right - $left}]
+  set middle [expr {$full - 2 * $full / 5}]
+
   # Rows by first fit, with the halos of neighbouring macros side by side
   set rows {}
   foreach entry $macros {
     lassign $entry width name inst
-    if {$width > $right - $left} {
-      error "macro_place: $name is wider than the core"
+    if {$width > $middle} {
+      error "macro_place: $name is wider than a middle row"
     }
     set placed 0
     for {set index 0} {$index < [llength $rows]} {incr index} {
       set row [lindex $rows $index]
       set used [expr {[dict get $row used] + 2 * $halo_x + $width}]
-      if {$used <= $right - $left} {
+      set limit [expr {$index < 2 ? $full : $middle}]
+      if {$used <= $limit} {
         dict set row used $used
         dict lappend row insts $inst
         lset rows $index $row
