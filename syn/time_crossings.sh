@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# =============================================================================
+# time_crossings.sh : hold paths grouped by launch and capture clock
+# =============================================================================
+set -euo pipefail
+
+build=${1:-reduced}
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
+config=$root/syn/config_$build.mk
+
+export TMPDIR=/tmp
+if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
+  export TERM=xterm
+fi
+
+: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
+: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
+[ -f "$config" ] || { echo "crossings: no configuration for build '$build'"; exit 1; }
+
+odb=${2:-}
+if [ -z "$odb" ]; then
+  for candidate in "$flow_dir/$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb" \
+    "$flow_dir/pnr_$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb"; do
+    if [ -f "$candidate" ]; then
+      odb=$candidate
+      break
+    fi
+  done
+fi
+[ -n "$odb" ] && [ -f "$odb" ] || { echo "crossings $build: no synthesized netlist"; exit 1; }
+
+work=$flow_dir/crossings_$build
+mkdir -p "$work"
+cd "$work"
+
+libs() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" --no-print-directory \
+    print-"$1" | sed -n "s/^$1: //p"
+}
+slow_libs=$(libs SLOW_LIB_FILES)
+fast_libs=$(libs FAST_LIB_FILES)
+
+# With NSK_NO_CROSSING_RULES=1 the receive crossing, helper clock and wrapper
+# sections are left out of the SDC, so that every path between two clocks
+# is listed with the register group it ends in.
+sdc=$root/syn/nsk.sdc
+bare=${NSK_NO_CROSSING_RULES:-0}
+if [ "$bare" = 1 ]; then
+  awk '/^# Receive crossings/ {skip = 1} /^# Resets/ {skip = 0} !skip' "$sdc" > bare.sdc
+  grep -q "^create_clock" bare.sdc || { echo "crossings $build: no clock in the reduced SDC"; exit 1; }
+  sdc=$work/bare.sdc
+fi
+
+# =============================================================================
+# Groups
+# =============================================================================
+
+cat > crossings.tcl <<TCL
+define_corners slow fast
+foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
+foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
+read_db $odb
+read_sdc $sdc
+
+proc is_macro {pin} {
+  if {[catch {set inst [\$pin instance]}]} { return 0 }
+  set cell [\$inst liberty_cell]
+  if {\$cell eq "NULL"} { return 0 }
+  return [string match RM_IHPSG13* [\$cell name]]
+}
+proc register_group {pin} {
+  set name [get_full_name \$pin]
+  regsub {/[^/]*\$} \$name {} name
+  regsub {\\\$_.*\$} \$name {} name
+  regsub -all {\[[0-9]+\]} \$name {} name
+  return \$name
+}
+
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    set pair "[get_property \$launch name] -> [get_property \$capture name]"
+    set count 0
+    set macros 0
+    set worst {}
+    set groups {}
+    foreach corner {slow fast} {
+      set ends [find_timing_paths -path_delay min -corner \$corner -from \$launch -to \$capture \\
+        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 1e6]
+      set slack 1e30
+      foreach path_end \$ends {
+        set slack [expr {min(\$slack, [get_property \$path_end slack])}]
+        if {\$corner ne "fast"} { continue }
+        incr count
+        set start [get_property \$path_end startpoint]
+        set end [get_property \$path_end endpoint]
+        if {[is_macro \$start] || [is_macro \$end]} { incr macros }
+        dict incr groups [register_group \$end]
+      }
+      lappend worst \$slack
+    }
+    if {\$count == 0} { continue }
+    lassign \$worst slow fast
+    puts [format "pair %-28s endpoints %6d hold slow %8.3f fast %8.3f macro %5d" \\
+      \$pair \$count \$slow \$fast \$macros]
+    if {[get_property \$launch name] ne [get_property \$capture name]} {
+      dict for {group number} \$groups {
+        puts [format "  into %-70s %5d" \$group \$number]
+      }
+    }
+  }
+}
+puts "crossings done"
+TCL
+openroad -no_init -no_splash -exit crossings.tcl > crossings.log 2>&1 || { tail -20 crossings.log; echo "crossings $build: timing failed"; exit 1; }
+grep -q "^crossings done" crossings.log || { echo "crossings $build: report incomplete"; exit 1; }
+grep -E '^(pair|  into)' crossings.log
