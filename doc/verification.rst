@@ -2340,8 +2340,8 @@ The test stage before the change spent, among the tests measured,
 ``top_fair_large`` 793 s (254 s of simulation, the rest the large build),
 ``top_smoke`` 404 s (9 s of simulation, the rest the small coverage build),
 ``top_reset_first_large`` 194 s, ``top_reaction_large`` 153 s,
-``top_timed_large`` 138 s, ``top_sc_lost_large`` 125 s, ``top_smoke_large`` 48
-s and six small-build ``top_eq`` tests 11 to 41 s each.
+``top_timed_large`` 138 s, ``top_sc_lost_large`` 125 s, ``top_smoke_large``
+48 s and six small-build ``top_eq`` tests 11 to 41 s each.
 
 The time of ``.ci/run`` on two cores was not measured after the change. It
 is estimated from the CPU time of the last passing run, less the 586 s saved
