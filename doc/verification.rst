@@ -2188,7 +2188,7 @@ below.
      - Initial-state seed
    * - Top level (``dv/tb/run.sh``)
      - The stimulus seed of the test, or ``INIT_SEED`` when set
-   * - ``ddmtd``, ``pkg``, ``regs``
+   * - ``ddmtd``, ``pkg``, ``regs``, simulation twins of ``make formal``
      - 1
    * - ``cal``
      - 1, with zero initial values (see below)
@@ -2213,8 +2213,7 @@ checks).
 (``+verilator+rand+reset+0``). From random initial values on seed 1 the
 sample range assertion of ``nsk_ddmtd_chk`` (``a_sample_range``) fails on
 lane 10 at 5.68 ms, and the cause has not been found. The build with zero
-initial values passes (9 of 9). The simulation twins of ``make formal`` are
-not yet built for random initial values.
+initial values passes (9 of 9).
 
 12.4 Flops Without Reset
 ------------------------

@@ -35,16 +35,19 @@ while read -r sby_file task; do
   fi
 done < <(grep -v '^\s*#' formal/tasks.txt | grep -v '^\s*$')
 
-# Simulation twins: the same properties as concurrent SVA in Verilator
+# Simulation twins: the same properties as concurrent SVA in Verilator, from
+# random initial state on a fixed seed
 for sim_file in formal/*/*_sim.sv; do
   [ -e "$sim_file" ] || continue
   dir=$(dirname "$sim_file")
   top=$(basename "$sim_file" .sv)
   files=$(cat "$dir/sim_files.f")
   start=$SECONDS
-  if verilator --binary --timing --assert -Wno-fatal -j 2 -Mdir "$out/$top" --top-module "$top" \
-       $files "$sim_file" >"$out/$top.build.log" 2>&1 \
-     && "$out/$top/V$top" >"$out/$top.log" 2>&1 && grep -q '^PASS' "$out/$top.log"; then
+  echo "initial-state seed: 1" >"$out/$top.log"
+  if verilator --binary --timing --assert -Wno-fatal -j 2 --x-assign unique --x-initial unique \
+       -Mdir "$out/$top" --top-module "$top" $files "$sim_file" >"$out/$top.build.log" 2>&1 \
+     && "$out/$top/V$top" +verilator+rand+reset+2 +verilator+seed+1 >>"$out/$top.log" 2>&1 \
+     && grep -q '^PASS' "$out/$top.log"; then
     echo "PASS  $top: $(grep -m1 '^PASS' "$out/$top.log"), $((SECONDS - start)) s wall with its build"
     pass=$((pass + 1))
   else
