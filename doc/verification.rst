@@ -2175,10 +2175,7 @@ The testbenches of CI are built with ``--x-initial unique`` and
 ``--x-assign unique`` and run with ``+verilator+rand+reset+2``, so every
 variable without a reset starts from a random value. The initial-state seed
 (``+verilator+seed``) is fixed per test and written to the test's log as
-``initial-state seed``. Note that Verilator draws the initial values from the
-same generator as ``$urandom``, so a new initial-state seed also moves the
-stimulus of a testbench that draws it from ``$urandom``. The seeds are listed
-below.
+``initial-state seed``. The seeds are listed below.
 
 .. list-table:: Initial-state seeds
    :header-rows: 1
