@@ -2175,7 +2175,8 @@ The testbenches of CI are built with ``--x-initial unique`` and
 ``--x-assign unique`` and run with ``+verilator+rand+reset+2``, so every
 variable without a reset starts from a random value. The initial-state seed
 (``+verilator+seed``) is fixed per test and written to the test's log as
-``initial-state seed``. The seeds are listed below.
+``initial-state seed``. The reference model self-test (``ref_selftest``)
+holds no RTL and is built as before. The seeds are listed below.
 
 .. list-table:: Initial-state seeds
    :header-rows: 1
