@@ -2305,6 +2305,10 @@ gives the scatter of CPU times on the loaded machine.
      - 90
      - 84
      - ``-O0``
+   * - ``tx_lane_unit``
+     - 54
+     - 46
+     - ``-O0``
    * - ``cal_unit``
      - 78
      - 62
@@ -2318,8 +2322,8 @@ gives the scatter of CPU times on the loaded machine.
      - 16
      - Random initial state
    * - Sum
-     - 1,408
-     - 822
+     - 1,462
+     - 868
      -
 
 ``make elab`` took 24 s of CPU on the small build and 99 s on the large
@@ -2336,16 +2340,17 @@ class files were left as they are.
 The test stage before the change spent, among the tests measured,
 ``top_fair_large`` 793 s (254 s of simulation, the rest the large build),
 ``top_smoke`` 404 s (9 s of simulation, the rest the small coverage build),
-``top_reset_first_large`` 194 s, ``top_reaction_large`` 153 s,
-``top_timed_large`` 138 s, ``top_sc_lost_large`` 125 s, ``top_smoke_large``
-48 s and six small-build ``top_eq`` tests 11 to 41 s each.
+``top_eq_steps_large`` 315 s, ``top_reset_first_large`` 194 s,
+``top_reaction_large`` 153 s, ``top_timed_large`` 138 s, ``top_sc_lost_large``
+125 s, 82 to 89 s on each of the five ``top_cal`` runs, and 11 to 48 s on each
+of the other seven.
 
 The time of ``.ci/run`` on two cores was not measured after the change. It
-is estimated from the CPU time of the last passing run, less the 586 s saved
+is estimated from the CPU time of the last passing run, less the 594 s saved
 by the unit tests and plus the 64 s added by ``make elab``, which gives
-11,474 s. Half of that is 5,737 s, and the last run spent 655 s beyond half
-its CPU time in its serial parts and tails, so the estimate is 6,392 s
-(107 min). The saving of the mutant stage, whose builds of the ``sc``,
+11,466 s. Half of that is 5,733 s, and the last run spent 655 s beyond half
+its CPU time in its serial parts and tails, so the estimate is 6,388 s
+(106 min). The saving of the mutant stage, whose builds of the ``sc``,
 ``regs``, ``rx_lane`` and ``tx_lane`` benches now compile at ``-O0``, is not
 counted. The aim of 60 minutes on two cores is not met. The measured unit
 tests and the few small ones not yet measured leave about 7,700 s of the
