@@ -2341,9 +2341,9 @@ The test stage before the change spent, among the tests measured,
 ``top_fair_large`` 793 s (254 s of simulation, the rest the large build),
 ``top_smoke`` 404 s (9 s of simulation, the rest the small coverage build),
 ``top_eq_steps_large`` 315 s, ``top_reset_first_large`` 194 s,
-``top_reaction_large`` 153 s, ``top_timed_large`` 138 s, ``top_sc_lost_large``
-125 s, 82 to 89 s on each of the five ``top_cal`` runs, and 11 to 48 s on each
-of the other seven.
+``top_reaction_large`` 153 s, ``top_timed_large`` 138 s,
+``top_sc_lost_large`` 125 s, 82 to 89 s on each of the five ``top_cal`` runs,
+and 11 to 48 s on each of the other eight.
 
 The time of ``.ci/run`` on two cores was not measured after the change. It
 is estimated from the CPU time of the last passing run, less the 594 s saved
