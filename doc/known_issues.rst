@@ -345,10 +345,11 @@ The gaps in the verification are listed below.
        at a read slot. The unit test ``staging_overlap`` that slow control
        Section 11 names is not in ``dv/unit/sc``. ``top_sc_expiry_lookup``
        cannot tell at the pins which of its stale rounds were staged before
-       the expiry. ``top_sc_reserve_weights`` runs on the small build
-       only, since the large-build share waits on a design decision
-       (``sc_unit_reserve_weights_large``), and ``top_sc_reserve_drift``
-       has run on the small build only. The cover bins
+       the expiry. ``top_sc_reserve_weights`` passes on the large build
+       with two contenders (``dv/tb/run.sh --large top_sc_reserve_weights
+       1``), but its run takes 217 s of CPU after the build, so it is
+       left out of ``dv/tests.list``. ``top_sc_reserve_drift`` has run on
+       the small build only. The cover bins
        for a full port staging, a reserved pool entry or tag in use and a
        credit reset with a whole window in flight are not yet in the
        covergroups.
