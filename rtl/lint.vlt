@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_eq_if.sv" -match "*'frame'*"
 // phase register, and reads only phase and the low frame count bits. The
 // central units read the master bundle, whose phase no lane reads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_time_if.sv"
+
+// The receive lanes do not yet take the step pulses of their transmit lanes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_step_if.sv"

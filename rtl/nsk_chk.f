@@ -2,6 +2,7 @@ rtl/chk/nsk_upset_pkg.sv
 rtl/chk/nsk_tmr_reg_chk.sv
 rtl/chk/nsk_rx_lane_chk.sv
 rtl/chk/nsk_tx_lane_chk.sv
+rtl/chk/nsk_tx_series_chk.sv
 rtl/chk/nsk_ddmtd_chk.sv
 rtl/chk/nsk_cal_chk.sv
 rtl/chk/nsk_time_chk.sv

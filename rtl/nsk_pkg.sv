@@ -37,7 +37,16 @@ package nsk_pkg;
   localparam int EQ_DEPTH_W         = 6;    // equalization depth in frames
   localparam int EQ_FRAMES          = 64;
   localparam int EQ_LEAD_FRAMES     = 64;   // minimum lead of a scheduled update
-  localparam int EQ_QUIET_FRAMES    = 32;   // held ahead of a lower fine code
+  localparam int EQ_SIZE_W          = 2;    // step size, 1 to 3 codes
+  localparam int EQ_SIZE_RESET      = 2;
+  localparam int EQ_SPACING_W       = 16;   // frames between steps
+  localparam int EQ_SPACING_RESET   = 1024;
+  localparam int EQ_SPACING_MIN     = 128;
+  localparam int EQ_STEPS_W         = 9;    // steps of one series, 0 to 511
+  localparam int EQ_WALK_W          = 11;   // signed walk of a series in codes
+  localparam int EQ_CARRY_WAIT      = 64;   // frames a downward carry may wait
+  localparam int EQ_OFFSET_LIMIT    = 576;  // highest predicted capture offset of a walk
+  localparam int EQ_CAL_LEAD        = 104;  // lead of a calibration request
   localparam int FRAME_COUNT_W      = 48;
   localparam int LANE_COUNT_W       = 16;   // frame count bits a transmit lane keeps
 
@@ -295,6 +304,18 @@ package nsk_pkg;
   // Lane states
   // ===========================================================================
 
+  // Slot of a transmit lane that carries a step of a series. A carry from
+  // parity 0 takes effect with the slot's present cycle, a carry from
+  // parity 1 one cycle later.
+  typedef enum logic [2:0] {
+    STEP_NONE       = 3'd0,
+    STEP_PLAIN      = 3'd1,
+    STEP_UP_EARLY   = 3'd2,
+    STEP_UP_LATE    = 3'd3,
+    STEP_DOWN_EARLY = 3'd4,
+    STEP_DOWN_LATE  = 3'd5
+  } step_slot_e;
+
   typedef enum logic [2:0] {
     LANE_DOWN    = 3'd0,   // receive domain held in reset
     LANE_ALIGN   = 3'd1,   // header search and bitslips
@@ -345,6 +366,8 @@ package nsk_pkg;
     logic [RTT_W-1:0]             cal_target;     // equalization target, T/256 units
     logic [19:0]                  sc_timeout;     // core cycles per outstanding request
     logic [11:0]                  pool_cells;     // shared reply pool
+    logic [EQ_SIZE_W-1:0]         eq_size;        // codes per step of a series
+    logic [EQ_SPACING_W-1:0]      eq_spacing;     // frames between steps
   } glb_cfg_t;
 
   // ===========================================================================

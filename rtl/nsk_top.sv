@@ -230,6 +230,11 @@ module nsk_top
     .rx        (up_rx)
   );
 
+  // The upstream lane takes no steps
+  nsk_step_if up_step ();
+
+  assign up_step.offset = '0;
+
   nsk_tx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -240,7 +245,8 @@ module nsk_top
     .tx_word   (up_tx_word_lane),
     .tx_fine   (up_tx_fine_lane),
     .ftime     (lane_time[UP_LANE]),
-    .tx        (up_tx)
+    .tx        (up_tx),
+    .step      (up_step)
   );
 
   assign up_rx.tx_fine = '0;
@@ -266,6 +272,7 @@ module nsk_top
 
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
+    nsk_step_if    step ();
 
     logic [WORD_W-1:0] tx_word_lane;
     logic [FINE_W-1:0] tx_fine_lane;
@@ -296,8 +303,16 @@ module nsk_top
       .tx_word   (tx_word_lane),
       .tx_fine   (tx_fine_lane),
       .ftime     (lane_time[p]),
-      .tx        (tx)
+      .tx        (tx),
+      .step      (step)
     );
+
+    // The receive lane has no step port yet. Until it predicts the capture
+    // offset, the depth choice reads the measured one.
+    logic [CAP_OFFSET_W-1:0] step_offset_measured;
+
+    assign step_offset_measured = rx.cap_offset;
+    assign step.offset          = step_offset_measured;
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
     assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
@@ -346,6 +361,8 @@ module nsk_top
     assign tx.eq_depth  = eq.depth;
     assign tx.eq_parity = eq.parity;
     assign tx.eq_fine   = eq.fine;
+    assign tx.eq_size   = cfg.glb.eq_size;
+    assign tx.eq_spacing = cfg.glb.eq_spacing;
 
     // Lane status
     assign slot.drop_window[p]   = tx.drop_window;
@@ -356,10 +373,16 @@ module nsk_top
     assign eq.applied_fine[p]    = tx.applied_fine;
     assign eq.done[p]            = tx.eq_done;
     assign eq.cancel[p]          = tx.eq_cancel;
+    assign eq.step[p]            = step.take;
     assign stat.eq_done[p]         = tx.eq_done;
     assign stat.eq_cancel[p]       = tx.eq_cancel;
     assign stat.eq_pending[p]      = tx.eq_pending;
     assign stat.eq_parity_error[p] = tx.parity_error;
+    assign stat.eq_steps[p]        = tx.eq_steps;
+    assign stat.eq_end[p]          = tx.eq_end;
+    assign stat.eq_stopped[p]      = tx.eq_stopped;
+    assign stat.eq_range[p]        = tx.eq_range;
+    assign stat.eq_carry_wait[p]   = tx.eq_carry_wait;
 
   end
 

@@ -21,20 +21,21 @@ interface nsk_eq_if #(
   logic [FINE_W-1:0]        applied_fine   [NUM_PORTS];
   logic [NUM_PORTS-1:0]     done;
   logic [NUM_PORTS-1:0]     cancel;
+  logic [NUM_PORTS-1:0]     step;           // pulse: a step took effect
 
   modport cal (
     output push, push_port, frame, depth, parity, fine,
-    input  applied_depth, applied_parity, applied_fine, done, cancel
+    input  applied_depth, applied_parity, applied_fine, done, cancel, step
   );
 
   modport gather (
     input  push, push_port, frame, depth, parity, fine,
-    output applied_depth, applied_parity, applied_fine, done, cancel
+    output applied_depth, applied_parity, applied_fine, done, cancel, step
   );
 
   modport user (
     input  push, push_port, frame, depth, parity, fine,
-    input  applied_depth, applied_parity, applied_fine, done, cancel
+    input  applied_depth, applied_parity, applied_fine, done, cancel, step
   );
 
 endinterface

@@ -30,6 +30,8 @@ interface nsk_lane_tx_if ();
   logic [EQ_DEPTH_W-1:0]    eq_depth;
   logic                     eq_parity;
   logic [FINE_W-1:0]        eq_fine;
+  logic [EQ_SIZE_W-1:0]     eq_size;
+  logic [EQ_SPACING_W-1:0]  eq_spacing;
 
   // Lane status
   logic                     drop_window;
@@ -41,6 +43,11 @@ interface nsk_lane_tx_if ();
   logic                     eq_pending;
   logic                     eq_done;      // pulse
   logic                     eq_cancel;    // pulse
+  logic [EQ_STEPS_W-1:0]    eq_steps;     // steps not yet taken
+  logic [31:0]              eq_end;       // frame of the last step
+  logic                     eq_stopped;
+  logic                     eq_range;
+  logic                     eq_carry_wait;
   logic                     parity_error; // pulse
   logic                     upset;        // pulse: one voted copy repaired
   logic                     upset_fatal;  // pulse: vote could not repair
@@ -48,18 +55,20 @@ interface nsk_lane_tx_if ();
   modport core (
     output valid, frame_count, fc, shared, credit, dmask,
     output throttled, fill, fill_dom, up_shared, almost_full, error,
-    output eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
+    output eq_push, eq_frame, eq_depth, eq_parity, eq_fine, eq_size, eq_spacing,
     input  drop_window, launch, launch_fine, applied_depth, applied_parity,
     input  applied_fine, eq_pending, eq_done, eq_cancel, parity_error,
+    input  eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait,
     input  upset, upset_fatal
   );
 
   modport lane (
     input  valid, frame_count, fc, shared, credit, dmask,
     input  throttled, fill, fill_dom, up_shared, almost_full, error,
-    input  eq_push, eq_frame, eq_depth, eq_parity, eq_fine,
+    input  eq_push, eq_frame, eq_depth, eq_parity, eq_fine, eq_size, eq_spacing,
     output drop_window, launch, launch_fine, applied_depth, applied_parity,
     output applied_fine, eq_pending, eq_done, eq_cancel, parity_error,
+    output eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait,
     output upset, upset_fatal
   );
 

@@ -61,10 +61,16 @@ interface nsk_stat_if #(
   logic [RTT_W-1:0]           cal_rtt       [NUM_PORTS];
   logic [RTT_W-1:0]           cal_oneway    [NUM_PORTS];
   logic [NUM_PORTS-1:0]       cal_error;       // pulse: echo lost or out of range
+  logic [NUM_PORTS-1:0]       cal_failed;      // ports failed since the last start
   logic [NUM_PORTS-1:0]       eq_done;
   logic [NUM_PORTS-1:0]       eq_cancel;
   logic [NUM_PORTS-1:0]       eq_pending;
   logic [NUM_PORTS-1:0]       eq_parity_error;
+  logic [EQ_STEPS_W-1:0]      eq_steps      [NUM_PORTS];
+  logic [31:0]                eq_end        [NUM_PORTS];
+  logic [NUM_PORTS-1:0]       eq_stopped;
+  logic [NUM_PORTS-1:0]       eq_range;
+  logic [NUM_PORTS-1:0]       eq_carry_wait;
 
   // ===========================================================================
   // Slow control
@@ -114,11 +120,12 @@ interface nsk_stat_if #(
     output agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop
   );
   modport cal (
-    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error, cal_failed,
     output cal_upset, cal_upset_fatal
   );
   modport eq (
-    output eq_done, eq_cancel, eq_pending, eq_parity_error
+    output eq_done, eq_cancel, eq_pending, eq_parity_error,
+    output eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait
   );
   modport sc_fwd (
     output sc_timeout, sc_link_down, sc_reject,
@@ -135,8 +142,9 @@ interface nsk_stat_if #(
     input  tq_fired, phase_moved,
     input  dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced,
     input  agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop,
-    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error, cal_failed,
     input  eq_done, eq_cancel, eq_pending, eq_parity_error,
+    input  eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait,
     input  sc_timeout, sc_link_down, sc_reject, sc_stale_reply, sc_pool_free,
     input  sc_dom_cells, sc_dom_replies,
     input  lane_upset, lane_upset_fatal, sc_fwd_upset, sc_fwd_upset_fatal,

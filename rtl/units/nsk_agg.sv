@@ -345,6 +345,8 @@ module nsk_agg
   assign up_tx.eq_depth    = '0;
   assign up_tx.eq_parity   = 1'b0;
   assign up_tx.eq_fine     = '0;
+  assign up_tx.eq_size     = '0;
+  assign up_tx.eq_spacing  = '0;
 
   // ===========================================================================
   // Upstream commands lost to CRC errors

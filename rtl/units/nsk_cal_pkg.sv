@@ -18,14 +18,11 @@ package nsk_cal_pkg;
   localparam int TIMER_W        = 16;
   localparam int DELAY_W        = EQ_DEPTH_W + 1 + FINE_W;
   localparam int FINE_TOP       = FINE_STEPS - STEPS;
-  // Room for the largest drop with its quiet frames, and 8 frames of margin
-  localparam int DROP_LEAD      = EQ_FRAMES - 1 + EQ_QUIET_FRAMES + 1;
-  localparam int LEAD_FRAMES    = (DROP_LEAD > EQ_LEAD_FRAMES ? DROP_LEAD : EQ_LEAD_FRAMES) + 8;
+  localparam int LEAD_FRAMES    = EQ_CAL_LEAD;
   localparam int SETTLE_UPDATES = 3;
   localparam int PHASE_FX_W     = SUBCYCLE_W + 1 + FRAC_W;
 
   localparam logic [TIMER_W-1:0] ECHO_TIMEOUT   = 16'd4096;
-  localparam logic [TIMER_W-1:0] APPLY_TIMEOUT  = 16'd2048;
   localparam logic [TIMER_W-1:0] SETTLE_TIMEOUT = 16'd65535;
   // verilog_format: on
 

@@ -91,6 +91,8 @@ module nsk_regs_glb
   logic [             11:0] pool_cells_q;
   logic [             19:0] sc_timeout_q;
   logic [             31:0] eq_setting_word;
+  logic [     EQ_SIZE_W-1:0] eq_size_q;
+  logic [  EQ_SPACING_W-1:0] eq_spacing_q;
 
   nsk_regs_glb_settings #(
       .NUM_PORTS       (NUM_PORTS),
@@ -116,6 +118,8 @@ module nsk_regs_glb
       .eq_setting  (eq_setting_q),
       .pool_cells  (pool_cells_q),
       .sc_timeout  (sc_timeout_q),
+      .eq_size     (eq_size_q),
+      .eq_spacing  (eq_spacing_q),
       .upset       (glb_upset),
       .upset_fatal (glb_upset_fatal)
   );
@@ -137,6 +141,8 @@ module nsk_regs_glb
   assign glb_cfg.cal_target       = cal_target_q;
   assign glb_cfg.sc_timeout       = sc_timeout_q;
   assign glb_cfg.pool_cells       = pool_cells_q;
+  assign glb_cfg.eq_size          = eq_size_q;
+  assign glb_cfg.eq_spacing       = eq_spacing_q;
 
   assign cal_ports           = cal_ports_q[NUM_PORTS-1:0];
   assign tq_entry.fire_frame = tq_fire_q;
@@ -376,6 +382,16 @@ module nsk_regs_glb
     end
   end
 
+  // Lowest-numbered port that failed in the last calibration
+  logic [PORT_IDX_W-1:0] cal_error_port;
+
+  always_comb begin
+    cal_error_port = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (stat.cal_failed[p]) cal_error_port = PORT_IDX_W'(p);
+    end
+  end
+
   always_comb begin
     rdata  = '0;
     mapped = 1'b1;
@@ -404,7 +420,8 @@ module nsk_regs_glb
       R_TQ_FIRED:        rdata = 32'(tq_fired);
       R_DDMTD_OFFSET:    rdata = 32'(ddmtd_offset_q);
       R_CAL_CTRL:        rdata = '0;
-      R_CAL_STATUS:      rdata = 32'(stat.cal_busy);
+      R_CAL_STATUS:
+      rdata = {18'd0, cal_error_port, 6'd0, |stat.cal_failed, stat.cal_busy};
       R_CAL_TARGET:      rdata = 32'(cal_target_q);
       R_CAL_PORTS_LO:    rdata = cal_ports_q[31:0];
       R_CAL_PORTS_HI:    rdata = cal_ports_q[63:32];
@@ -412,6 +429,7 @@ module nsk_regs_glb
       R_EQ_FRAME_LO:     rdata = eq_frame_q[31:0];
       R_EQ_FRAME_HI:     rdata = 32'(eq_frame_q[47:32]);
       R_EQ_SETTING:      rdata = eq_setting_word;
+      R_EQ_STEP:         rdata = {eq_spacing_q, 14'd0, eq_size_q};
       R_POOL_CELLS:      rdata = 32'(pool_cells_q);
       R_SC_TIMEOUT:      rdata = 32'(sc_timeout_q);
       R_SC_STATUS:       rdata = 32'(stat.sc_pool_free);

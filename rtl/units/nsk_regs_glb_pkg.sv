@@ -48,6 +48,7 @@ package nsk_regs_glb_pkg;
   localparam logic [5:0] R_SC_REJECTS = 6'd42;
   localparam logic [5:0] R_SC_STALE = 6'd43;
   localparam logic [5:0] R_UP_CMD_DROPS = 6'd44;
+  localparam logic [5:0] R_EQ_STEP = 6'd45;
 
   // ===========================================================================
   // Widths

@@ -33,6 +33,8 @@ module nsk_regs_glb_settings
     output logic [ EQ_SETTING_W-1:0] eq_setting,
     output logic [             11:0] pool_cells,
     output logic [             19:0] sc_timeout,
+    output logic [     EQ_SIZE_W-1:0] eq_size,
+    output logic [  EQ_SPACING_W-1:0] eq_spacing,
 
     // Upsets of any copy
     output logic upset,
@@ -45,7 +47,7 @@ module nsk_regs_glb_settings
 
   localparam logic [7:0] LOCK_GOOD_RESET = 8'd8;
   localparam logic [7:0] LOSS_BAD_RESET = 8'd4;
-  localparam logic [7:0] LOSS_BAD_MIN = 8'd2;
+  localparam logic [7:0] LOSS_BAD_MIN = 8'd3;
   localparam logic [1:0] POS_LIMIT_RESET = 2'd1;
   localparam logic [15:0] FENCE_RESET = 16'd0;
   localparam logic [RTT_W-1:0] CAL_TARGET_RESET = RTT_W'(16384);
@@ -71,7 +73,9 @@ module nsk_regs_glb_settings
   localparam int V_EQ_SETTING = 12;
   localparam int V_POOL_CELLS = 13;
   localparam int V_SC_TIMEOUT = 14;
-  localparam int NUM_VOTED = 15;
+  localparam int V_EQ_STEP = 15;
+  localparam int NUM_VOTED = 16;
+  localparam int EQ_STEP_W = EQ_SPACING_W + EQ_SIZE_W;
 
   logic [    NUM_VOTED-1:0] voted_mismatch;
   logic [    NUM_VOTED-1:0] voted_fatal;
@@ -81,10 +85,17 @@ module nsk_regs_glb_settings
   logic [             63:0] cal_ports_q;
   logic [    NUM_PORTS-1:0] cal_ports_d;
   logic [FRAME_COUNT_W-1:0] eq_frame_d;
+  logic [     EQ_STEP_W-1:0] eq_step_d;
 
-  // LOSS_BAD below 2 is stored as 2, because the frame that straddles a
-  // fine-code move fails and must not take the lane down
+  // LOSS_BAD below 3 is stored as 3, so that the empty frame lost at a
+  // downward carry and one error in the next frame never take a lane down
   assign link_d = {(wr_value[15:8] < LOSS_BAD_MIN) ? LOSS_BAD_MIN : wr_value[15:8], wr_value[7:0]};
+
+  // SIZE 0 is stored as 1 and SPACING below 128 as 128
+  assign eq_step_d = {
+    (wr_value[31:16] < 16'(EQ_SPACING_MIN)) ? 16'(EQ_SPACING_MIN) : wr_value[31:16],
+    (wr_value[1:0] == 2'd0) ? 2'd1 : wr_value[1:0]
+  };
 
   assign tq_fire_d = (index == R_TQ_FIRE_HI) ? {wr_value[15:0], tq_fire[31:0]}
                                              : {tq_fire[47:32], wr_value};
@@ -291,6 +302,19 @@ module nsk_regs_glb_settings
       .q            (sc_timeout),
       .mismatch     (voted_mismatch[V_SC_TIMEOUT]),
       .uncorrectable(voted_fatal[V_SC_TIMEOUT])
+  );
+
+  nsk_tmr_reg #(
+      .WIDTH      (EQ_STEP_W),
+      .RESET_VALUE({16'(EQ_SPACING_RESET), 2'(EQ_SIZE_RESET)})
+  ) u_eq_step (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (wr && index == R_EQ_STEP),
+      .d            (eq_step_d),
+      .q            ({eq_spacing, eq_size}),
+      .mismatch     (voted_mismatch[V_EQ_STEP]),
+      .uncorrectable(voted_fatal[V_EQ_STEP])
   );
 
   assign upset       = |(voted_mismatch & ~voted_fatal);

@@ -5,16 +5,17 @@
 module nsk_tx_lane
   import nsk_pkg::*;
 #(
-  parameter int LANE      = 0,
-  parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS,
-  parameter bit UPLINK    = 1'b0
+    parameter int LANE      = 0,
+    parameter int NUM_PORTS = nsk_pkg::LARGE_NUM_PORTS,
+    parameter bit UPLINK    = 1'b0
 ) (
-  input  logic                                     clk_core,
-  input  logic                                     rst_core_n,
-  output logic               [nsk_pkg::WORD_W-1:0] tx_word,
-  output logic               [nsk_pkg::FINE_W-1:0] tx_fine,
-         nsk_time_if.user                          ftime,
-         nsk_lane_tx_if.lane                       tx
+    input  logic                                     clk_core,
+    input  logic                                     rst_core_n,
+    output logic               [nsk_pkg::WORD_W-1:0] tx_word,
+    output logic               [nsk_pkg::FINE_W-1:0] tx_fine,
+           nsk_time_if.user                          ftime,
+           nsk_lane_tx_if.lane                       tx,
+           nsk_step_if.tx                            step
 );
 
   // Buffer entry: fast-control slot and shared slot, one parity bit per group.
@@ -30,8 +31,6 @@ module nsk_tx_lane
 
   localparam int W0_DATA_W = WORD_W - HEADER_W;
   localparam int W1_DATA_W = WORD_W - CRC_W;
-  localparam int REL_W = 8;
-  localparam int QUIET_LEAD = EQ_QUIET_FRAMES + 1;  // least lead of a lower fine code past its drop
 
   localparam logic [W0_DATA_W-1:0] WHITEN_W0 = WHITEN_PATTERN[PAYLOAD_W-1:W1_DATA_W];
   localparam logic [W1_DATA_W-1:0] WHITEN_W1 = WHITEN_PATTERN[W1_DATA_W-1:0];
@@ -59,247 +58,122 @@ module nsk_tx_lane
   assign present  = ftime.phase;
 
   // ===========================================================================
-  // Scheduled update
+  // Scheduled update and series of steps
   // ===========================================================================
 
-  logic [LANE_COUNT_W-1:0] asm_count;
-  logic [LANE_COUNT_W-1:0] next_count;
-  logic [LANE_COUNT_W-1:0] rel_full;
-  logic [LANE_COUNT_W-1:0] lead_full;
-  logic                    lead_near;
-  logic [       REL_W-1:0] lead_room;
-  logic [LANE_COUNT_W-1:0] sel_rel_full;
-  logic [       REL_W-1:0] rel;
-  logic [       REL_W-1:0] sel_rel;
-  logic                    rel_near;
-  logic                    sel_rel_near;
+  // Unused on the upstream lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         has_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         use_idle;
+  logic        [EQ_DEPTH_W-1:0] use_depth;
+  logic                         use_parity;
+  logic                         use_switch;
+  logic                         use_done;
+  step_slot_e                   use_step;
+  logic signed [           3:0] use_codes;
+  logic        [EQ_DEPTH_W-1:0] read_depth;
+  logic                         read_parity;
+  logic                         series_busy;
+  logic                         series_cancel;
+  logic                         series_upset;
+  logic                         series_fatal;
 
-  typedef struct packed {
-    logic                    valid;
-    logic [LANE_COUNT_W-1:0] frame;
-    logic [EQ_DEPTH_W-1:0]   depth;
-    logic                    parity;
-    logic [FINE_W-1:0]       fine;
-    logic                    inc;
-    logic                    dec;
-    logic [EQ_DEPTH_W-1:0]   drop;
-    logic                    seen;
-  } pending_t;
+  assign has_cmd = ((tx.fc.code != CODE_NONE) && |(tx.fc.mask & tx.dmask)) ||
+                   ((tx.shared.kind == DN_KIND_CMDS) &&
+                    (((tx.shared.payload[CMDS_POS1_MSB-:CODE_W] != CODE_NONE) &&
+                      |(tx.shared.payload[CMDS_POS1_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask)) ||
+                     ((tx.shared.payload[CMDS_POS2_MSB-:CODE_W] != CODE_NONE) &&
+                      |(tx.shared.payload[CMDS_POS2_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask))));
 
-  pending_t                    pending;
-  pending_t                    pending_next;
-  logic                        pend;
-  logic     [LANE_COUNT_W-1:0] pend_frame;
-  logic     [  EQ_DEPTH_W-1:0] pend_depth;
-  logic                        pend_parity;
-  logic     [      FINE_W-1:0] pend_fine;
-  logic                        pend_inc;
-  logic                        pend_dec;
-  logic     [  EQ_DEPTH_W-1:0] pend_drop;
-  logic                        pend_seen;
-  logic                        in_flight;
-  logic                        upset;
-  logic                        upset_fatal;
+  // The upstream lane has no buffer and is never given an update
+  if (!UPLINK) begin : g_series
 
-  typedef struct packed {
-    logic [EQ_DEPTH_W-1:0] sched_depth;
-    logic                  sched_parity;
-    logic [FINE_W-1:0]     sched_fine;
-    logic [EQ_DEPTH_W-1:0] applied_depth;
-    logic                  applied_parity;
-    logic [FINE_W-1:0]     fine;
-  } setting_t;
+    nsk_tx_series u_series (
+        .clk_core    (clk_core),
+        .rst_core_n  (rst_core_n),
+        .assemble    (assemble),
+        .slot_valid  (tx.valid),
+        .slot_count  (tx.frame_count),
+        .slot_cmd    (tx.valid && has_cmd),
+        .slot_idle   (!tx.valid || (tx.shared.kind == DN_KIND_IDLE)),
+        .sel_count   (ftime.frame_count),
+        .sel         (ftime.sel),
+        .reload      (ftime.reload),
+        .push        (tx.eq_push),
+        .push_frame  (tx.eq_frame),
+        .push_depth  (tx.eq_depth),
+        .push_parity (tx.eq_parity),
+        .push_fine   (tx.eq_fine),
+        .push_size   (tx.eq_size),
+        .push_spacing(tx.eq_spacing),
+        .offset      (step.offset),
+        .use_depth   (use_depth),
+        .use_parity  (use_parity),
+        .use_idle    (use_idle),
+        .use_switch  (use_switch),
+        .use_done    (use_done),
+        .use_step    (use_step),
+        .use_codes   (use_codes),
+        .read_depth  (read_depth),
+        .read_parity (read_parity),
+        .drop_window (tx.drop_window),
+        .cancel      (series_cancel),
+        .busy        (series_busy),
+        .steps       (tx.eq_steps),
+        .end_frame   (tx.eq_end),
+        .stopped     (tx.eq_stopped),
+        .range       (tx.eq_range),
+        .carry_wait  (tx.eq_carry_wait),
+        .upset       (series_upset),
+        .upset_fatal (series_fatal)
+    );
 
-  setting_t                    setting;
-  setting_t                    setting_next;
-  logic                        setting_upset;
-  logic                        setting_upset_fatal;
-  logic     [  EQ_DEPTH_W-1:0] sched_depth;
-  logic                        sched_parity;
-  logic     [      FINE_W-1:0] sched_fine;
-  logic                        fine_down;
-  logic     [       REL_W-1:0] quiet_span;
+  end else begin : g_no_series
 
-  logic     [  EQ_DEPTH_W-1:0] push_depth;
-  logic                        push_parity;
-  logic                        push_ok;
-  logic                        push_short;
-  logic                        short_sched;
-  logic                        short_pend;
-  logic                        push_take;
-  logic                        do_switch;
-  logic                        do_gap;
-  logic                        take_switch;
-  logic                        take_gap;
-  logic                        cancel_jump;
-  logic                        past_switch;
-  logic                        past_frame;
-  logic                        cancel_cmd;
-  logic                        jump;
-  logic                        cancel_now;
-  logic                        in_window;
-  logic                        has_cmd;
-  logic                        cancel_q;
-  logic                        done_q;
-  logic     [  EQ_DEPTH_W-1:0] use_depth;
-  logic     [  EQ_DEPTH_W-1:0] base_depth;
-  logic                        use_parity;
+    assign use_depth        = '0;
+    assign use_parity       = 1'b0;
+    assign use_idle         = 1'b0;
+    assign use_switch       = 1'b0;
+    assign use_done         = 1'b0;
+    assign use_step         = STEP_NONE;
+    assign use_codes        = '0;
+    assign read_depth       = '0;
+    assign read_parity      = 1'b0;
+    assign tx.drop_window   = 1'b0;
+    assign series_cancel    = 1'b0;
+    assign series_busy      = 1'b0;
+    assign tx.eq_steps      = '0;
+    assign tx.eq_end        = '0;
+    assign tx.eq_stopped    = 1'b0;
+    assign tx.eq_range      = 1'b0;
+    assign tx.eq_carry_wait = 1'b0;
+    assign series_upset     = 1'b0;
+    assign series_fatal     = 1'b0;
 
-  // The upstream lane has no buffer and takes only the fine code
-  assign push_depth = UPLINK ? '0 : tx.eq_depth;
-  assign push_parity = UPLINK ? 1'b0 : tx.eq_parity;
-
-  assign next_count = tx.valid ? tx.frame_count : asm_count + 1'b1;
-
-  // Frame distance to A; only small distances matter, so compare 8 bits
-  // once the upper bits show the distance is in [-128, 128)
-  assign rel_full = next_count - pend_frame;
-  assign rel = rel_full[REL_W-1:0];
-  assign rel_near     = (rel_full[LANE_COUNT_W-1:REL_W-1] == '0) ||
-                        (rel_full[LANE_COUNT_W-1:REL_W-1] == '1);
-  assign sel_rel_full = ftime.frame_count[LANE_COUNT_W-1:0] - pend_frame;
-  assign sel_rel = sel_rel_full[REL_W-1:0];
-  assign sel_rel_near = (sel_rel_full[LANE_COUNT_W-1:REL_W-1] == '0) ||
-                        (sel_rel_full[LANE_COUNT_W-1:REL_W-1] == '1);
-  assign lead_full = tx.eq_frame - ftime.frame_count[LANE_COUNT_W-1:0];
-  assign push_ok = !lead_full[LANE_COUNT_W-1] && (lead_full >= LANE_COUNT_W'(EQ_LEAD_FRAMES));
-
-  // A lower fine code needs a lead of its drop plus QUIET_LEAD. Both bases
-  // are compared ahead of the switch mux to keep take_switch off the adders.
-  assign lead_near = (lead_full[LANE_COUNT_W-1:REL_W-1] == '0);
-  assign lead_room = REL_W'(lead_full[REL_W-2:0]) + REL_W'(push_depth);
-  assign short_sched = (tx.eq_fine < sched_fine) &&
-                       (lead_room < REL_W'(sched_depth) + REL_W'(QUIET_LEAD));
-  assign short_pend  = (tx.eq_fine < pend_fine) &&
-                       (lead_room < REL_W'(pend_depth) + REL_W'(QUIET_LEAD));
-  assign push_short  = !UPLINK && lead_near &&
-                       ((assemble && take_switch) ? short_pend : short_sched);
-  assign push_take   = tx.eq_push && push_ok && !push_short;
-
-  // Switch when frame A leaves at its new delay, insert fill frames while
-  // an increase opens the gap
-  assign do_switch = pend && rel_near && (rel == REL_W'(pend_depth));
-  assign do_gap    = pend && pend_inc && rel_near && !rel[REL_W-1] &&
-                     (rel >= REL_W'(sched_depth)) && (rel < REL_W'(pend_depth));
-
-  // Any reload that changes the count cancels, as the frames counted before
-  // A are then no longer the frames assembled before it. The time unit's
-  // event is used, because a 16-bit compare misses a reload by 65,536
-  // frames and an upset of asm_count would pass for one.
-  assign jump = ftime.reload;
-  assign past_switch = !rel_near || rel[REL_W-1] || (rel > REL_W'(pend_depth));
-  assign past_frame = !rel_full[LANE_COUNT_W-1] && (rel_full != '0);
-  assign cancel_jump = pend && (jump || (pend_seen ? past_switch : past_frame));
-
-  // Frames of the drop window must carry no command for the port
-  assign in_window = pend_dec && rel_near && rel[REL_W-1] && ((-rel) <= REL_W'(pend_drop));
-  assign has_cmd   = ((tx.fc.code != CODE_NONE) && |(tx.fc.mask & tx.dmask)) ||
-                     ((tx.shared.kind == DN_KIND_CMDS) &&
-                      (((tx.shared.payload[CMDS_POS1_MSB-:CODE_W] != CODE_NONE) &&
-                        |(tx.shared.payload[CMDS_POS1_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask)) ||
-                       ((tx.shared.payload[CMDS_POS2_MSB-:CODE_W] != CODE_NONE) &&
-                        |(tx.shared.payload[CMDS_POS2_MSB-CODE_W-:MAX_DOMAINS] & tx.dmask))));
-  assign cancel_cmd = pend && tx.valid && in_window && has_cmd;
-
-  assign cancel_now = cancel_jump || cancel_cmd;
-  assign take_switch = do_switch && !cancel_now;
-  assign take_gap = do_gap && !cancel_now;
-  assign use_depth = take_switch ? pend_depth : sched_depth;
-  assign use_parity = take_switch ? pend_parity : sched_parity;
-  assign base_depth = (assemble && take_switch) ? pend_depth : sched_depth;
-
-  assign pend = pending.valid;
-  assign pend_frame = pending.frame;
-  assign pend_depth = pending.depth;
-  assign pend_parity = pending.parity;
-  assign pend_fine = pending.fine;
-  assign pend_inc = pending.inc;
-  assign pend_dec = pending.dec;
-  assign pend_drop = pending.drop;
-  assign pend_seen = pending.seen;
-
-  assign sched_depth  = setting.sched_depth;
-  assign sched_parity = setting.sched_parity;
-  assign sched_fine   = setting.sched_fine;
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      asm_count <= '0;
-      cancel_q  <= 1'b0;
-    end else begin
-      cancel_q <= 1'b0;
-
-      // Once per frame
-      if (assemble) begin
-        asm_count <= next_count;
-        if (cancel_now) begin
-          cancel_q <= 1'b1;
-        end
-      end
-
-      if (tx.eq_push && !push_take) begin
-        cancel_q <= 1'b1;
-      end
-    end
   end
-
-  always_comb begin
-    pending_next = pending;
-
-    // Once per frame
-    if (assemble) begin
-      if (cancel_now || take_switch) begin
-        pending_next.valid = 1'b0;
-      end else if (pend && rel_near && (rel == '0)) begin
-        pending_next.seen = 1'b1;
-      end
-    end
-
-    // New request, after the frame step so that it replaces a pending one
-    // even in the cycle that one is applied or cancelled
-    if (push_take) begin
-      pending_next.valid  = 1'b1;
-      pending_next.frame  = tx.eq_frame;
-      pending_next.depth  = push_depth;
-      pending_next.parity = push_parity;
-      pending_next.fine   = tx.eq_fine;
-      pending_next.inc    = !UPLINK && (tx.eq_depth > base_depth);
-      pending_next.dec    = !UPLINK && (tx.eq_depth < base_depth);
-      pending_next.drop   = base_depth - push_depth;
-      pending_next.seen   = 1'b0;
-    end
-  end
-
-  // The pending update is voted, so an upset of one copy can neither move
-  // the switch frame nor change the settings it applies
-  nsk_tmr_reg #(
-    .WIDTH      ($bits(pending_t)),
-    .RESET_VALUE('0)
-  ) u_pending (
-    .clk          (clk_core),
-    .rst_n        (rst_core_n),
-    .load         (1'b1),
-    .d            (pending_next),
-    .q            (pending),
-    .mismatch     (upset),
-    .uncorrectable(upset_fatal)
-  );
 
   // ===========================================================================
   // Payload register and equalization buffer
   // ===========================================================================
 
-  source_e source;
-  source_e s_source;
-  logic    s_parity;
-  logic    s_switch;
-  logic    h_parity;
-  logic    h_switch;
-  logic    h_perr;
-  logic    s_perr;
+  source_e           source;
+  source_e           s_source;
+  logic              s_parity;
+  logic              s_switch;
+  logic              s_done;
+  step_slot_e        s_step;
+  logic signed [3:0] s_codes;
+  logic              h_parity;
+  logic              h_switch;
+  logic              h_done;
+  step_slot_e        h_step;
+  logic signed [3:0] h_codes;
+  logic              h_perr;
+  logic              s_perr;
 
   always_comb begin
-    if (take_gap) begin
+    if (use_idle) begin
       source = SRC_IDLE;
     end else if (use_depth == '0) begin
       source = SRC_BYPASS;
@@ -313,16 +187,28 @@ module nsk_tx_lane
       s_source <= SRC_IDLE;
       s_parity <= 1'b0;
       s_switch <= 1'b0;
+      s_done   <= 1'b0;
+      s_step   <= STEP_NONE;
+      s_codes  <= '0;
       h_parity <= 1'b0;
       h_switch <= 1'b0;
+      h_done   <= 1'b0;
+      h_step   <= STEP_NONE;
+      h_codes  <= '0;
       h_perr   <= 1'b0;
     end else if (assemble) begin
       s_source <= source;
       s_parity <= use_parity;
-      s_switch <= take_switch;
+      s_switch <= use_switch;
+      s_done   <= use_done;
+      s_step   <= use_step;
+      s_codes  <= use_codes;
     end else begin
       h_parity <= s_parity;
       h_switch <= s_switch;
+      h_done   <= s_done;
+      h_step   <= s_step;
+      h_codes  <= s_codes;
       h_perr   <= s_perr;
     end
   end
@@ -376,15 +262,15 @@ module nsk_tx_lane
     assign ram_wdata = {parity_gen, store};
 
     nsk_ram_sp #(
-      .DEPTH(EQ_FRAMES),
-      .WIDTH(RAM_W)
+        .DEPTH(EQ_FRAMES),
+        .WIDTH(RAM_W)
     ) u_buffer (
-      .clk  (clk_core),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+        .clk  (clk_core),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
     );
 
     always_comb begin
@@ -456,48 +342,80 @@ module nsk_tx_lane
   // Output register
   // ===========================================================================
 
-  // A parity change leaves one filler word (0 to 1) or cuts the last frame
-  // of the old parity short (1 to 0); the far end realigns either way
-  logic                  load_s0;
-  logic                  load_h0;
-  logic                  load_h1;
-  logic                  word0_sent;
-  logic                  load0;
-  logic [    WORD_W-1:0] word0;
-  logic [    WORD_W-1:0] word1;
-  logic [     CRC_W-1:0] crc0;
-  logic [     CRC_W-1:0] crc0_q;
-  logic                  load_perr;
-  logic                  load_switch;
-  logic                  load_echo;
-  logic                  launch_q;
-  logic                  perr_q;
+  // A carry moves the word grid by one cycle. Upward, the word of the cycle
+  // before is presented again. Downward, word 0 of the step's empty frame is
+  // never presented, and a carry from parity 0 leaves one filler word.
+  logic                     load_s0;
+  logic                     load_h0;
+  logic                     load_h1;
+  logic                     hold;
+  logic                     apply;
+  logic signed [       3:0] apply_codes;
+  logic                     apply_done;
+  logic                     word0_sent;
+  logic                     load0;
+  logic        [WORD_W-1:0] word0;
+  logic        [WORD_W-1:0] word1;
+  logic        [ CRC_W-1:0] crc0;
+  logic        [ CRC_W-1:0] crc0_q;
+  logic                     load_perr;
+  logic                     load_switch;
+  logic                     load_done;
+  logic                     load_echo;
+  logic                     launch_q;
+  logic                     perr_q;
+  logic                     done_q;
+  logic                     take_q;
+  logic signed [       3:0] take_codes_q;
 
-  assign load_s0     = present && !s_parity;
-  assign load_h0     = !present && h_parity;
-  assign load_h1     = word0_sent && (present ? (s_parity && h_parity) : !h_parity);
+  always_comb begin
+    if (present) begin
+      load_s0 = !s_parity && (s_step != STEP_DOWN_LATE);
+      load_h0 = 1'b0;
+      load_h1 = word0_sent && ((s_parity && h_parity) || (s_step == STEP_DOWN_LATE));
+      hold = s_step == STEP_UP_EARLY;
+      apply   = ((s_step == STEP_PLAIN) && !s_parity) ||
+                (s_step == STEP_UP_EARLY) || (s_step == STEP_DOWN_EARLY);
+      apply_codes = s_codes;
+      apply_done = s_done;
+    end else begin
+      load_s0 = 1'b0;
+      load_h0 = h_parity && (h_step != STEP_UP_LATE);
+      load_h1 = word0_sent && !h_parity;
+      hold = h_step == STEP_UP_LATE;
+      apply   = ((h_step == STEP_PLAIN) && h_parity) ||
+                (h_step == STEP_UP_LATE) || (h_step == STEP_DOWN_LATE);
+      apply_codes = h_codes;
+      apply_done = h_done;
+    end
+  end
+
   assign load0       = load_s0 || load_h0;
 
   assign word0       = {FRAME_HEADER, load_s0 ? s_word0 : h_word0};
   assign load_perr   = load_s0 ? s_perr : h_perr;
   assign load_switch = load_s0 ? s_switch : h_switch;
+  assign load_done   = load_s0 ? s_done : h_done;
   assign load_echo   = load_s0 ? s_echo : h_echo;
   assign crc0        = crc16_word0(word0) ^ {CRC_W{load_perr}};
   assign word1       = {h_word1, crc0_q ^ crc16_word1(h_word1)};
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      tx_word        <= '0;
-      crc0_q         <= '0;
-      launch_q       <= 1'b0;
-      word0_sent     <= 1'b0;
-      perr_q         <= 1'b0;
-      done_q         <= 1'b0;
-      in_flight      <= 1'b0;
+      tx_word      <= '0;
+      crc0_q       <= '0;
+      launch_q     <= 1'b0;
+      word0_sent   <= 1'b0;
+      perr_q       <= 1'b0;
+      done_q       <= 1'b0;
+      take_q       <= 1'b0;
+      take_codes_q <= '0;
     end else begin
-      launch_q <= load0 && load_echo;
-      perr_q   <= load0 && load_perr;
-      done_q   <= load0 && load_switch;
+      launch_q     <= load0 && load_echo;
+      perr_q       <= load0 && load_perr;
+      done_q       <= apply ? apply_done : (load0 && load_switch && load_done);
+      take_q       <= apply;
+      take_codes_q <= apply ? apply_codes : '0;
 
       // No word 1 leaves before the first word 0 after reset
       if (load0) word0_sent <= 1'b1;
@@ -507,14 +425,8 @@ module nsk_tx_lane
         crc0_q  <= crc0;
       end else if (load_h1) begin
         tx_word <= word1;
-      end else begin
+      end else if (!hold) begin
         tx_word <= '0;
-      end
-
-      if (load0 && load_switch) begin
-        in_flight <= 1'b0;
-      end else if (assemble && take_switch) begin
-        in_flight <= 1'b1;
       end
     end
   end
@@ -523,59 +435,65 @@ module nsk_tx_lane
   // Settings in force
   // ===========================================================================
 
-  // Assembly takes the new settings at the switch frame, the output side
-  // when that frame's word 0 leaves
+  // The output side takes the read side's setting when the switch frame's
+  // word 0 leaves and in the cycle a step takes effect
+  typedef struct packed {
+    logic [EQ_DEPTH_W-1:0] applied_depth;
+    logic                  applied_parity;
+    logic [FINE_W-1:0]     fine;
+  } setting_t;
+
+  setting_t setting;
+  setting_t setting_next;
+  logic     setting_upset;
+  logic     setting_upset_fatal;
+
   always_comb begin
     setting_next = setting;
-    if (assemble && take_switch) begin
-      setting_next.sched_depth  = pend_depth;
-      setting_next.sched_parity = pend_parity;
-      setting_next.sched_fine   = pend_fine;
+    if ((load0 && load_switch) || apply) begin
+      setting_next.applied_depth  = read_depth;
+      setting_next.applied_parity = read_parity;
     end
-    if (load0 && load_switch) begin
-      setting_next.applied_depth  = setting.sched_depth;
-      setting_next.applied_parity = setting.sched_parity;
-      setting_next.fine           = setting.sched_fine;
+    if (apply) begin
+      setting_next.fine = setting.fine + FINE_W'(apply_codes);
     end
   end
 
   nsk_tmr_reg #(
-    .WIDTH      ($bits(setting_t)),
-    .RESET_VALUE('0)
+      .WIDTH      ($bits(setting_t)),
+      .RESET_VALUE('0)
   ) u_setting (
-    .clk          (clk_core),
-    .rst_n        (rst_core_n),
-    .load         (1'b1),
-    .d            (setting_next),
-    .q            (setting),
-    .mismatch     (setting_upset),
-    .uncorrectable(setting_upset_fatal)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (setting_next),
+      .q            (setting),
+      .mismatch     (setting_upset),
+      .uncorrectable(setting_upset_fatal)
   );
 
-  assign tx_fine = setting.fine;
+  assign tx_fine           = setting.fine;
 
   // ===========================================================================
   // Status
   // ===========================================================================
 
-  // A lower fine code moves the far end's upstream words earlier, which can
-  // cost one upstream frame, so requests and echoes are held off longer
-  assign fine_down  = !UPLINK && pend && (pend_fine < sched_fine);
-  assign quiet_span = (pend_dec ? REL_W'(pend_drop) : '0) + REL_W'(EQ_QUIET_FRAMES);
+  // The step pulse is registered with the code it announces, so take is
+  // high in the cycle the new code and word first show at the pins
+  assign step.take         = take_q;
+  assign step.codes        = take_codes_q;
+  assign step.busy         = series_busy;
 
-  assign tx.drop_window    = pend && sel_rel_near && sel_rel[REL_W-1] &&
-                             ((pend_dec && ((-sel_rel) <= REL_W'(pend_drop))) ||
-                              (fine_down && ((-sel_rel) <= quiet_span)));
-  assign tx.launch = launch_q;
-  assign tx.launch_fine = tx_fine;
-  assign tx.applied_depth = setting.applied_depth;
+  assign tx.launch         = launch_q;
+  assign tx.launch_fine    = tx_fine;
+  assign tx.applied_depth  = setting.applied_depth;
   assign tx.applied_parity = setting.applied_parity;
-  assign tx.applied_fine = setting.fine;
-  assign tx.eq_pending = pend || in_flight;
-  assign tx.eq_done = done_q;
-  assign tx.eq_cancel = cancel_q;
-  assign tx.parity_error = perr_q;
-  assign tx.upset = upset || setting_upset;
-  assign tx.upset_fatal = upset_fatal || setting_upset_fatal;
+  assign tx.applied_fine   = setting.fine;
+  assign tx.eq_pending     = series_busy;
+  assign tx.eq_done        = done_q;
+  assign tx.eq_cancel      = series_cancel;
+  assign tx.parity_error   = perr_q;
+  assign tx.upset          = series_upset || setting_upset;
+  assign tx.upset_fatal    = series_fatal || setting_upset_fatal;
 
 endmodule

@@ -16,7 +16,7 @@ module nsk_tx_lane_tb #(
 
   localparam int NUM_PORTS = 4;
   localparam int LANE = UPLINK ? NUM_PORTS : 2;
-  localparam int WATCHDOG = 400_000;
+  localparam int WATCHDOG = 3_000_000;
   localparam int HISTORY = 1 << 20;
   localparam logic [MAX_DOMAINS-1:0] PORT_DOMAINS = 8'h05;
 
@@ -31,6 +31,7 @@ module nsk_tx_lane_tb #(
 
   nsk_time_if ftime ();
   nsk_lane_tx_if tx ();
+  nsk_step_if step ();
 
   nsk_tx_lane #(
     .LANE     (LANE),
@@ -42,7 +43,8 @@ module nsk_tx_lane_tb #(
     .tx_word   (tx_word),
     .tx_fine   (tx_fine),
     .ftime     (ftime),
-    .tx        (tx)
+    .tx        (tx),
+    .step      (step)
   );
 
   always #6.25 clk_core = !clk_core;
@@ -89,6 +91,7 @@ module nsk_tx_lane_tb #(
     bit    invert;
     bit    is_switch;
     int    fine;
+    bit    any;
   } expect_t;
 
   int                     errors = 0;
@@ -132,6 +135,39 @@ module nsk_tx_lane_tb #(
   longint reload_step = 0;
   int     window_frames_seen = 0;
 
+  // Series in the model: walk chosen at the request, steps from frame A
+  int     plan_walk = 0;
+  int     plan_size = 2;
+  int     plan_spacing = 1024;
+  bit     plan_replaced = 1'b0;
+  int     step_size = 2;
+  int     step_spacing = 1024;
+  int     offset = 200;
+  bit     ser_on = 1'b0;
+  int     ser_rest = 0;
+  int     ser_left = 0;
+  int     ser_size = 2;
+  int     ser_spacing = 1024;
+  longint ser_next = 0;
+  longint ser_wait_from = -1;
+  longint last_step_frame = -1_000_000;
+  int     last_step_cycle = -1;
+  int     last_step_codes = 0;
+  int     mdl_w = 0;
+  int     mdl_fine = 0;
+  int     steps_seen = 0;
+  int     carries_up = 0;
+  int     carries_down = 0;
+  int     stops_seen = 0;
+  bit     expect_range = 1'b0;
+  int     refuse_cancels = 0;
+  bit     hold_sel = 1'b0;
+  longint hold_frames = 0;
+  bit     busy_frames = 1'b0;
+  int     step_cycles[$];
+  int     step_codes[$];
+  int     takes_seen = 0;
+
   // ===========================================================================
   // Frame time
   // ===========================================================================
@@ -174,37 +210,128 @@ module nsk_tx_lane_tb #(
   // Model of one assembled frame
   // ===========================================================================
 
+  function automatic bit port_cmd(input slot_t s);
+    bit found;
+    found = s.fc.code != CODE_NONE && (s.fc.mask & PORT_DOMAINS) != '0;
+    if (s.shared.kind == DN_KIND_CMDS) begin
+      found |= s.shared.payload[CMDS_POS1_MSB-:CODE_W] != CODE_NONE &&
+               (s.shared.payload[CMDS_POS1_MSB-CODE_W-:MAX_DOMAINS] & PORT_DOMAINS) != '0;
+      found |= s.shared.payload[CMDS_POS2_MSB-:CODE_W] != CODE_NONE &&
+               (s.shared.payload[CMDS_POS2_MSB-CODE_W-:MAX_DOMAINS] & PORT_DOMAINS) != '0;
+    end
+    return s.valid && found;
+  endfunction
+
+  function automatic bit empty_frame(input slot_t s, input longint n);
+    return !port_cmd(s) && (!s.valid || s.shared.kind == DN_KIND_IDLE) && (n % 8192) != 0;
+  endfunction
+
+  function automatic int ceil_div(input int a, input int b);
+    return (a + b - 1) / b;
+  endfunction
+
   function automatic void place(input slot_t s, input int k);
-    int      depth;
-    int      parity;
-    int      fine;
     int      out0;
+    int      w_old;
+    int      codes;
+    int      fine;
+    int      carry;
+    int      magnitude;
     bit      sw;
-    bit      use_new;
+    bit      step_now;
+    longint  n;
     expect_t e;
-    use_new = plan_on && plan_applies && (longint'(s.count) >= plan_frame);
-    depth   = use_new ? plan_depth : cur_depth;
-    parity  = use_new ? plan_parity : cur_parity;
-    fine    = use_new ? plan_fine : cur_fine;
-    sw      = use_new && (longint'(s.count) == plan_frame);
+    n     = longint'(s.count);
+    sw    = plan_on && plan_applies && (n == plan_frame);
+    carry = 0;
+    step_now = 1'b0;
 
     // Frames of the drop window are never sent
-    if (plan_on && plan_applies && plan_drop > 0 && longint'(s.count) < plan_frame &&
-        longint'(s.count) >= plan_frame - plan_drop)
+    if (plan_on && plan_applies && plan_drop > 0 && n < plan_frame && n >= plan_frame - plan_drop)
       return;
 
-    out0             = k + 2 + 2 * depth + parity;
-    e.used           = 1'b1;
-    e.slot           = s;
-    e.invert         = 1'b0;
+    // Frame A: the depth moves, the rest is a series
+    if (sw) begin
+      mdl_w = 2 * plan_depth + (mdl_w % 2);
+      if (plan_walk != 0) begin
+        ser_on        = 1'b1;
+        ser_rest      = plan_walk;
+        ser_size      = plan_size;
+        ser_spacing   = plan_spacing;
+        ser_left      = ceil_div(plan_walk < 0 ? -plan_walk : plan_walk, plan_size);
+        ser_next      = n;
+        ser_wait_from = -1;
+        if (last_step_frame + plan_spacing > n) ser_next = last_step_frame + plan_spacing;
+      end
+    end
+
+    // Step of this frame, a downward carry only in an empty frame
+    w_old = mdl_w;
+    if (ser_on && n >= ser_next) begin
+      magnitude = ser_rest < 0 ? -ser_rest : ser_rest;
+      codes     = magnitude < ser_size ? magnitude : ser_size;
+      if (ser_rest < 0) codes = -codes;
+      fine  = mdl_fine + codes;
+      carry = fine > 255 ? 1 : fine < 0 ? -1 : 0;
+      if (carry < 0 && !empty_frame(s, n)) begin
+        carry = 0;
+        if (ser_wait_from < 0) ser_wait_from = ser_next;
+        if (n - ser_wait_from >= 63) begin
+          ser_on              = 1'b0;
+          ser_wait_from       = -1;
+          expect_cancel_cycle = k + 1;
+          stops_seen++;
+        end else begin
+          ser_next = n + 1;
+        end
+      end else begin
+        step_now        = 1'b1;
+        mdl_fine        = (fine + 256) % 256;
+        mdl_w          += carry;
+        ser_rest       -= codes;
+        ser_left--;
+        ser_wait_from   = -1;
+        last_step_frame = n;
+        last_step_cycle = k + 2 + w_old;
+        last_step_codes = codes;
+        step_cycles.push_back(k + 2 + w_old);
+        step_codes.push_back(codes);
+        steps_seen++;
+        if (carry > 0) carries_up++;
+        if (carry < 0) carries_down++;
+        if (ser_left == 0) begin
+          ser_on            = 1'b0;
+          expect_done_cycle = k + 2 + w_old;
+        end else begin
+          ser_next = n + ser_spacing;
+        end
+      end
+    end
+
+    // The word at the old word-0 time of a carry is a repeat or belongs to
+    // the lost frame
+    e.used      = 1'b1;
+    e.slot      = s;
+    e.invert    = 1'b0;
+    e.fine      = mdl_fine;
+    e.any       = 1'b0;
+    if (carry != 0) begin
+      e.any               = 1'b1;
+      e.word              = 1;
+      e.is_switch         = 1'b0;
+      expected[k + 2 + w_old] = e;
+      e.any               = 1'b0;
+      if (carry < 0) return;
+    end
+    out0             = k + 2 + mdl_w;
     e.is_switch      = sw;
-    e.fine           = fine;
     e.word           = 0;
     expected[out0]   = e;
     e.word           = 1;
     e.is_switch      = 1'b0;
     expected[out0+1] = e;
-    if (sw) expect_done_cycle = out0;
+    if (sw && plan_walk == 0) expect_done_cycle = out0;
+    if (sw) plan_on = 1'b0;
   endfunction
 
   function automatic logic [79:0] encode(input expect_t e, input int out0);
@@ -238,13 +365,6 @@ module nsk_tx_lane_tb #(
   bit push_cmd_first = 1'b0;
   bit expect_jump_cancel = 1'b0;
 
-  // A lower fine code on a downstream lane: A needs the drop plus 33 frames
-  function automatic bit lead_too_short(input longint lead, input int depth, input int fine);
-    int drop;
-    drop = (depth < cur_depth) ? cur_depth - depth : 0;
-    return !UPLINK && fine < cur_fine && lead < drop + 33;
-  endfunction
-
   initial begin
     ftime.phase       = 1'b0;
     ftime.sel         = 1'b0;
@@ -273,6 +393,9 @@ module nsk_tx_lane_tb #(
     tx.eq_depth       = '0;
     tx.eq_parity      = 1'b0;
     tx.eq_fine        = '0;
+    tx.eq_size        = EQ_SIZE_W'(2);
+    tx.eq_spacing     = EQ_SPACING_W'(1024);
+    step.offset       = '0;
   end
 
   always @(negedge clk_core) begin
@@ -303,10 +426,10 @@ module nsk_tx_lane_tb #(
       f = encode(e, (e.word == 0) ? c : c - 1);
       w = (e.word == 0) ? f[79:40] : f[39:0];
       words_checked++;
-      if (tx_word !== w) begin
+      if (!e.any && tx_word !== w) begin
         fail($sformatf("frame %0d word %0d: got %h expected %h", e.slot.count, e.word, tx_word, w));
       end
-      if (e.word == 0) begin
+      if (e.word == 0 && !e.any) begin
         exp_launch = !UPLINK && e.slot.shared.kind == DN_KIND_ECHO_REQ;
         exp_perr   = e.invert;
         if (tx_fine !== FINE_W'(e.fine))
@@ -330,33 +453,56 @@ module nsk_tx_lane_tb #(
       fail($sformatf("eq_done %0b, expected at cycle %0d", tx.eq_done, expect_done_cycle));
     if (tx.eq_done) begin
       dones_seen++;
-      if (tx.applied_depth !== EQ_DEPTH_W'(plan_depth) || tx.applied_parity !== plan_parity[0])
-        fail("applied settings differ from the update");
-      cur_depth  = plan_depth;
-      cur_parity = plan_parity;
-      cur_fine   = plan_fine;
-      plan_on    = 1'b0;
+      if (tx.applied_depth !== EQ_DEPTH_W'(mdl_w / 2) || tx.applied_parity !== 1'(mdl_w % 2) ||
+          tx.applied_fine !== FINE_W'(mdl_fine))
+        fail($sformatf("applied %0d/%0d/%0d, model %0d/%0d/%0d", tx.applied_depth, tx.applied_parity,
+                       tx.applied_fine, mdl_w / 2, mdl_w % 2, mdl_fine));
     end
+    // Step pulses in the cycle the new code shows, with the step's codes
+    if (step.take) begin
+      takes_seen++;
+      if (step_cycles.size() == 0 || step_cycles[0] != c || step_codes[0] != int'(step.codes))
+        fail($sformatf("step of %0d codes taken, model %0d codes at cycle %0d", step.codes,
+                       step_codes.size() > 0 ? step_codes[0] : 0, step_cycles.size() > 0 ? step_cycles[0] : -1));
+      if (step_cycles.size() > 0) begin
+        void'(step_cycles.pop_front());
+        void'(step_codes.pop_front());
+      end
+    end else if (step_cycles.size() > 0 && step_cycles[0] < c) begin
+      fail($sformatf("step of cycle %0d not taken", step_cycles[0]));
+      void'(step_cycles.pop_front());
+      void'(step_codes.pop_front());
+    end
+
     if (tx.eq_cancel !== (c == expect_cancel_cycle))
       fail($sformatf("eq_cancel %0b, expected at cycle %0d", tx.eq_cancel, expect_cancel_cycle));
     if (tx.eq_cancel) cancels_seen++;
 
-    // Drop window, in selector cycles. A lower fine code adds 32 quiet
-    // frames ahead of it on a downstream lane.
-    if (ftime.sel) begin
+  endtask
+
+  // Frames held at the selector stage: the drop window of a decrease and
+  // the frames from a downward carry's frame until it is taken
+  function automatic bit carry_next();
+    int magnitude;
+    magnitude = ser_rest < 0 ? -ser_rest : ser_rest;
+    return ser_rest < 0 && mdl_fine < (magnitude < ser_size ? magnitude : ser_size);
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && ftime.sel && !UPLINK) begin
       bit     exp_window;
       longint fc;
-      longint span;
       fc         = longint'(ftime.frame_count);
-      span       = plan_drop + ((!UPLINK && plan_fine < cur_fine) ? 32 : 0);
-      exp_window = plan_on && span > 0 && fc >= plan_frame - span && fc < plan_frame;
+      exp_window = plan_on && plan_drop > 0 && fc >= plan_frame - plan_drop && fc < plan_frame;
       if (plan_on && plan_cancel_frame >= 0) exp_window = exp_window && fc <= plan_cancel_frame;
+      exp_window |= ser_on && fc >= ser_next && carry_next();
       if (tx.drop_window) window_frames_seen++;
+      if (tx.drop_window && ser_on) hold_frames++;
+      hold_sel = tx.drop_window;
       if (tx.drop_window !== exp_window)
-        fail($sformatf("drop_window %0b at frame %0d, expected %0b", tx.drop_window, fc, exp_window
-             ));
+        fail($sformatf("drop_window %0b at frame %0d, expected %0b", tx.drop_window, fc, exp_window));
     end
-  endtask
+  end
 
   // Words outside every expected frame: fill frames, or one zero word
   // where the word parity changes
@@ -413,8 +559,11 @@ module nsk_tx_lane_tb #(
     tx.error             = err_at[c%HISTORY];
 
     // Scheduled update, planned by the model from the frame at the selector
-    tx.eq_push           = push_now;
-    if (push_now) begin
+    tx.eq_push           = push_now && c[0];
+    tx.eq_size           = EQ_SIZE_W'(step_size);
+    tx.eq_spacing        = EQ_SPACING_W'(step_spacing);
+    step.offset          = CAP_OFFSET_W'(offset);
+    if (push_now && c[0]) begin
       plan_update(c, f);
       push_now = 1'b0;
     end
@@ -440,6 +589,13 @@ module nsk_tx_lane_tb #(
           expect_cancel_cycle = c + 1;
         end
       end
+      if (hold_sel && s.shared.kind inside {DN_KIND_ECHO_REQ, DN_KIND_SC_HEAD, DN_KIND_SC_BODY,
+                                            DN_KIND_CREDIT_RESET, DN_KIND_RSVD7})
+        s.shared.kind = DN_KIND_IDLE;
+      if (busy_frames) begin
+        s.fc.code = CODE_FIFO_CLEAR;
+        s.fc.mask = PORT_DOMAINS;
+      end
       if ($urandom_range(0, 999) < idle_permille) begin
         s.valid     = 1'b0;
         s.fc        = '0;
@@ -455,6 +611,11 @@ module nsk_tx_lane_tb #(
         plan_applies        = 1'b0;
         plan_cancel_frame   = f;
       end
+      if (reload_now && ser_on) begin
+        expect_cancel_cycle = c + 1;
+        ser_on              = 1'b0;
+        stops_seen++;
+      end
 
       tx.valid       = s.valid;
       tx.frame_count = s.count[LANE_COUNT_W-1:0];
@@ -469,24 +630,58 @@ module nsk_tx_lane_tb #(
 
   endtask
 
+  function automatic int abs_of(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Depth choice among D' - 1, D' and D' + 1: the shortest walk that keeps
+  // the offset at or below 576, the later of two of the same size
   function automatic void plan_update(input int c, input longint now);
+    int r;
+    int start;
+    int best;
+    int best_depth;
+    int walks[3];
+    int depths[3];
     tx.eq_frame  = LANE_COUNT_W'(now + push_lead);
     tx.eq_depth  = EQ_DEPTH_W'(push_depth);
     tx.eq_parity = push_parity[0];
     tx.eq_fine   = FINE_W'(push_fine);
-    if (push_lead < EQ_LEAD_FRAMES || push_lead >= 32768 ||
-        lead_too_short(push_lead, push_depth, push_fine)) begin
-      expect_cancel_cycle = c + 1;
+    expect_range = 1'b0;
+    if (push_lead < EQ_LEAD_FRAMES || push_lead >= 32768) begin
+      expect_cancel_cycle = c + 2;
+      refuse_cancels++;
       return;
     end
-    plan_on = 1'b1;
-    plan_frame = now + push_lead;
-    plan_depth = UPLINK ? 0 : push_depth;
-    plan_parity = UPLINK ? 0 : push_parity;
-    plan_fine = push_fine;
-    plan_drop = (plan_depth < cur_depth) ? cur_depth - plan_depth : 0;
+    r      = 256 * (push_parity - mdl_w % 2) + push_fine - mdl_fine;
+    start  = offset - ((last_step_cycle > c + 1) ? last_step_codes : 0);
+    walks  = '{r + 512, r, r - 512};
+    depths = '{push_depth - 1, push_depth, push_depth + 1};
+    best   = -1;
+    for (int i = 0; i < 3; i++) begin
+      if (depths[i] < 0 || depths[i] > 63) continue;
+      if (walks[i] < 0 && start - walks[i] > 576) continue;
+      if (best < 0 || abs_of(walks[i]) < abs_of(walks[best])) best = i;
+    end
+    if (best < 0) begin
+      expect_cancel_cycle = c + 2;
+      expect_range        = 1'b1;
+      refuse_cancels++;
+      return;
+    end
+    best_depth         = depths[best];
+    plan_replaced      = plan_on || ser_on;
+    ser_on             = 1'b0;
+    ser_wait_from      = -1;
+    plan_on            = 1'b1;
+    plan_frame         = now + push_lead;
+    plan_depth         = best_depth;
+    plan_walk          = walks[best];
+    plan_size          = step_size;
+    plan_spacing       = step_spacing;
+    plan_drop          = (best_depth < mdl_w / 2) ? mdl_w / 2 - best_depth : 0;
     plan_cmd_in_window = push_cmd && plan_drop > 0;
-    plan_applies = !plan_cmd_in_window;
+    plan_applies       = !plan_cmd_in_window;
     plan_cancel_frame  = !plan_cmd_in_window ? -1 :
                          push_cmd_first ? plan_frame - plan_drop : plan_frame - 1;
   endfunction
@@ -515,15 +710,27 @@ module nsk_tx_lane_tb #(
   task automatic wait_plan();
     int n;
     n = 0;
-    while (plan_on && n < 2000) begin
+    while ((plan_on || ser_on) && n < 1_500_000) begin
       @(negedge clk_core);
       n++;
       if (plan_cancel_frame >= 0 && frame_of_cycle(cyc) > plan_frame + 2) plan_on = 1'b0;
     end
-    if (plan_on) fail("update neither applied nor cancelled");
+    if (plan_on || ser_on) fail("update neither ended nor cancelled");
     plan_on           = 1'b0;
     plan_cancel_frame = -1;
     cycles(2 * 70);
+  endtask
+
+  // A move of E by the given codes from the model's setting
+  task automatic move(input int lead, input int codes, input bit cmd_in_window);
+    int total;
+    total = mdl_w * 256 + mdl_fine + codes;
+    schedule(lead, total / 512, (total / 256) % 2, total % 256, cmd_in_window);
+  endtask
+
+  task automatic series_step(input int size, input int spacing);
+    step_size    = size;
+    step_spacing = spacing;
   endtask
 
   // Reload of the count after the given frames, the given frames before A
@@ -557,7 +764,7 @@ module nsk_tx_lane_tb #(
     always @(negedge clk_core) begin
       if (inject_parity_frames > 0 && dut.g_dn.ram_en && dut.g_dn.ram_we && rst_core_n) begin
         automatic int     a = int'(dut.g_dn.ram_addr);
-        automatic longint f = longint'(dut.asm_count);
+        automatic longint f = longint'(dut.g_series.u_series.asm_count);
         @(posedge clk_core);
         #1;
         dut.g_dn.u_buffer.mem[a][RAM_BIT] = !dut.g_dn.u_buffer.mem[a][RAM_BIT];
@@ -607,7 +814,7 @@ module nsk_tx_lane_tb #(
   // Every bit of one copy of the pending update
   task automatic upset_pending(input nsk_upset_pkg::copy_e copy);
     int index;
-    voted("dut.u_pending", index);
+    voted("dut.g_series.u_series.u_pending", index);
     if (index < 0) return;
     flip_bits(index, copy, 0, nsk_upset_pkg::registry::width(index));
   endtask
@@ -616,7 +823,7 @@ module nsk_tx_lane_tb #(
   // agree, yet the vote keeps its value
   task automatic upset_two_copies();
     int index;
-    voted("dut.u_pending", index);
+    voted("dut.g_series.u_series.u_pending", index);
     if (index < 0) return;
     void'(nsk_upset_pkg::registry::flip(index, nsk_upset_pkg::COPY_A, 0));
     flip_bits(index, nsk_upset_pkg::COPY_B, 1, 1);
@@ -640,280 +847,230 @@ module nsk_tx_lane_tb #(
     if (words_checked < 500) fail("too few words checked at depth zero");
     report("depth0_latency", e0);
 
-    // Increases during traffic, with and without a parity change
-    e0 = errors;
-    schedule(70, 5, 0, 17, 1'b0);
-    wait_plan();
-    schedule(80, 5, 1, 200, 1'b0);
-    wait_plan();
-    schedule(66, 63, 1, 3, 1'b0);
-    wait_plan();
-    report("update_increase", e0);
-
-    // Parity errors in the buffer invert the CRC
     if (!UPLINK) begin
+
+      // Depth changes alone during traffic
+      e0 = errors;
+      schedule(70, 5, 0, 0, 1'b0);
+      wait_plan();
+      schedule(66, 63, 0, 0, 1'b0);
+      wait_plan();
+      report("update_increase", e0);
+
+      // Parity errors in the buffer invert the CRC
       e0                   = errors;
       inject_parity_frames = 3;
       cycles(2 * 150);
       if (perr_seen != 3) fail($sformatf("%0d parity errors reported, 3 injected", perr_seen));
       report("parity_error", e0);
-    end
 
-    // Decreases drop the window frames, which carry no command
-    e0 = errors;
-    schedule(90, 10, 0, 40, 1'b0);
-    wait_plan();
-    schedule(64, 9, 0, 41, 1'b0);
-    wait_plan();
-    report("update_decrease", e0);
-
-    // A command in the first or last frame of the drop window cancels
-    e0             = errors;
-    push_cmd_first = 1'b1;
-    schedule(100, 2, 1, 77, 1'b1);
-    wait_plan();
-    push_cmd_first = 1'b0;
-    schedule(100, 3, 0, 78, 1'b1);
-    wait_plan();
-    if (!UPLINK && tx.applied_depth !== 6'd9) fail("cancelled update changed the depth");
-    report("cancel_on_command", e0);
-
-    // Too little lead is rejected at once
-    e0 = errors;
-    schedule(63, 20, 0, 5, 1'b0);
-    cycles(2 * 70);
-    report("reject_short_lead", e0);
-
-    // Leads of 2^15 frames or more are rejected too; just below is taken and
-    // then replaced by the next request
-    e0 = errors;
-    schedule(32768, 20, 0, 5, 1'b0);
-    cycles(2 * 10);
-    schedule(40000, 20, 0, 5, 1'b0);
-    cycles(2 * 10);
-    schedule(32767, 21, 0, 6, 1'b0);
-    cycles(2 * 10);
-    if (!tx.eq_pending) fail("update 32767 frames ahead not pending");
-    report("lead_limits", e0);
-
-    // A count reload past A cancels the update
-    e0 = errors;
-    schedule(80, 20, 0, 9, 1'b0);
-    cycles(2 * 20);
-    plan_applies       = 1'b0;
-    expect_jump_cancel = 1'b1;
-    count_base += 200;
-    cycles(2 * 20);
-    plan_on = 1'b0;
-    if (expect_jump_cancel) fail("no frame after the reload");
-    cycles(2 * 100);
-    report("cancel_on_reload", e0);
-
-    // Down to depth zero
-    e0 = errors;
-    schedule(70, 0, 0, 0, 1'b0);
-    wait_plan();
-    cycles(2 * 100);
-    report("update_to_zero", e0);
-
-    // A later request replaces a pending one, which is never applied
-    e0 = errors;
-    schedule(100, 4, 0, 50, 1'b0);
-    cycles(2 * 10);
-    schedule(90, 6, 1, 51, 1'b0);
-    wait_plan();
-    if (!UPLINK && (tx.applied_depth !== 6'd6 || tx.applied_parity !== 1'b1))
-      fail("replacing update not applied");
-    if (tx.applied_fine !== 8'd51) fail("fine code of the replacing update not applied");
-    report("update_replaced", e0);
-
-    // A decrease scheduled far ahead raises the drop window only in the
-    // frames just before A, never on the way there
-    e0 = errors;
-    schedule(600, 1, 0, 52, 1'b0);
-    cycles(2 * 600);
-    wait_plan();
-    if (!UPLINK && tx.applied_depth !== 6'd1) fail("far decrease not applied");
-    report("far_decrease_window", e0);
-
-    // Core reset in mid-traffic, first slot right after the release
-    e0 = errors;
-    schedule(70, 7, 1, 12, 1'b0);
-    wait_plan();
-    cycles(11);
-    @(posedge clk_core);
-    #1;
-    rst_core_n = 1'b0;
-    expected.delete();
-    cur_depth  = 0;
-    cur_parity = 0;
-    cur_fine   = 0;
-    repeat (3) @(posedge clk_core);
-    #1;
-    rst_core_n = 1'b1;
-    cycles(2 * 100);
-    report("core_reset_mid_traffic", e0);
-
-    // One copy of the pending update upset while it waits and in the
-    // frame it is applied: the update lands at its frame with its settings
-    e0 = errors;
-    begin
-      int upsets_before;
-      int wait_cycles;
-      bit flipped;
-      upsets_before = upsets_seen;
-      schedule(120, 11, 1, 93, 1'b0);
-      cycles(2 * 20);
-      upset_pending(nsk_upset_pkg::COPY_A);
-      cycles(2 * 30);
-      upset_pending(nsk_upset_pkg::COPY_B);
-      wait_cycles = 0;
-      flipped     = 1'b0;
-      while (!tx.eq_done && wait_cycles < 4000) begin
-        @(posedge clk_core);
-        wait_cycles++;
-        if (dut.take_switch && !flipped) begin
-          upset_pending(nsk_upset_pkg::COPY_C);
-          flipped = 1'b1;
-        end
-      end
-      if (!flipped) fail("switch frame of the upset update not seen");
+      // Decreases drop the window frames, which carry no command
+      e0 = errors;
+      schedule(90, 10, 0, 0, 1'b0);
       wait_plan();
-      if (!UPLINK && (tx.applied_depth !== 6'd11 || tx.applied_parity !== 1'b1))
-        fail("update upset while pending not applied");
-      if (tx.applied_fine !== 8'd93) fail("fine code upset while pending not applied");
-      cycles(4);
-      if (upsets_seen - upsets_before != 3)
-        fail($sformatf("%0d upsets reported, 3 made", upsets_seen - upsets_before));
-      if (fatal_seen != 0) fail("uncorrectable upset reported for single copies");
+      schedule(64, 9, 0, 0, 1'b0);
+      wait_plan();
+      report("update_decrease", e0);
 
-      // Two copies hit while no update waits: reported as uncorrectable,
-      // and the lane carries on with the settings it has
-      if (tx.eq_pending) fail("update still pending before the double upset");
-      upset_two_copies();
-      cycles(2 * 20);
-      if (fatal_seen != 1) fail($sformatf("%0d uncorrectable upsets reported, 1 made", fatal_seen));
-      if (tx.eq_pending) fail("double upset raised a pending update");
-      if (tx.applied_fine !== 8'd93) fail("double upset changed the fine code");
-    end
-    report("pending_update_upsets", e0);
-
-    // One copy of the settings in force hit in every bit: reported, and
-    // the lane keeps its depth, parity and fine code
-    e0 = errors;
-    begin
-      int upsets_before;
-      int index;
-      upsets_before = upsets_seen;
-      voted("dut.u_setting", index);
-      if (index >= 0) flip_bits(index, nsk_upset_pkg::COPY_B, 0, nsk_upset_pkg::registry::width(index));
-      cycles(2 * 20);
-      if (upsets_seen - upsets_before != 1)
-        fail($sformatf("%0d upsets of the settings reported, 1 made", upsets_seen - upsets_before));
-      if (fatal_seen != 1) fail("single-copy upset of the settings reported as uncorrectable");
-      if (!UPLINK && (tx.applied_depth !== 6'd11 || tx.applied_parity !== 1'b1))
-        fail("settings upset changed the depth or parity in force");
-      if (tx.applied_fine !== 8'd93 || tx_fine !== 8'd93) fail("settings upset changed the fine code");
-    end
-    report("setting_upsets", e0);
-
-    // A lower fine code with a drop of 40 needs 73 frames of lead. The
-    // refused one would be applied if taken, as no command is sent.
-    e0 = errors;
-    begin
-      int seen_before;
-      schedule(70, 50, 1, 200, 1'b0);
-      wait_plan();
-      cmd_permille = 0;
-      schedule(72, 10, 1, 100, 1'b0);
-      wait_plan();
-      cycles(2 * 100);
-      cmd_permille = 300;
-      if (!UPLINK && tx.applied_depth !== 6'd50) fail("update with 72 frames of lead applied");
-      seen_before = window_frames_seen;
-      schedule(73, 10, 1, 100, 1'b0);
-      wait_plan();
-      if (!UPLINK && tx.applied_depth !== 6'd10) fail("update with 73 frames of lead not applied");
-      if (tx.applied_fine !== 8'd100) fail("fine code of the update with 73 frames not applied");
-      if (!UPLINK && window_frames_seen - seen_before != 72)
-        fail($sformatf("%0d frames held, 72 expected", window_frames_seen - seen_before));
-    end
-    report("fine_down_lead", e0);
-
-    // Reloads cancel a lower fine code with room for its quiet frames, a
-    // decrease into its drop window, a return before the quiet frames and
-    // a reload onto A
-    e0 = errors;
-    schedule(300, 5, 1, 60, 1'b0);
-    reload_after(20, 38);
-    schedule(300, 0, 1, 120, 1'b0);
-    reload_after(20, 5);
-    schedule(300, 5, 1, 60, 1'b0);
-    reload_after(280, 200);
-    schedule(300, 4, 1, 20, 1'b0);
-    reload_after(20, 0);
-    if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload");
-    if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload");
-    report("cancel_on_any_reload", e0);
-
-    // Reloads by 65,536 frames either way leave the low 16 bits of the
-    // count in step and must cancel all the same
-    e0 = errors;
-    begin
-      int cancels_before;
-      cancels_before = cancels_seen;
-      schedule(300, 6, 1, 70, 1'b0);
-      cycles(2 * 20);
-      reload_by(65536);
-      wait_plan();
-      schedule(300, 6, 1, 70, 1'b0);
-      cycles(2 * 20);
-      reload_by(-65536);
-      cycles(2 * 340);
-      plan_on           = 1'b0;
-      plan_cancel_frame = -1;
-      if (cancels_seen - cancels_before != 2)
-        fail($sformatf("%0d cancels for two reloads by 65,536 frames", cancels_seen - cancels_before));
-      if (!UPLINK && tx.applied_depth !== 6'd10) fail("update applied after a reload by 65,536 frames");
-      if (tx.applied_fine !== 8'd100) fail("fine code applied after a reload by 65,536 frames");
-    end
-    report("cancel_on_reload_65536", e0);
-
-    // Held frames go on when the replacing update holds them too, and end
-    // at once when it does not or when the update is cancelled
-    e0 = errors;
-    begin
-      int seen_before;
-      seen_before = window_frames_seen;
-      schedule(70, 40, 1, 120, 1'b0);
-      wait_plan();
-      schedule(100, 40, 1, 90, 1'b0);
-      cycles(2 * 80);
-      schedule(73, 0, 1, 60, 1'b0);
-      wait_plan();
-      if (!UPLINK && tx.applied_depth !== 6'd0) fail("replacing update with 73 frames not applied");
-      schedule(100, 0, 1, 30, 1'b0);
-      cycles(2 * 90);
-      schedule(500, 0, 1, 80, 1'b0);
-      wait_plan();
-      if (tx.applied_fine !== 8'd80) fail("far replacing update not applied");
-      schedule(70, 5, 1, 90, 1'b0);
-      wait_plan();
+      // A command in the first or last frame of the drop window cancels
+      e0             = errors;
       push_cmd_first = 1'b1;
-      schedule(120, 2, 1, 40, 1'b1);
+      schedule(100, 2, 0, 0, 1'b1);
       wait_plan();
       push_cmd_first = 1'b0;
-      if (!UPLINK && tx.applied_depth !== 6'd5) fail("update cancelled by a command applied");
-      if (!UPLINK && window_frames_seen == seen_before) fail("no frame held");
-    end
-    report("quiet_hold_release", e0);
+      if (tx.eq_stopped) fail("a cancelled update that replaced nothing set STOPPED");
+      schedule(2000, 9, 0, 0, 1'b0);
+      schedule(100, 3, 0, 0, 1'b1);
+      wait_plan();
+      if (tx.applied_depth !== 6'd9) fail("cancelled update changed the depth");
+      if (!tx.eq_stopped) fail("a cancelled replacing update did not set STOPPED");
+      report("cancel_on_command", e0);
 
-    e0 = errors;
-    if (!UPLINK && launches_seen == 0) fail("no echo launch seen");
-    if (dones_seen < 7) fail($sformatf("only %0d updates applied", dones_seen));
-    report("coverage_counts", e0);
-    $display("words checked %0d, launches %0d, updates %0d, cancels %0d, idle words %0d",
-             words_checked, launches_seen, dones_seen, cancels_seen, idle_words);
+      // Leads below 64 or of 2^15 frames and more are refused at once
+      e0 = errors;
+      schedule(63, 20, 0, 5, 1'b0);
+      cycles(2 * 70);
+      schedule(32768, 20, 0, 5, 1'b0);
+      cycles(2 * 10);
+      schedule(32767, 21, 0, 0, 1'b0);
+      cycles(2 * 10);
+      if (!tx.eq_pending) fail("update 32767 frames ahead not pending");
+      schedule(70, 9, 0, 0, 1'b0);
+      wait_plan();
+      report("lead_limits", e0);
+
+      // Steps up and down by 1, 3, 128 and 255 codes
+      e0 = errors;
+      series_step(2, 128);
+      move(70, 1, 1'b0);
+      wait_plan();
+      move(70, -1, 1'b0);
+      wait_plan();
+      series_step(3, 128);
+      move(70, 3, 1'b0);
+      wait_plan();
+      move(70, -3, 1'b0);
+      wait_plan();
+      move(80, 128, 1'b0);
+      wait_plan();
+      move(80, -128, 1'b0);
+      wait_plan();
+      if (tx_fine !== 8'd0) fail("code not back at 0");
+      report("steps_small_and_128", e0);
+
+      e0 = errors;
+      move(70, 100, 1'b0);
+      wait_plan();
+      move(70, 255, 1'b0);
+      wait_plan();
+      if (tx.applied_depth !== 6'd9 || tx.applied_parity !== 1'b1 || tx_fine !== 8'd99)
+        fail("255 codes up did not carry into the parity");
+      move(70, -255, 1'b0);
+      wait_plan();
+      report("steps_255", e0);
+
+      // Across the wrap both ways, from either parity
+      e0 = errors;
+      series_step(3, 128);
+      move(70, 152, 1'b0);
+      wait_plan();
+      move(70, 7, 1'b0);
+      wait_plan();
+      move(70, 256, 1'b0);
+      wait_plan();
+      move(70, -7, 1'b0);
+      wait_plan();
+      move(70, -256, 1'b0);
+      wait_plan();
+      if (carries_up < 2 || carries_down < 2)
+        fail($sformatf("%0d upward and %0d downward carries", carries_up, carries_down));
+      report("carries_both_ways", e0);
+
+      // A later request replaces the series between two steps
+      e0 = errors;
+      series_step(2, 200);
+      move(70, 40, 1'b0);
+      cycles(2 * 900);
+      move(80, -20, 1'b0);
+      wait_plan();
+      report("replaced_mid_series", e0);
+
+      // A reload stops the series at the setting in force
+      e0 = errors;
+      series_step(2, 128);
+      move(70, 30, 1'b0);
+      cycles(2 * 600);
+      reload_by(500);
+      wait_plan();
+      if (!tx.eq_stopped) fail("STOPPED not set after a reload");
+      if (tx.eq_steps !== '0) fail("steps left after a stopped series");
+
+      // A reload by 65,536 frames leaves the low count bits in step and
+      // cancels a pending update all the same
+      begin
+        int cancels_before;
+        cancels_before = cancels_seen;
+        schedule(300, 6, 0, 0, 1'b0);
+        cycles(2 * 20);
+        reload_by(65536);
+        wait_plan();
+        if (cancels_seen != cancels_before + 1) fail("reload by 65,536 frames did not cancel");
+        if (tx.applied_depth === 6'd6) fail("update applied after a reload by 65,536 frames");
+      end
+      report("reload_stops_series", e0);
+
+      // A downward carry waits for an empty frame, and stops its series
+      // when 64 frames in a row carry a command
+      e0 = errors;
+      begin
+        int stops_before;
+        series_step(2, 128);
+        move(70, 4 - mdl_fine, 1'b0);
+        wait_plan();
+        cmd_permille = 900;
+        move(70, -8, 1'b0);
+        wait_plan();
+        cmd_permille = 300;
+        if (hold_frames == 0) fail("no frame held for the downward carry");
+        move(70, 8, 1'b0);
+        wait_plan();
+        stops_before = stops_seen;
+        move(70, -8, 1'b0);
+        while (!(ser_on && carry_next() && frame_of_cycle(cyc) + 4 >= ser_next) && (plan_on || ser_on))
+          @(negedge clk_core);
+        busy_frames = 1'b1;
+        wait_plan();
+        busy_frames = 1'b0;
+        if (stops_seen != stops_before + 1) fail("a carry with no empty frame did not stop");
+        if (!tx.eq_stopped) fail("STOPPED not set after a carry that found no empty frame");
+      end
+      report("carry_postponed_and_stopped", e0);
+
+      // No depth keeps a walk to an earlier arrival within reach
+      e0 = errors;
+      begin
+        int total;
+        offset = 500;
+        total  = mdl_w * 256 + mdl_fine;
+        schedule(70, 0, 0, 0, 1'b0);
+        cycles(2 * 10);
+        if (total < 512 && !tx.eq_range) fail("RANGE not set");
+        wait_plan();
+        offset = 200;
+      end
+      report("range_refused", e0);
+
+      // Core reset in mid-traffic, first slot right after the release
+      e0 = errors;
+      schedule(70, 7, 0, 0, 1'b0);
+      wait_plan();
+      cycles(11);
+      @(posedge clk_core);
+      #1;
+      rst_core_n = 1'b0;
+      expected.delete();
+      step_cycles.delete();
+      step_codes.delete();
+      mdl_w    = 0;
+      mdl_fine = 0;
+      last_step_frame = -1_000_000;
+      repeat (3) @(posedge clk_core);
+      #1;
+      rst_core_n = 1'b1;
+      cycles(2 * 100);
+      report("core_reset_mid_traffic", e0);
+
+      // One copy of the pending update upset while it waits
+      e0 = errors;
+      begin
+        int upsets_before;
+        upsets_before = upsets_seen;
+        schedule(120, 11, 0, 0, 1'b0);
+        cycles(2 * 20);
+        upset_pending(nsk_upset_pkg::COPY_A);
+        cycles(2 * 30);
+        upset_pending(nsk_upset_pkg::COPY_B);
+        wait_plan();
+        if (tx.applied_depth !== 6'd11) fail("update upset while pending not applied");
+        cycles(4);
+        if (upsets_seen - upsets_before != 2)
+          fail($sformatf("%0d upsets reported, 2 made", upsets_seen - upsets_before));
+        if (fatal_seen != 0) fail("uncorrectable upset reported for single copies");
+        upset_two_copies();
+        cycles(2 * 20);
+        if (fatal_seen != 1) fail($sformatf("%0d uncorrectable upsets reported, 1 made", fatal_seen));
+      end
+      report("pending_update_upsets", e0);
+
+      e0 = errors;
+      if (launches_seen == 0) fail("no echo launch seen");
+      if (steps_seen < 100) fail($sformatf("only %0d steps taken", steps_seen));
+      report("coverage_counts", e0);
+    end
+
+    $display("words checked %0d, launches %0d, updates %0d, cancels %0d, steps %0d (%0d taken), carries %0d up %0d down, held %0d, idle words %0d",
+             words_checked, launches_seen, dones_seen, cancels_seen, steps_seen, takes_seen, carries_up, carries_down,
+             hold_frames, idle_words);
     $display("tx_lane: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -16,8 +16,11 @@ sources=(
   rtl/chk/nsk_tmr_reg_chk.sv
   rtl/if/nsk_time_if.sv
   rtl/if/nsk_lane_tx_if.sv
+  rtl/if/nsk_step_if.sv
+  rtl/units/nsk_tx_series.sv
   rtl/units/nsk_tx_lane.sv
   rtl/chk/nsk_tx_lane_chk.sv
+  rtl/chk/nsk_tx_series_chk.sv
   dv/unit/tx_lane/nsk_tx_lane_tb.sv
 )
 
