@@ -134,8 +134,7 @@ voted value does not change. A write loads all three copies.
 
 The voted fields are listed in the table below. The block holds 16 global
 voted registers, 4 per port, 1 for the upstream lane and 3 per domain, which
-is 229 registers in the large build and 73 in the small build. The counts
-include ``EQ_STEP``, which is not built yet.
+is 229 registers in the large build and 73 in the small build.
 
 .. list-table:: Voted fields
    :header-rows: 1
@@ -501,8 +500,7 @@ are not repeated here.
      - Consecutive bad frames for a lane to lose lock, 3 to 255. A write
        of 0 to 2 stores 3, so that the empty frame lost at a downward carry
        (interface Section 9.4) and one random error in the next frame never
-       take the far end's lane out of ``UP``. The built RTL stores 2 for a
-       write of 0 or 1
+       take the far end's lane out of ``UP``
    * - ``FC_CTRL``
      - [1:0]
      - ``POS_LIMIT``
@@ -600,14 +598,13 @@ are not repeated here.
      - [1]
      - ``ERROR``
      - 0
-     - A port failed in the last calibration. Cleared at ``START``. Not
-       built
+     - A port failed in the last calibration. Cleared at ``START``
    * - ``CAL_STATUS``
      - [13:8]
      - ``ERROR_PORT``
      - 0
      - Lowest-numbered port that failed in the last calibration, valid
-       while ``ERROR`` is set. Not built
+       while ``ERROR`` is set
    * - ``CAL_TARGET``
      - [23:0]
      - ``VALUE``
@@ -620,7 +617,7 @@ are not repeated here.
      - 0
      - Fraction of the target in units of T/4096, added to ``VALUE``. A
        child hub takes the residual of its trunk port here (interface
-       Section 9.7). Not built
+       Section 9.7)
    * - ``CAL_PORTS_LO``
      - [31:0]
      - ``MASK``
@@ -662,14 +659,13 @@ are not repeated here.
      - ``SIZE``
      - 2
      - Largest step of a series in codes of T/256, 1 to 3. A write of 0
-       stores 1. A child hub must use 2 or less (interface Section 9.2).
-       Not built
+       stores 1. A child hub must use 2 or less (interface Section 9.2)
    * - ``EQ_STEP``
      - [31:16]
      - ``SPACING``
      - 1024
      - Frames between the steps of a series, 128 to 65,535. A write below
-       128 stores 128. Not built
+       128 stores 128
    * - ``POOL_CELLS``
      - [11:0]
      - ``CELLS``
@@ -726,9 +722,15 @@ is refused, an update cancelled by a command in its drop window, and a
 series that a reload or a downward carry with no empty frame stops, raise
 ``EQ_CANCEL``. No cancel stops a series. A stopped series and a cancelled
 replacing update set ``STOPPED``, and a request refused because no depth
-keeps the capture offset in range sets ``RANGE``. The series and its
-registers are not built. The built lane applies the whole setting at frame
-A.
+keeps the capture offset in range sets ``RANGE``. Every request clears both
+flags when it reaches the lane, also one that is refused, so they always
+describe the latest request and what became of it.
+
+The lane takes a request in the cycle after it arrives, so ``EQ_CANCEL``
+of a refused request is raised in ``IRQ_STATUS`` one cycle later than that
+of a cancel at a frame. ``PORT_EQ_STEPS`` counts a step as taken when its
+frame is presented, so a step whose frame has been assembled but is still
+in the equalization buffer is counted in ``STEPS``.
 
 A read of ``TIME_COUNT_LO`` holds bits 47 to 32 of the same count in
 ``TIME_COUNT_HI``, so the low word must be read first.
@@ -1050,7 +1052,7 @@ registers marked in the last column are mapped.
      - no
 
 ``PORT_EQ_END`` and ``PORT_EQ_STEPS`` take offsets 0x30 and 0x34 of the port
-block, which were free, and are not built. Offsets 0x38 and 0x3C stay free.
+block, which were free. Offsets 0x38 and 0x3C stay free.
 
 The reset value of ``PORT_CTRL`` for port p is 0x00040001 with bit
 8 + (p mod ``NUM_DOMAINS``) also set, so every port is enabled, unfenced,
@@ -1202,7 +1204,7 @@ The fields of the port registers are given in the table below.
      - 0
      - The last request was refused because no depth keeps the predicted
        capture offset at or below 576 (interface Section 9.2). Cleared by
-       the next request. Not built
+       the next request
    * - ``PORT_RTT``
      - [23:0]
      - ``VALUE``
@@ -1218,7 +1220,8 @@ The fields of the port registers are given in the table below.
      - ``FRACTION``
      - 0
      - Four fraction bits of the one-way delay, below ``VALUE``, in units
-       of T/4096 (interface Section 9.7). Not built
+       of T/4096 (interface Section 9.7). ``VALUE`` holds the whole codes,
+       so the delay is ``VALUE`` + ``FRACTION`` / 16, truncated
 
 In the upstream block the fields of ``PORT_STATUS`` above bit 5 read zero.
 The four lane counters hold 8 bits in [7:0] and stop at 0xFF, and a write

@@ -42,8 +42,9 @@ GLOBAL = [
     ("TQ_FIRED", 0x058, "Fired timed commands", [("COUNT", 15, 0)]),
     ("DDMTD_OFFSET", 0x060, "DDMTD global offset", [("VALUE", 15, 0)]),
     ("CAL_CTRL", 0x064, "Calibration control", [("START", 0, 0)]),
-    ("CAL_STATUS", 0x068, "Calibration status", [("BUSY", 0, 0)]),
-    ("CAL_TARGET", 0x06C, "Equalization target", [("VALUE", 23, 0)]),
+    ("CAL_STATUS", 0x068, "Calibration status",
+     [("BUSY", 0, 0), ("ERROR", 1, 1), ("ERROR_PORT", 13, 8)]),
+    ("CAL_TARGET", 0x06C, "Equalization target", [("VALUE", 23, 0), ("FRACTION", 27, 24)]),
     ("CAL_PORTS_LO", 0x070, "Ports to calibrate, 31 to 0", [("MASK", 31, 0)]),
     ("CAL_PORTS_HI", 0x074, "Ports to calibrate, 46 to 32", [("MASK", 14, 0)]),
     ("EQ_PORT", 0x080, "Equalization update port", [("PORT", 5, 0)]),
@@ -59,6 +60,8 @@ GLOBAL = [
     ("SC_REJECTS", 0x0A8, "Slow-control immediate errors", [("COUNT", 15, 0)]),
     ("SC_STALE", 0x0AC, "Stale replies", [("COUNT", 15, 0)]),
     ("UP_CMD_DROPS", 0x0B0, "Upstream commands lost to CRC errors", [("COUNT", 15, 0)]),
+    ("EQ_STEP", 0x0B4, "Size and spacing of equalization steps",
+     [("SIZE", 1, 0), ("SPACING", 31, 16)]),
 ]
 
 IRQ_BITS = [
@@ -95,16 +98,21 @@ PORT = [
     ("EQ", 0x14, "Applied equalization",
      [("DEPTH", 5, 0), ("PARITY", 8, 8), ("FINE", 23, 16)]),
     ("RTT", 0x18, "Measured round trip", [("VALUE", 23, 0)]),
-    ("ONEWAY", 0x1C, "Computed one-way delay", [("VALUE", 23, 0)]),
+    ("ONEWAY", 0x1C, "Computed one-way delay", [("VALUE", 23, 0), ("FRACTION", 27, 24)]),
     ("CRC_ERRS", 0x20, "CRC errors", [("COUNT", 7, 0)]),
     ("HDR_ERRS", 0x24, "Header errors", [("COUNT", 7, 0)]),
     ("RELOCKS", 0x28, "Relocks", [("COUNT", 7, 0)]),
     ("LOSTS", 0x2C, "Lock losses", [("COUNT", 7, 0)]),
+    ("EQ_END", 0x30, "Frame of the last step of the series", [("FRAME", 31, 0)]),
+    ("EQ_STEPS", 0x34, "Steps left in the series",
+     [("STEPS", 8, 0), ("CARRY_WAIT", 16, 16), ("STOPPED", 17, 17), ("RANGE", 18, 18)]),
 ]
 
 ENUMS = [
     ("NSK_ID_VALUE_RESET", 0x4E534B01, "ID register contents"),
-    ("NSK_LINK_CTRL_LOSS_BAD_MIN", 2, "Least LINK_CTRL.LOSS_BAD, a smaller write stores it"),
+    ("NSK_LINK_CTRL_LOSS_BAD_MIN", 3, "Least LINK_CTRL.LOSS_BAD, a smaller write stores it"),
+    ("NSK_EQ_STEP_RESET", 0x04000002, "EQ_STEP after reset: SIZE 2, SPACING 1024"),
+    ("NSK_EQ_STEP_SPACING_MIN", 128, "Least EQ_STEP.SPACING, a smaller write stores it"),
     ("NSK_LANE_STATE_DOWN", 0, "PORT_STATUS.LANE_STATE values"),
     ("NSK_LANE_STATE_ALIGN", 1, None),
     ("NSK_LANE_STATE_PHASE", 2, None),

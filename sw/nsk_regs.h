@@ -169,11 +169,17 @@
 #define NSK_CAL_STATUS                               0x068u
 #define NSK_CAL_STATUS_BUSY_SHIFT                    0u
 #define NSK_CAL_STATUS_BUSY_MASK                     0x00000001u
+#define NSK_CAL_STATUS_ERROR_SHIFT                   1u
+#define NSK_CAL_STATUS_ERROR_MASK                    0x00000002u
+#define NSK_CAL_STATUS_ERROR_PORT_SHIFT              8u
+#define NSK_CAL_STATUS_ERROR_PORT_MASK               0x00003F00u
 
 /* Equalization target */
 #define NSK_CAL_TARGET                               0x06Cu
 #define NSK_CAL_TARGET_VALUE_SHIFT                   0u
 #define NSK_CAL_TARGET_VALUE_MASK                    0x00FFFFFFu
+#define NSK_CAL_TARGET_FRACTION_SHIFT                24u
+#define NSK_CAL_TARGET_FRACTION_MASK                 0x0F000000u
 
 /* Ports to calibrate, 31 to 0 */
 #define NSK_CAL_PORTS_LO                             0x070u
@@ -250,6 +256,13 @@
 #define NSK_UP_CMD_DROPS                             0x0B0u
 #define NSK_UP_CMD_DROPS_COUNT_SHIFT                 0u
 #define NSK_UP_CMD_DROPS_COUNT_MASK                  0x0000FFFFu
+
+/* Size and spacing of equalization steps */
+#define NSK_EQ_STEP                                  0x0B4u
+#define NSK_EQ_STEP_SIZE_SHIFT                       0u
+#define NSK_EQ_STEP_SIZE_MASK                        0x00000003u
+#define NSK_EQ_STEP_SPACING_SHIFT                    16u
+#define NSK_EQ_STEP_SPACING_MASK                     0xFFFF0000u
 
 /* Interrupt bits of IRQ_STATUS and IRQ_ENABLE */
 #define NSK_IRQ_TIME_MISMATCH                        (1u << 0)
@@ -398,6 +411,8 @@
 #define NSK_PORT_ONEWAY                              0x01Cu
 #define NSK_PORT_ONEWAY_VALUE_SHIFT                  0u
 #define NSK_PORT_ONEWAY_VALUE_MASK                   0x00FFFFFFu
+#define NSK_PORT_ONEWAY_FRACTION_SHIFT               24u
+#define NSK_PORT_ONEWAY_FRACTION_MASK                0x0F000000u
 
 /* CRC errors */
 #define NSK_PORT_CRC_ERRS                            0x020u
@@ -419,6 +434,22 @@
 #define NSK_PORT_LOSTS_COUNT_SHIFT                   0u
 #define NSK_PORT_LOSTS_COUNT_MASK                    0x000000FFu
 
+/* Frame of the last step of the series */
+#define NSK_PORT_EQ_END                              0x030u
+#define NSK_PORT_EQ_END_FRAME_SHIFT                  0u
+#define NSK_PORT_EQ_END_FRAME_MASK                   0xFFFFFFFFu
+
+/* Steps left in the series */
+#define NSK_PORT_EQ_STEPS                            0x034u
+#define NSK_PORT_EQ_STEPS_STEPS_SHIFT                0u
+#define NSK_PORT_EQ_STEPS_STEPS_MASK                 0x000001FFu
+#define NSK_PORT_EQ_STEPS_CARRY_WAIT_SHIFT           16u
+#define NSK_PORT_EQ_STEPS_CARRY_WAIT_MASK            0x00010000u
+#define NSK_PORT_EQ_STEPS_STOPPED_SHIFT              17u
+#define NSK_PORT_EQ_STEPS_STOPPED_MASK               0x00020000u
+#define NSK_PORT_EQ_STEPS_RANGE_SHIFT                18u
+#define NSK_PORT_EQ_STEPS_RANGE_MASK                 0x00040000u
+
 /* ===========================================================================
  * Values
  * =========================================================================== */
@@ -427,7 +458,13 @@
 #define NSK_ID_VALUE_RESET                           0x4E534B01u
 
 /* Least LINK_CTRL.LOSS_BAD, a smaller write stores it */
-#define NSK_LINK_CTRL_LOSS_BAD_MIN                   2u
+#define NSK_LINK_CTRL_LOSS_BAD_MIN                   3u
+
+/* EQ_STEP after reset: SIZE 2, SPACING 1024 */
+#define NSK_EQ_STEP_RESET                            0x04000002u
+
+/* Least EQ_STEP.SPACING, a smaller write stores it */
+#define NSK_EQ_STEP_SPACING_MIN                      0x00000080u
 
 /* PORT_STATUS.LANE_STATE values */
 #define NSK_LANE_STATE_DOWN                          0u

@@ -38,8 +38,14 @@ module nsk_regs_port
     input logic        [EQ_DEPTH_W-1:0] applied_depth,
     input logic                         applied_parity,
     input logic        [    FINE_W-1:0] applied_fine,
+    input logic        [EQ_STEPS_W-1:0] eq_steps,
+    input logic        [          31:0] eq_end,
+    input logic                         eq_stopped,
+    input logic                         eq_range,
+    input logic                         eq_carry_wait,
     input logic        [     RTT_W-1:0] cal_rtt,
     input logic        [     RTT_W-1:0] cal_oneway,
+    input logic        [CAL_FRAC_W-1:0] cal_oneway_frac,
 
     // Lane events
     input logic crc_err,
@@ -64,6 +70,8 @@ module nsk_regs_port
   localparam logic [3:0] R_HDR_ERRS = 4'd9;
   localparam logic [3:0] R_RELOCKS = 4'd10;
   localparam logic [3:0] R_LOSTS = 4'd11;
+  localparam logic [3:0] R_EQ_END = 4'd12;
+  localparam logic [3:0] R_EQ_STEPS = 4'd13;
 
   localparam dmask_t DMASK_VALID = dmask_t'((1 << NUM_DOMAINS) - 1);
   localparam logic [4:0] QUOTA_RESET = 5'd4;
@@ -264,14 +272,17 @@ module nsk_regs_port
       R_PHASE: rdata = {15'd0, phase_valid, phase};
       R_EQ: rdata = {8'd0, applied_fine, 7'd0, applied_parity, 2'd0, applied_depth};
       R_RTT: rdata = {8'd0, cal_rtt};
-      R_ONEWAY: rdata = {8'd0, cal_oneway};
+      R_ONEWAY: rdata = {4'd0, cal_oneway_frac, cal_oneway};
       R_CRC_ERRS: rdata = {24'd0, crc_errs};
       R_HDR_ERRS: rdata = {24'd0, hdr_errs};
       R_RELOCKS: rdata = {24'd0, relocks};
       R_LOSTS: rdata = {24'd0, losts};
+      R_EQ_END: rdata = eq_end;
+      R_EQ_STEPS: rdata = {13'd0, eq_range, eq_stopped, eq_carry_wait, 7'd0, eq_steps};
       default: mapped = 1'b0;
     endcase
-    if (UPLINK && (index == R_ASYM || index == R_EQ || index == R_RTT || index == R_ONEWAY)) begin
+    if (UPLINK && (index == R_ASYM || index == R_EQ || index == R_RTT || index == R_ONEWAY ||
+                   index == R_EQ_END || index == R_EQ_STEPS)) begin
       rdata  = '0;
       mapped = 1'b0;
     end

@@ -64,6 +64,7 @@ module nsk_regs_tb;
   localparam int A_SC_REJECTS = 'h0A8;
   localparam int A_SC_STALE = 'h0AC;
   localparam int A_UP_CMD_DROPS = 'h0B0;
+  localparam int A_EQ_STEP = 'h0B4;
   localparam int A_UP_BASE = 'h0C0;
 
   // Offsets inside a domain block
@@ -89,6 +90,8 @@ module nsk_regs_tb;
   localparam int P_HDR_ERRS = 'h24;
   localparam int P_RELOCKS = 'h28;
   localparam int P_LOSTS = 'h2C;
+  localparam int P_EQ_END = 'h30;
+  localparam int P_EQ_STEPS = 'h34;
 
   function automatic int dom_base(input int d);
     return 'h100 + 'h20 * d;
@@ -235,7 +238,7 @@ module nsk_regs_tb;
     add(A_DDMTD_OFFSET, '0, 32'h0000_FFFF);
     add(A_CAL_CTRL, '0, '0);
     add(A_CAL_STATUS, '0, '0);
-    add(A_CAL_TARGET, 32'h0000_4000, 32'h00FF_FFFF);
+    add(A_CAL_TARGET, 32'h0000_4000, 32'h0FFF_FFFF);
     add(A_CAL_PORTS_LO, ports_lo(), ports_lo());
     add(A_CAL_PORTS_HI, ports_hi(), ports_hi());
     add(A_EQ_PORT, '0, 32'h0000_003F);
@@ -250,6 +253,7 @@ module nsk_regs_tb;
     add_count(A_SC_REJECTS);
     add_count(A_SC_STALE);
     add_count(A_UP_CMD_DROPS);
+    add(A_EQ_STEP, 32'h0400_0002, 32'hFFFF_0003);
 
     // Domains
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -273,6 +277,8 @@ module nsk_regs_tb;
             32'h031F_0003 | (32'((1 << NUM_DOMAINS) - 1) << 8));
         add(b + P_ASYM, '0, 32'h0000_FFFF);
         add(b + P_EQ, '0, '0);
+        add(b + P_EQ_END, '0, '0);
+        add(b + P_EQ_STEPS, '0, '0);
         add(b + P_RTT, '0, '0);
         add(b + P_ONEWAY, '0, '0);
       end
@@ -305,8 +311,11 @@ module nsk_regs_tb;
       exp_val[addr] = (exp_val[addr] & ~m) | (data & m);
     end
 
-    // LOSS_BAD below 2 is stored as 2
-    if (addr == A_LINK_CTRL && exp_val[addr][15:8] < 8'd2) exp_val[addr][15:8] = 8'd2;
+    // LOSS_BAD below 3 is stored as 3, SIZE 0 as 1 and SPACING below 128
+    // as 128
+    if (addr == A_LINK_CTRL && exp_val[addr][15:8] < 8'd3) exp_val[addr][15:8] = 8'd3;
+    if (addr == A_EQ_STEP && exp_val[addr][1:0] == 2'd0) exp_val[addr][1:0] = 2'd1;
+    if (addr == A_EQ_STEP && exp_val[addr][31:16] < 16'd128) exp_val[addr][31:16] = 16'd128;
   endfunction
 
   // One event on a counter, in bits [15:0] or [31:16] for domain replies
@@ -504,14 +513,23 @@ module nsk_regs_tb;
     for (int p = 0; p < NUM_PORTS; p++) begin
       stat.cal_rtt[p] = '0;
       stat.cal_oneway[p] = '0;
+      stat.cal_oneway_frac[p] = '0;
       eq.applied_depth[p] = '0;
       eq.applied_fine[p] = '0;
     end
     stat.cal_error = '0;
+    stat.cal_failed = '0;
     stat.eq_done = '0;
     stat.eq_cancel = '0;
     stat.eq_pending = '0;
     stat.eq_parity_error = '0;
+    stat.eq_stopped = '0;
+    stat.eq_range = '0;
+    stat.eq_carry_wait = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      stat.eq_steps[p] = '0;
+      stat.eq_end[p]   = '0;
+    end
     stat.sc_timeout = 1'b0;
     stat.sc_link_down = 1'b0;
     stat.sc_reject = 1'b0;
@@ -769,24 +787,24 @@ module nsk_regs_tb;
     end_test();
   endtask
 
-  // LOSS_BAD of 0 and 1 reads and acts as 2, over APB and in-band, and a
+  // LOSS_BAD of 0 to 2 reads and acts as 3, over APB and in-band, and a
   // write of LOCK_GOOD alone keeps the stored LOSS_BAD
   task automatic test_loss_bad_floor();
     logic [31:0] rdata;
     bit          err;
     int          latency;
     begin_test("loss_bad_floor");
-    for (int value = 0; value < 4; value++) begin
+    for (int value = 0; value < 5; value++) begin
       apb_write(A_LINK_CTRL, {16'h0, 8'(value), 8'h2A});
       apb_check(A_LINK_CTRL, $sformatf("after LOSS_BAD %0d", value));
-      if (cfg.glb.loss_bad !== ((value < 2) ? 8'd2 : 8'(value)))
+      if (cfg.glb.loss_bad !== ((value < 3) ? 8'd3 : 8'(value)))
         error($sformatf("loss_bad %0d after a write of %0d", cfg.glb.loss_bad, value));
       if (cfg.glb.lock_good !== 8'h2A) error("lock_good changed with LOSS_BAD");
     end
     ib(1'b1, A_LINK_CTRL, 32'h0000_0133, rdata, err, latency);
     model_write(A_LINK_CTRL, 32'h0000_0133, 4'hF);
     apb_check(A_LINK_CTRL, "after an in-band LOSS_BAD of 1");
-    if (cfg.glb.loss_bad !== 8'd2) error("in-band LOSS_BAD of 1 not stored as 2");
+    if (cfg.glb.loss_bad !== 8'd3) error("in-band LOSS_BAD of 1 not stored as 3");
     apb_write(A_LINK_CTRL, 32'h0000_0508);
     apb_write(A_LINK_CTRL, 32'h0000_0009, 4'h1);
     apb_check(A_LINK_CTRL, "after a LOCK_GOOD byte write");
@@ -1170,8 +1188,8 @@ module nsk_regs_tb;
   // ===========================================================================
 
   // Voted registers of the block, from the field table of the register map:
-  // 15 global, 4 per port, 1 upstream, 3 per domain
-  localparam int NUM_VOTED = 15 + 4 * NUM_PORTS + 1 + 3 * NUM_DOMAINS;
+  // 16 global, 4 per port, 1 upstream, 3 per domain
+  localparam int NUM_VOTED = 16 + 4 * NUM_PORTS + 1 + 3 * NUM_DOMAINS;
 
   function automatic bit has_text(input string path, input string text);
     for (int start = 0; start + text.len() <= path.len(); start++) begin
@@ -1417,6 +1435,7 @@ module nsk_regs_tb;
       eq.applied_fine[p] = 8'($urandom);
       stat.cal_rtt[p] = 24'($urandom);
       stat.cal_oneway[p] = 24'($urandom);
+      stat.cal_oneway_frac[p] = 4'($urandom);
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       stat.agg_almost_full[d] = 1'($urandom);
@@ -1430,6 +1449,13 @@ module nsk_regs_tb;
     stat.tq_fill = 7'($urandom % 65);
     stat.cal_busy = 1'b1;
     stat.sc_pool_free = 12'($urandom);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      stat.eq_steps[p]      = 9'($urandom);
+      stat.eq_end[p]        = $urandom;
+      stat.eq_stopped[p]    = 1'($urandom);
+      stat.eq_range[p]      = 1'($urandom);
+      stat.eq_carry_wait[p] = 1'($urandom);
+    end
     count = {16'($urandom), 32'hFFFF_FFFF};
     stat.time_count = count;
 
@@ -1443,7 +1469,10 @@ module nsk_regs_tb;
         exp_val[b+P_EQ] = 32'(eq.applied_depth[l]) | (32'(eq.applied_parity[l]) << 8) |
             (32'(eq.applied_fine[l]) << 16);
         exp_val[b+P_RTT] = 32'(stat.cal_rtt[l]);
-        exp_val[b+P_ONEWAY] = 32'(stat.cal_oneway[l]);
+        exp_val[b+P_ONEWAY] = 32'(stat.cal_oneway[l]) | (32'(stat.cal_oneway_frac[l]) << 24);
+        exp_val[b+P_EQ_END] = stat.eq_end[l];
+        exp_val[b+P_EQ_STEPS] = 32'(stat.eq_steps[l]) | (32'(stat.eq_carry_wait[l]) << 16) |
+            (32'(stat.eq_stopped[l]) << 17) | (32'(stat.eq_range[l]) << 18);
       end
       exp_val[b+P_STATUS] = status;
       exp_val[b+P_PHASE]  = 32'(phases.phase[l]) | (32'(phases.valid[l]) << 16);
@@ -1457,7 +1486,11 @@ module nsk_regs_tb;
     end
     exp_val[A_TIME_STATUS] = 32'(stat.time_state);
     exp_val[A_TQ_STATUS] = 32'(stat.tq_fill);
-    exp_val[A_CAL_STATUS] = 32'h1;
+    // ERROR and the lowest failed port
+    stat.cal_failed = '0;
+    stat.cal_failed[NUM_PORTS-1] = 1'b1;
+    stat.cal_failed[NUM_PORTS/2] = 1'b1;
+    exp_val[A_CAL_STATUS] = 32'h3 | (32'(NUM_PORTS / 2) << 8);
     exp_val[A_SC_STATUS] = 32'(stat.sc_pool_free);
     exp_val[A_TIME_COUNT_LO] = count[31:0];
     exp_val[A_TIME_COUNT_HI] = 32'(count[47:32]);
@@ -1486,6 +1519,8 @@ module nsk_regs_tb;
         exp_val[b+P_EQ] = '0;
         exp_val[b+P_RTT] = '0;
         exp_val[b+P_ONEWAY] = '0;
+        exp_val[b+P_EQ_END] = '0;
+        exp_val[b+P_EQ_STEPS] = '0;
       end
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
