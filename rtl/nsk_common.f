@@ -29,6 +29,7 @@ rtl/units/nsk_rx_search.sv
 rtl/units/nsk_rx_cross.sv
 rtl/units/nsk_rx_lock.sv
 rtl/units/nsk_rx_lane.sv
+rtl/units/nsk_tx_series.sv
 rtl/units/nsk_tx_lane.sv
 rtl/units/nsk_ddmtd_det.sv
 rtl/units/nsk_ddmtd_avg.sv
@@ -36,6 +37,7 @@ rtl/units/nsk_ddmtd.sv
 rtl/units/nsk_cal_pkg.sv
 rtl/units/nsk_cal_echo.sv
 rtl/units/nsk_cal_settings.sv
+rtl/units/nsk_cal_ports.sv
 rtl/units/nsk_cal.sv
 rtl/units/nsk_time_queue.sv
 rtl/units/nsk_time.sv

@@ -65,6 +65,7 @@ package nsk_pkg;
   localparam int SUBCYCLE_W         = 8;
   localparam int CAP_OFFSET_W       = 10;   // capture offset, held cycle included
   localparam int RTT_W              = 24;   // round trip in T/256 units
+  localparam int CAL_FRAC_W         = 4;    // fraction bits of target and one-way delay
 
   // ===========================================================================
   // Frame layout
@@ -364,6 +365,7 @@ package nsk_pkg;
     logic [15:0]                  fence_thresh;   // error count that fences a port
     logic [PHASE_W-1:0]           ddmtd_offset;   // global phase offset
     logic [RTT_W-1:0]             cal_target;     // equalization target, T/256 units
+    logic [CAL_FRAC_W-1:0]        cal_target_frac; // target fraction, T/4096 units
     logic [19:0]                  sc_timeout;     // core cycles per outstanding request
     logic [11:0]                  pool_cells;     // shared reply pool
     logic [EQ_SIZE_W-1:0]         eq_size;        // codes per step of a series

@@ -60,6 +60,7 @@ interface nsk_stat_if #(
   logic                       cal_done;        // pulse
   logic [RTT_W-1:0]           cal_rtt       [NUM_PORTS];
   logic [RTT_W-1:0]           cal_oneway    [NUM_PORTS];
+  logic [CAL_FRAC_W-1:0]      cal_oneway_frac [NUM_PORTS];
   logic [NUM_PORTS-1:0]       cal_error;       // pulse: echo lost or out of range
   logic [NUM_PORTS-1:0]       cal_failed;      // ports failed since the last start
   logic [NUM_PORTS-1:0]       eq_done;
@@ -120,7 +121,7 @@ interface nsk_stat_if #(
     output agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop
   );
   modport cal (
-    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error, cal_failed,
+    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_oneway_frac, cal_error, cal_failed,
     output cal_upset, cal_upset_fatal
   );
   modport eq (
@@ -142,7 +143,7 @@ interface nsk_stat_if #(
     input  tq_fired, phase_moved,
     input  dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced,
     input  agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop,
-    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error, cal_failed,
+    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_oneway_frac, cal_error, cal_failed,
     input  eq_done, eq_cancel, eq_pending, eq_parity_error,
     input  eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait,
     input  sc_timeout, sc_link_down, sc_reject, sc_stale_reply, sc_pool_free,

@@ -8,19 +8,19 @@ module nsk_cal
   import nsk_pkg::*;
   import nsk_cal_pkg::*;
 #(
-  parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
-  parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
+    parameter int NUM_PORTS   = nsk_pkg::LARGE_NUM_PORTS,
+    parameter int NUM_DOMAINS = nsk_pkg::LARGE_NUM_DOMAINS
 ) (
-  input logic              clk_core,
-  input logic              rst_core_n,
-        nsk_cfg_if.unit    cfg,
-        nsk_phase_if.user  phase,
-        nsk_dn_rx_if.user  dn_rx,
-        nsk_time_if.user   ftime,
-        nsk_member_if.user member,
-        nsk_echo_if.cal    echo,
-        nsk_eq_if.cal      eq,
-        nsk_stat_if.cal    stat
+    input logic              clk_core,
+    input logic              rst_core_n,
+          nsk_cfg_if.unit    cfg,
+          nsk_phase_if.user  phase,
+          nsk_dn_rx_if.user  dn_rx,
+          nsk_time_if.user   ftime,
+          nsk_member_if.user member,
+          nsk_echo_if.cal    echo,
+          nsk_eq_if.cal      eq,
+          nsk_stat_if.cal    stat
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -48,22 +48,17 @@ module nsk_cal
   // Per-port state
   // ===========================================================================
 
-  logic        [NUM_PORTS-1:0] selected;
-  logic        [NUM_PORTS-1:0] wait_done;
-  logic        [          1:0] settle_count[NUM_PORTS];
-  logic        [   FINE_W-1:0] base_fine   [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] fail;
-  logic        [NUM_PORTS-1:0] settled;
+  logic [NUM_PORTS-1:0] selected;
+  logic [NUM_PORTS-1:0] wait_done;
+  logic [   FINE_W-1:0] base_fine [NUM_PORTS];
+  logic [NUM_PORTS-1:0] fail;
+  logic [NUM_PORTS-1:0] settled;
 
-  logic        [   PORT_W-1:0] port;
-  logic        [STEP_LOG2-1:0] step;
-  logic                        last_port;
+  logic [   PORT_W-1:0] port;
+  logic [STEP_LOG2-1:0] step;
+  logic                 last_port;
 
   assign last_port = port == PORT_W'(NUM_PORTS - 1);
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_settled
-    assign settled[p] = !selected[p] || settle_count[p] == 2'(SETTLE_UPDATES);
-  end
 
   // ===========================================================================
   // Echo timing and settings
@@ -73,43 +68,45 @@ module nsk_cal
   logic signed [  ACC_W-1:0] round_trip;
   logic        [DELAY_W-1:0] delay;
   logic                      delay_ok;
-  logic        [  RTT_W-1:0] rtt         [NUM_PORTS];
-  logic        [  RTT_W-1:0] oneway      [NUM_PORTS];
+  logic        [  RTT_W-1:0] rtt        [NUM_PORTS];
+  logic        [  RTT_W-1:0] oneway     [NUM_PORTS];
+  logic        [ FRAC_W-1:0] oneway_frac[NUM_PORTS];
   logic                      echo_lost;
   logic                      echo_bad;
 
   nsk_cal_echo #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_echo (
-    .clk_core      (clk_core),
-    .rst_core_n    (rst_core_n),
-    .phase         (phase),
-    .dn_rx         (dn_rx),
-    .state         (state),
-    .port          (port),
-    .req_id        (echo.req_id),
-    .launch        (echo.launch),
-    .launch_fine_in(echo.launch_fine),
-    .reply_hit     (reply_hit),
-    .round_trip    (round_trip)
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .phase         (phase),
+      .dn_rx         (dn_rx),
+      .state         (state),
+      .port          (port),
+      .req_id        (echo.req_id),
+      .launch        (echo.launch),
+      .launch_fine_in(echo.launch_fine),
+      .reply_hit     (reply_hit),
+      .round_trip    (round_trip)
   );
 
   nsk_cal_settings #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_settings (
-    .clk_core     (clk_core),
-    .rst_core_n   (rst_core_n),
-    .cfg          (cfg),
-    .state        (state),
-    .port         (port),
-    .port_selected(selected[port]),
-    .echo_lost    (echo_lost),
-    .echo_bad     (echo_bad),
-    .round_trip   (round_trip),
-    .delay        (delay),
-    .delay_ok     (delay_ok),
-    .rtt          (rtt),
-    .oneway       (oneway)
+      .clk_core     (clk_core),
+      .rst_core_n   (rst_core_n),
+      .cfg          (cfg),
+      .state        (state),
+      .port         (port),
+      .port_selected(selected[port]),
+      .echo_lost    (echo_lost),
+      .echo_bad     (echo_bad),
+      .round_trip   (round_trip),
+      .delay        (delay),
+      .delay_ok     (delay_ok),
+      .rtt          (rtt),
+      .oneway       (oneway),
+      .oneway_frac  (oneway_frac)
   );
 
   // ===========================================================================
@@ -121,8 +118,14 @@ module nsk_cal
   logic                       push_go;
   logic       [  DELAY_W-1:0] push_delay;
   logic       [NUM_PORTS-1:0] fail_start;
+  logic                       echo_discard;
 
-  assign push_go      = push_want && !cfg.eq_push;
+  assign push_go = push_want && !cfg.eq_push;
+
+  // An echo of a port that steps before its reply is captured is measured
+  // again after the port's echo window
+  assign echo_discard = (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY) &&
+                        selected[port] && eq.step[port];
   assign state_change = state != state_next || (state == CAL_REQUEST && !selected[port]);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_start
@@ -150,7 +153,7 @@ module nsk_cal
         end
       end
       CAL_APPLY: begin
-        if (wait_done == '0 || timer == APPLY_TIMEOUT) begin
+        if (wait_done == '0) begin
           state_next = CAL_SETTLE;
         end
       end
@@ -160,7 +163,9 @@ module nsk_cal
         end
       end
       CAL_REQUEST: begin
-        if (!selected[port]) begin
+        if (echo_discard) begin
+          state_next = CAL_SETTLE;
+        end else if (!selected[port]) begin
           if (last_port) begin
             state_next = step == STEP_LOG2'(STEPS - 1) ? CAL_FINISH_CALC : CAL_PUSH;
           end
@@ -171,14 +176,18 @@ module nsk_cal
         end
       end
       CAL_LAUNCH: begin
-        if (timer == ECHO_TIMEOUT) begin
+        if (echo_discard) begin
+          state_next = CAL_SETTLE;
+        end else if (timer == ECHO_TIMEOUT) begin
           state_next = CAL_ACCUM;
         end else if (echo.launch[port]) begin
           state_next = CAL_REPLY;
         end
       end
       CAL_REPLY: begin
-        if (timer == ECHO_TIMEOUT) begin
+        if (echo_discard) begin
+          state_next = CAL_SETTLE;
+        end else if (timer == ECHO_TIMEOUT) begin
           state_next = CAL_ACCUM;
         end else if (reply_hit) begin
           state_next = CAL_CONVERT;
@@ -209,7 +218,7 @@ module nsk_cal
         end
       end
       CAL_FINAL_APPLY: begin
-        if (wait_done == '0 || timer == APPLY_TIMEOUT) begin
+        if (wait_done == '0) begin
           state_next = CAL_DONE;
         end
       end
@@ -288,11 +297,11 @@ module nsk_cal
   logic       sequencer_fatal;
 
   assign sequencer_next = '{
-      state: state_next,
-      port: port_next,
-      step: step_next,
-      timer: timer_next
-    };
+          state: state_next,
+          port: port_next,
+          step: step_next,
+          timer: timer_next
+      };
   assign state = sequencer.state;
   assign port = sequencer.port;
   assign step = sequencer.step;
@@ -301,16 +310,16 @@ module nsk_cal
   // State, port, step and step timer are voted together, so an upset of one
   // copy neither skips a port nor ends a step early
   nsk_tmr_reg #(
-    .WIDTH      ($bits(sequencer_t)),
-    .RESET_VALUE(SEQUENCER_RESET)
+      .WIDTH      ($bits(sequencer_t)),
+      .RESET_VALUE(SEQUENCER_RESET)
   ) u_sequencer (
-    .clk          (clk_core),
-    .rst_n        (rst_core_n),
-    .load         (1'b1),
-    .d            (sequencer_next),
-    .q            (sequencer),
-    .mismatch     (sequencer_mismatch),
-    .uncorrectable(sequencer_fatal)
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .load         (1'b1),
+      .d            (sequencer_next),
+      .q            (sequencer),
+      .mismatch     (sequencer_mismatch),
+      .uncorrectable(sequencer_fatal)
   );
 
   // ===========================================================================
@@ -327,166 +336,67 @@ module nsk_cal
       end else begin
         echo.req_valid <= 1'b0;
       end
-      if (state == CAL_ACCUM) begin
+      if (state == CAL_ACCUM || echo_discard) begin
         echo.req_id <= echo.req_id + ECHO_ID_W'(1);
       end
     end
   end
 
-  // The id steps only after an echo is finished, so a late reply to a lost
-  // echo carries an old id and is ignored
+  // The id steps only after an echo is finished or discarded, so a late
+  // reply to a lost echo carries an old id and is ignored
   assign echo.req_port = PORT_IDX_W'(port);
 
   // ===========================================================================
   // Per-port bookkeeping
   // ===========================================================================
 
-  logic                 echo_timeout;
-  logic                 echo_timeout_next;
-  logic [NUM_PORTS-1:0] selected_next;
-  logic [NUM_PORTS-1:0] wait_done_next;
-  logic [NUM_PORTS-1:0] fail_next;
+  logic                 echo_end;
+  logic [NUM_PORTS-1:0] failed;
+  logic                 ports_upset;
+  logic                 ports_fatal;
+  logic                 upset;
+  logic                 upset_fatal;
 
-  assign echo_timeout_next = (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY)
-                          && state_next == CAL_ACCUM;
+  assign echo_bad = !echo_lost && round_trip < 0;
+  assign echo_end = (state == CAL_REQUEST || state == CAL_LAUNCH || state == CAL_REPLY)
+                 && state_next == CAL_ACCUM;
 
-  assign echo_lost = echo_timeout;
-  assign echo_bad = !echo_timeout && round_trip < 0;
-
-  // Later steps override earlier ones, as in the order of the sequencer
-  always_comb begin
-    selected_next  = selected;
-    wait_done_next = wait_done;
-    fail_next      = '0;
-
-    // Start
-    if (state == CAL_IDLE && cfg.cal_start) begin
-      selected_next = cfg.cal_ports & ~fail_start;
-      fail_next     = fail_start;
-    end
-
-    // Updates in flight
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (push_go && port == PORT_W'(p)) begin
-        wait_done_next[p] = 1'b1;
-      end else if (eq.done[p] || eq.cancel[p]) begin
-        wait_done_next[p] = 1'b0;
-      end
-      if (selected[p] && wait_done[p] && eq.cancel[p]) begin
-        selected_next[p] = 1'b0;
-        fail_next[p]     = 1'b1;
-      end
-    end
-
-    // Timeouts of a whole step
-    if ((state == CAL_APPLY || state == CAL_FINAL_APPLY) && timer == APPLY_TIMEOUT) begin
-      selected_next  = selected & ~wait_done;
-      fail_next      = selected & wait_done;
-      wait_done_next = '0;
-    end
-    if (state == CAL_SETTLE && timer == SETTLE_TIMEOUT) begin
-      selected_next = selected & settled;
-      fail_next     = selected & ~settled;
-    end
-
-    // One echo
-    if (state == CAL_ACCUM && (echo_lost || echo_bad)) begin
-      selected_next[port] = 1'b0;
-      fail_next[port]     = 1'b1;
-    end
-
-    // Result out of range
-    if (state == CAL_FINISH_PUSH && !delay_ok) begin
-      selected_next[port] = 1'b0;
-      fail_next[port]     = 1'b1;
-    end
-
-    if (state == CAL_DONE) begin
-      selected_next = '0;
-    end
-  end
-
-  // Voted flags
-  logic [2:0] flag_mismatch;
-  logic [2:0] flag_fatal;
-
-  nsk_tmr_reg #(
-      .WIDTH      (NUM_PORTS),
-      .RESET_VALUE('0)
-  ) u_selected (
-      .clk          (clk_core),
-      .rst_n        (rst_core_n),
-      .load         (1'b1),
-      .d            (selected_next),
-      .q            (selected),
-      .mismatch     (flag_mismatch[0]),
-      .uncorrectable(flag_fatal[0])
+  nsk_cal_ports #(
+      .NUM_PORTS(NUM_PORTS),
+      .PORT_W   (PORT_W)
+  ) u_ports (
+      .clk_core    (clk_core),
+      .rst_core_n  (rst_core_n),
+      .state       (state),
+      .port        (port),
+      .timer       (timer),
+      .echo_end    (echo_end),
+      .push_go     (push_go),
+      .echo_bad    (echo_bad),
+      .delay_ok    (delay_ok),
+      .cal_start   (cfg.cal_start),
+      .cal_ports   (cfg.cal_ports),
+      .fail_start  (fail_start),
+      .sw_push     (cfg.eq_push),
+      .sw_port     (cfg.eq_port),
+      .eq_done     (eq.done),
+      .eq_cancel   (eq.cancel),
+      .eq_step     (eq.step),
+      .applied_fine(eq.applied_fine),
+      .phase_update(phase.update[NUM_PORTS-1:0]),
+      .selected    (selected),
+      .wait_done   (wait_done),
+      .settled     (settled),
+      .base_fine   (base_fine),
+      .echo_lost   (echo_lost),
+      .fail        (fail),
+      .failed      (failed),
+      .upset       (ports_upset),
+      .upset_fatal (ports_fatal)
   );
 
-  nsk_tmr_reg #(
-      .WIDTH      (NUM_PORTS),
-      .RESET_VALUE('0)
-  ) u_wait_done (
-      .clk          (clk_core),
-      .rst_n        (rst_core_n),
-      .load         (1'b1),
-      .d            (wait_done_next),
-      .q            (wait_done),
-      .mismatch     (flag_mismatch[1]),
-      .uncorrectable(flag_fatal[1])
-  );
-
-  nsk_tmr_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_echo_timeout (
-      .clk          (clk_core),
-      .rst_n        (rst_core_n),
-      .load         (1'b1),
-      .d            (echo_timeout_next),
-      .q            (echo_timeout),
-      .mismatch     (flag_mismatch[2]),
-      .uncorrectable(flag_fatal[2])
-  );
-
-  logic upset;
-  logic upset_fatal;
-
-  assign upset       = sequencer_mismatch || |flag_mismatch;
-  assign upset_fatal = sequencer_fatal || |flag_fatal;
-
-  // Failures, step bases and settle counts
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      fail <= '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        settle_count[p] <= '0;
-        base_fine[p]    <= '0;
-      end
-    end else begin
-      fail <= fail_next;
-
-      // Steps start at the applied code, or at 240 so that all sixteen
-      // stay below 256
-      if (state == CAL_IDLE && cfg.cal_start) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (eq.applied_fine[p] > FINE_W'(FINE_TOP)) begin
-            base_fine[p] <= FINE_W'(FINE_TOP);
-          end else begin
-            base_fine[p] <= eq.applied_fine[p];
-          end
-        end
-      end
-
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (eq.done[p]) begin
-          settle_count[p] <= '0;
-        end else if (phase.update[p] && settle_count[p] != 2'(SETTLE_UPDATES)) begin
-          settle_count[p] <= settle_count[p] + 2'(1);
-        end
-      end
-    end
-  end
+  assign upset       = sequencer_mismatch || ports_upset;
+  assign upset_fatal = sequencer_fatal || ports_fatal;
 
   // ===========================================================================
   // Results
@@ -495,9 +405,12 @@ module nsk_cal
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_result
     assign stat.cal_rtt[p]    = rtt[p];
     assign stat.cal_oneway[p] = oneway[p];
+    assign stat.cal_oneway_frac[p] = oneway_frac[p];
   end
 
-  assign stat.cal_error = fail;
+  assign stat.cal_error  = fail;
+
+  assign stat.cal_failed = failed;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin

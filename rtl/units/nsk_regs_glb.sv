@@ -84,6 +84,7 @@ module nsk_regs_glb
   cmd_t                     tq_cmd_q;
   logic [      PHASE_W-1:0] ddmtd_offset_q;
   logic [        RTT_W-1:0] cal_target_q;
+  logic [   CAL_FRAC_W-1:0] cal_target_frac_q;
   logic [             63:0] cal_ports_q;
   logic [   PORT_IDX_W-1:0] eq_port_q;
   logic [FRAME_COUNT_W-1:0] eq_frame_q;
@@ -112,6 +113,7 @@ module nsk_regs_glb
       .tq_cmd      (tq_cmd_q),
       .ddmtd_offset(ddmtd_offset_q),
       .cal_target  (cal_target_q),
+      .cal_target_frac(cal_target_frac_q),
       .cal_ports   (cal_ports_q[NUM_PORTS-1:0]),
       .eq_port     (eq_port_q),
       .eq_frame    (eq_frame_q),
@@ -139,6 +141,7 @@ module nsk_regs_glb
   assign glb_cfg.fence_thresh     = fence_thresh_q;
   assign glb_cfg.ddmtd_offset     = ddmtd_offset_q;
   assign glb_cfg.cal_target       = cal_target_q;
+  assign glb_cfg.cal_target_frac  = cal_target_frac_q;
   assign glb_cfg.sc_timeout       = sc_timeout_q;
   assign glb_cfg.pool_cells       = pool_cells_q;
   assign glb_cfg.eq_size          = eq_size_q;
@@ -422,7 +425,7 @@ module nsk_regs_glb
       R_CAL_CTRL:        rdata = '0;
       R_CAL_STATUS:
       rdata = {18'd0, cal_error_port, 6'd0, |stat.cal_failed, stat.cal_busy};
-      R_CAL_TARGET:      rdata = 32'(cal_target_q);
+      R_CAL_TARGET:      rdata = 32'({cal_target_frac_q, cal_target_q});
       R_CAL_PORTS_LO:    rdata = cal_ports_q[31:0];
       R_CAL_PORTS_HI:    rdata = cal_ports_q[63:32];
       R_EQ_PORT:         rdata = 32'(eq_port_q);

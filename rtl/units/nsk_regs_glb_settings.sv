@@ -27,6 +27,7 @@ module nsk_regs_glb_settings
     output cmd_t                     tq_cmd,
     output logic [      PHASE_W-1:0] ddmtd_offset,
     output logic [        RTT_W-1:0] cal_target,
+    output logic [   CAL_FRAC_W-1:0] cal_target_frac,
     output logic [    NUM_PORTS-1:0] cal_ports,
     output logic [   PORT_IDX_W-1:0] eq_port,
     output logic [FRAME_COUNT_W-1:0] eq_frame,
@@ -210,14 +211,14 @@ module nsk_regs_glb_settings
   );
 
   nsk_tmr_reg #(
-      .WIDTH      (RTT_W),
-      .RESET_VALUE(CAL_TARGET_RESET)
+      .WIDTH      (CAL_FRAC_W + RTT_W),
+      .RESET_VALUE({CAL_FRAC_W'(0), CAL_TARGET_RESET})
   ) u_cal_target (
       .clk          (clk),
       .rst_n        (rst_n),
       .load         (wr && index == R_CAL_TARGET),
-      .d            (wr_value[RTT_W-1:0]),
-      .q            (cal_target),
+      .d            (wr_value[CAL_FRAC_W+RTT_W-1:0]),
+      .q            ({cal_target_frac, cal_target}),
       .mismatch     (voted_mismatch[V_CAL_TARGET]),
       .uncorrectable(voted_fatal[V_CAL_TARGET])
   );

@@ -235,6 +235,7 @@ module nsk_cal_tb;
     // Scheduled updates, applied in the selector cycle of their frame
     eq.done           <= '0;
     eq.cancel         <= '0;
+    eq.step           <= '0;
     if (eq.push && rst_core_n) begin
       int p;
       p = int'(eq.push_port);
@@ -261,6 +262,7 @@ module nsk_cal_tb;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (pending[p] && cycle[0] && frame >= pend_frame[p]) begin
         pending[p] = 1'b0;
+        if (fine[p] != pend_fine[p]) eq.step[p] <= 1'b1;
         depth[p]   = pend_depth[p];
         parity[p]  = pend_parity[p];
         fine[p]    = pend_fine[p];
@@ -426,7 +428,8 @@ module nsk_cal_tb;
   // Voted registers of the unit, looked up by path in the upset registry
   localparam int NUM_VOTED = 4;
 
-  const string voted_names[NUM_VOTED] = '{"u_sequencer", "u_selected", "u_wait_done", "u_echo_timeout"};
+  const string voted_names[NUM_VOTED] = '{"u_sequencer", "u_ports.u_selected", "u_ports.u_wait_done",
+                                           "u_ports.u_echo_timeout"};
   int          voted_index[NUM_VOTED];
 
   initial begin

@@ -26,6 +26,7 @@ sources=(
   rtl/units/nsk_cal_pkg.sv
   rtl/units/nsk_cal_echo.sv
   rtl/units/nsk_cal_settings.sv
+  rtl/units/nsk_cal_ports.sv
   rtl/units/nsk_cal.sv
   rtl/chk/nsk_ddmtd_chk.sv
   rtl/chk/nsk_cal_chk.sv
