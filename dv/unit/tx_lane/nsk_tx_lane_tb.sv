@@ -1006,6 +1006,30 @@ module nsk_tx_lane_tb #(
       end
       report("carry_postponed_and_stopped", e0);
 
+      // Walks of more than 256 codes go the short way round through the
+      // next depth, and a high offset forces the long way
+      e0 = errors;
+      begin
+        int depth_before;
+        series_step(3, 128);
+        move(70, 1024 + 300 - (mdl_w * 256 + mdl_fine) % 256, 1'b0);
+        wait_plan();
+        move(70, 300, 1'b0);
+        wait_plan();
+        move(70, -300, 1'b0);
+        wait_plan();
+        move(70, -256, 1'b0);
+        wait_plan();
+        offset       = 560;
+        depth_before = mdl_w / 2;
+        move(70, -100, 1'b0);
+        wait_plan();
+        if (mdl_w / 2 != depth_before - 1 || steps_seen == 0)
+          fail("a high offset did not force the walk through the lower depth");
+        offset = 200;
+      end
+      report("depth_choice", e0);
+
       // No depth keeps a walk to an earlier arrival within reach
       e0 = errors;
       begin
