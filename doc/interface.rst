@@ -1229,10 +1229,8 @@ cancel of an update with a lower fine code fewer than k + 33 frames ahead
 are therefore no longer part of the specification. The drop window of a
 depth decrease stays. Calibration schedules its updates 104 frames ahead.
 
-The series, the depth choice, ``EQ_STEP``, ``PORT_EQ_END`` and
-``PORT_EQ_STEPS`` are new and not built. The built lane applies (D', P', F') at frame A at once, keeps 32
-quiet frames ahead of a lower fine code and has the limits listed in
-``doc/known_issues.rst``.
+The transmit lane's reading of the rules above, where they leave a choice,
+is given in Section 9.8.
 
 9.3 Interpolator at a Step
 --------------------------
@@ -1376,8 +1374,9 @@ An average covers 16 beat periods (1,920 frames), and the move arrives
 within about one round trip of the step, so the third average holds no
 sample from before the move. An echo whose port takes a step before its
 reply is captured is discarded and measured again once that wait is over.
-The echo window is new. The built calibration waits for three averaged
-phases after each update but does not repeat an echo.
+Calibration counts the averaged phases from the cycle in which the port's
+transmit lane reports the step, and a discarded echo also moves the echo
+identifier on, so that a late reply to it is ignored.
 
 9.6 Calibration
 ---------------
@@ -1430,9 +1429,11 @@ this section and has not been measured. An echo is taken to last at most
 Where rule 1 of Section 9.2 leaves only a longer walk, a series of up to 511
 codes adds up to 128 spacings (131,072 frames). When the code in force is
 above 240, the move to the first measurement code is an earlier move of up
-to 15 codes, which adds up to 7 spacings (7,168 frames). The rounds, the
-echo window and the final series are new. The built calibration moves the
-code in one update per round and applies the final setting at once.
+to 15 codes, which adds up to 7 spacings (7,168 frames). Calibration waits
+for the end of every update of a round and of every final series without a
+time limit, because the transmit lane ends every accepted request with
+``EQ_DONE`` or ``EQ_CANCEL``, and a request replaced by software fails its
+port at once.
 
 9.7 Agreement Budget
 --------------------
@@ -1475,11 +1476,99 @@ averaging and the PHY must meet.
 
 An endpoint under a child hub therefore arrives within +/-46.9 ps of the
 target, and two endpoints agree within 93.8 ps. Endpoints of one hub agree
-within 69.8 ps. The fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET`` are
-new and not built. The built hub rounds at each level, which adds up to
-48.8 ps between endpoints under different child hubs.
+within 69.8 ps. ``PORT_ONEWAY`` holds the one-way delay truncated to
+T/4096, and the equalization delay is worked out from the target with its
+fraction before it is rounded to one code. The agreement across two levels
+has not been measured, because the testbench has no child hub.
 
-9.8 Parts Not Built
+9.8 Transmit Lane at a Step
+---------------------------
+
+Each downstream transmit lane holds its pending update, the depth change of
+an assembled frame A, the series and the step in flight in voted registers.
+The upstream lane takes no update and no step. The choices below settle the
+points that Sections 9.2 to 9.4 leave open, and the testbench checks the
+lane against them.
+
+.. list-table:: Choices of the transmit lane
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Choice
+   * - Request cycle
+     - The lead is counted in the cycle in which the request arrives. The
+       depth choice and the replacement are made in the cycle after it, and
+       a step whose frame is assembled in that cycle is not taken
+   * - Tie of two walks
+     - At R = -256 the walks of -256 codes (D') and +256 codes (D' - 1) are
+       equally long, and D' - 1 is taken, the later arrival. At R = +256 the
+       lane keeps D'
+   * - Predicted offset at a request
+     - The offset read from the receive lane, less the codes of a step whose
+       frame is assembled and not yet presented. At most one step is in
+       flight, because ``SPACING`` exceeds the deepest buffer
+   * - First step of a replacing series
+     - The lane counts frames since the port's previous step, saturating at
+       65,535, so a step more than 65,535 frames back never delays frame A
+   * - Reload between the assembly and the presentation of frame A
+     - The depth change of A is cancelled as before (Section 9.2), and the
+       step of frame A with it. This is the one step that a reload undoes
+       after its frame is assembled
+   * - ``STOPPED`` and ``RANGE``
+     - Every request clears both, a refused one included. ``RANGE`` is set
+       only by a refusal of the depth choice
+   * - Empty frame
+     - A slot with no valid contents counts as empty if its count bits
+       [12:0] are not zero
+   * - Hold of a downward carry
+     - The lane raises the same hold as for a drop window, from the
+       selector cycle of the step's frame until the frame in which the
+       step is taken, stopped or replaced, or a reload arrives.
+       ``CREDIT_RESET`` is a slow-control frame, so it is held as well
+   * - Credit count of the lost frame
+     - Word 0 of the lost frame is never presented. The count is
+       cumulative, modulo 64, so the next frame carries every grant
+   * - Step pulse
+     - ``take`` of the step interface is high in the cycle in which the new
+       code first shows at the lane's ``tx_fine``, which is the old word-0
+       time of the step's frame (Section 9.3)
+   * - ``PORT_EQ`` and ``PORT_EQ_STEPS``
+     - Both count a step when its code takes effect, so a step whose frame
+       is still in the buffer is counted in ``STEPS`` and not yet in
+       ``PORT_EQ``
+   * - ``EQ_DONE`` of a request without a step
+     - Raised when word 0 of frame A leaves at its new depth
+
+The words the lane presents at a carry are given in the table below, for
+the step's frame S. The code changes in the cycle of the middle column.
+
+.. list-table:: Words presented at a carry
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Carry
+     - Old word-0 time of S
+     - Following cycles
+   * - Upward, from parity 0
+     - Word 1 of S - 1 again
+     - Word 0 and word 1 of S
+   * - Upward, from parity 1
+     - Word 1 of S - 1 again
+     - Word 0 and word 1 of S, read one frame deeper
+   * - Downward, from parity 1
+     - Word 1 of S, whose CRC no longer matches
+     - Word 0 of S + 1
+   * - Downward, from parity 0
+     - A zero word
+     - Word 0 of S + 1, read one frame shallower
+
+Until the receive lane drives its predicted capture offset (Section 5.4),
+the top level ties the offset of every port to zero. The depth choice then
+takes the shortest walk and refuses nothing, and rules 1 and 3 of Section
+9.2 are checked in the transmit lane's unit testbench only.
+
+9.9 Parts Not Built
 -------------------
 
 The parts of this specification that the RTL does not have yet are listed
@@ -1491,25 +1580,8 @@ below.
 
    * - Part
      - Sections
-   * - Series of steps, ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``
-     - 9.2, 9.3
-   * - Carries across the fine-code wrap, postponement of a downward carry
-     - 9.4
    * - Predicted capture selection, holding register, ``CAP_HOLD``
      - 5.2, 5.4
-   * - Depth choice from the predicted offset, ``RANGE``
-     - 9.2
-   * - Echo window and repeated echo
-     - 9.5
-   * - Calibration by series, ``ERROR`` and ``ERROR_PORT``, failure of a
-       replaced calibration request
-     - 9.6
-   * - Fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET``
-     - 9.7
-   * - ``LOSS_BAD`` of at least 3
-     - 5.4 (``doc/registers.rst`` Section 4.2)
-   * - Removal of the quiet frames and of the k + 33 rule
-     - 9.2
 
 10 Slow Control
 ===============

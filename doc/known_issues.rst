@@ -221,21 +221,17 @@ The limitations below are known in the design as it stands.
      - The specification carries out a change as a series of steps of at
        most 3 codes (``doc/interface.rst`` Sections 5.2, 5.4 and 9), which
        closes W1 to W3, W6, W7, W9 and W17 of ``doc/design_review.rst``.
-       None of it is built (interface Section 9.8). The built lane applies
-       a fine-code change at once at frame A, and its receive lane follows
-       the move with the follow window only, so these limits remain in the
-       design. A decrease that crosses the capture edge loses one upstream
-       frame, which the quiet frames keep free of replies only for far ends
-       that reply within 30 frames. A path switch after a move can lose a
-       frame, the capture margin can be below T/8 until the third averaged
-       phase, a child hub does not follow a move on its upstream link, an
-       echo measured in the window can be off by up to 183 ps, a move of
-       several unit intervals makes the far end's CDR slip, and a fine code
-       that crosses the wrap still needs a disruptive parity change. A held
-       request that has already completed with ``ST_TIMEOUT`` or
-       ``ST_LINK_DOWN`` stays in the serializer and can be sent after A, and
-       a far end's late ``CREDIT_ACK`` or echo reply can fall in the lost
-       frame.
+       The transmit side is built: the series, the carries across the
+       fine-code wrap, the depth choice and the hold of a downward carry
+       (interface Section 9.8), without the quiet frames. The receive side
+       (predicted capture selection and the holding register, interface
+       Section 9.9) is not, so the receive lane follows each step with its
+       follow window only and the depth choice is given an offset of zero in
+       place of the predicted one, so it never refuses a walk. Until it is built, a path
+       switch after a step can lose an upstream frame, the capture margin
+       can be below T/8 until the third averaged phase, and a walk that
+       takes the offset past a selection boundary is not followed without
+       loss.
    * - Equalization series as specified
      - A downward carry across the fine-code wrap loses one empty frame at
        the far end, because the lane must skip one word index. Only a PHY
@@ -254,13 +250,10 @@ The limitations below are known in the design as it stands.
        averaged-phase and interpolator terms (interface Section 9.7) are
        allocations, not measured. The predicted offset runs up to 27 codes
        ahead of the true one at ``SIZE`` 3 and ``SPACING`` 128, which leaves
-       5 codes of the 32 inside each range. ``LOSS_BAD`` of 3 or more, the
-       removal of the quiet frames and the calibration time of interface
+       5 codes of the 32 inside each range. The calibration time of interface
        Section 9.6 (8.0 ms on the large build, worked out, not measured)
-       belong to the same unbuilt design. ``sw/nsk_regs.h`` does not yet
-       have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD``,
-       the ``CAL_STATUS`` error fields or the ``FRACTION`` fields of
-       ``CAL_TARGET`` and ``PORT_ONEWAY``.
+       belongs to the unbuilt calibration by series. ``sw/nsk_regs.h`` does
+       not yet have ``CAP_HOLD``.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration

@@ -307,12 +307,15 @@ module nsk_top
       .step      (step)
     );
 
-    // The receive lane has no step port yet. Until it predicts the capture
-    // offset, the depth choice reads the measured one.
-    logic [CAP_OFFSET_W-1:0] step_offset_measured;
+    // The receive lane has no step port yet. Until it drives the predicted
+    // capture offset, the offset is tied to zero, so the depth choice takes
+    // the shortest walk and never refuses. The measured offset is not used,
+    // because it misses the prediction's jump and held cycle and would
+    // refuse walks that the predicted offset allows.
+    logic [CAP_OFFSET_W-1:0] step_offset_unconnected;
 
-    assign step_offset_measured = rx.cap_offset;
-    assign step.offset          = step_offset_measured;
+    assign step_offset_unconnected = '0;
+    assign step.offset             = step_offset_unconnected;
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
     assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
