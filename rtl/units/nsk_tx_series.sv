@@ -103,6 +103,7 @@ module nsk_tx_series
     logic [EQ_SPACING_W-1:0]     since;
     logic [31:0]                 end_frame;
     logic [31:0]                 last_frame;
+    logic                        stepped;
     logic                        stopped;
     logic                        range;
   } series_t;
@@ -526,11 +527,11 @@ module nsk_tx_series
       // Downward carry postponed, or the series stopped after 64 frames
       if (step_due && !step_take) begin
         if (step_stop) begin
-          series_next.on        = 1'b0;
-          series_next.waiting   = 1'b0;
-          series_next.stopped   = 1'b1;
-          series_next.end_frame = series.last_frame;
-          cancel_d              = 1'b1;
+          series_next.on      = 1'b0;
+          series_next.waiting = 1'b0;
+          series_next.stopped = 1'b1;
+          if (series.stepped) series_next.end_frame = series.last_frame;
+          cancel_d = 1'b1;
         end else begin
           series_next.waiting   = 1'b1;
           series_next.waited    = current.waited + 1'b1;
@@ -545,6 +546,7 @@ module nsk_tx_series
         series_next.left = current.left - 1'b1;
         series_next.since = '0;
         series_next.last_frame = frame_full;
+        series_next.stepped = 1'b1;
         series_next.waiting = 1'b0;
         series_next.waited = '0;
         series_next.wait_frames = current.spacing - 1'b1;
@@ -564,11 +566,11 @@ module nsk_tx_series
 
       // A reload stops the series at the setting in force
       if (reload && series.on) begin
-        series_next.on        = 1'b0;
-        series_next.waiting   = 1'b0;
-        series_next.stopped   = 1'b1;
-        series_next.end_frame = series.last_frame;
-        cancel_d              = 1'b1;
+        series_next.on      = 1'b0;
+        series_next.waiting = 1'b0;
+        series_next.stopped = 1'b1;
+        if (series.stepped) series_next.end_frame = series.last_frame;
+        cancel_d = 1'b1;
       end
     end
 
