@@ -1539,6 +1539,10 @@ lane against them.
        ``PORT_EQ``
    * - ``EQ_DONE`` of a request without a step
      - Raised when word 0 of frame A leaves at its new depth
+   * - ``PORT_EQ_END`` of a stopped series
+     - The frame of the port's last step, of this series or an earlier
+       one. A port that has taken no step since ``rst_core_n`` keeps the
+       planned end frame
 
 The words the lane presents at a carry are given in the table below, for
 the step's frame S. The code changes in the cycle of the middle column.
