@@ -1298,8 +1298,10 @@ bytes leave from the next frame that no other hold covers. The bytes wait in the
 serializer and the echo requests in calibration. The frame that is lost
 carries the credit count of the frame before it, and a grant that would
 have been counted in it is sent in the next frame. The step is postponed
-frame by frame until such a frame is assembled, for at most 64 frames. If
-none of those 64 frames is empty, the series stops at the setting in force
+frame by frame until such a frame is assembled, for at most 64 frames after
+its scheduled frame S, so it is taken in the first empty frame of S to
+S + 64. If none of those 65 frames is empty, the series stops in frame
+S + 64 at the setting in force
 and is reported as in Section 9.2. The later steps of a series keep their
 spacing from the postponed step, and ``PORT_EQ_END`` moves with them.
 ``CARRY_WAIT`` in ``PORT_EQ_STEPS`` is set while the step waits.

@@ -44,7 +44,7 @@ package nsk_pkg;
   localparam int EQ_SPACING_MIN     = 128;
   localparam int EQ_STEPS_W         = 9;    // steps of one series, 0 to 511
   localparam int EQ_WALK_W          = 11;   // signed walk of a series in codes
-  localparam int EQ_CARRY_WAIT      = 64;   // frames a downward carry may wait
+  localparam int EQ_CARRY_WAIT      = 64;   // frames a downward carry may wait after its own
   localparam int EQ_OFFSET_LIMIT    = 576;  // highest predicted capture offset of a walk
   localparam int EQ_CAL_LEAD        = 104;  // lead of a calibration request
   localparam int FRAME_COUNT_W      = 48;

@@ -49,7 +49,7 @@ module nsk_tx_series_chk
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     use_step != STEP_NONE |-> assemble);
 
-  // A downward carry waits for at most 64 frames
+  // A downward carry waits for at most 64 frames after its own
   logic [WAIT_W-1:0] waited;
 
   always_ff @(posedge clk_core) begin
@@ -61,7 +61,7 @@ module nsk_tx_series_chk
   end
 
   a_carry_wait_bound :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) waited <= WAIT_W'(EQ_CARRY_WAIT));
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) waited <= WAIT_W'(EQ_CARRY_WAIT + 1));
 
 endmodule
 

@@ -57,7 +57,7 @@ module nsk_tx_series
   localparam int REL_W = 8;
   localparam int DP_W = EQ_DEPTH_W + 1;
   localparam int SPAN_W = EQ_STEPS_W + EQ_SPACING_W;
-  localparam int WAITED_W = $clog2(EQ_CARRY_WAIT);
+  localparam int WAITED_W = $clog2(EQ_CARRY_WAIT + 1);
   localparam int LIMIT_W = EQ_WALK_W + 2;
 
   // ===========================================================================
@@ -399,7 +399,7 @@ module nsk_tx_series
 
   assign step_due = assemble && current.on && (current.wait_frames == '0) && !request.valid && !reload;
   assign step_stop = step_due && carry_down && !frame_empty &&
-                     (current.waited == WAITED_W'(EQ_CARRY_WAIT - 1));
+                     (current.waited == WAITED_W'(EQ_CARRY_WAIT));
   assign step_take = step_due && !(carry_down && !frame_empty);
 
   always_comb begin

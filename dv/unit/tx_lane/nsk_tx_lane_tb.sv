@@ -276,7 +276,7 @@ module nsk_tx_lane_tb #(
       if (carry < 0 && !empty_frame(s, n)) begin
         carry = 0;
         if (ser_wait_from < 0) ser_wait_from = ser_next;
-        if (n - ser_wait_from >= 63) begin
+        if (n - ser_wait_from >= 64) begin
           ser_on              = 1'b0;
           ser_wait_from       = -1;
           expect_cancel_cycle = k + 1;
