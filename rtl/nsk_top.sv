@@ -214,6 +214,18 @@ module nsk_top
   logic [WORD_W-1:0] up_tx_word_lane;
   logic [FINE_W-1:0] up_tx_fine_lane;
 
+  // The upstream lane takes no step, its interface is tied off
+  nsk_step_if up_step ();
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic up_step_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign up_step.take    = 1'b0;
+  assign up_step.codes   = '0;
+  assign up_step.busy    = 1'b0;
+  assign up_step_unused  = ^{up_step.busy, up_step.offset};
+
   nsk_rx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -227,6 +239,7 @@ module nsk_top
     .rx_bitslip(up_rx_bitslip),
     .cfg       (cfg),
     .phase     (phases),
+    .step      (up_step),
     .rx        (up_rx)
   );
 
@@ -250,6 +263,7 @@ module nsk_top
   assign stat.lane_state[UP_LANE]      = up_rx.state;
   assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
   assign stat.lane_cap_late[UP_LANE]   = up_rx.cap_late;
+  assign stat.lane_cap_hold[UP_LANE]   = up_rx.cap_hold;
   assign stat.lane_crc_err[UP_LANE]    = up_rx.crc_err;
   assign stat.lane_hdr_err[UP_LANE]    = up_rx.hdr_err;
   assign stat.lane_relock[UP_LANE]     = up_rx.relock;
@@ -266,6 +280,7 @@ module nsk_top
 
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
+    nsk_step_if    step ();
 
     logic [WORD_W-1:0] tx_word_lane;
     logic [FINE_W-1:0] tx_fine_lane;
@@ -283,6 +298,7 @@ module nsk_top
       .rx_bitslip(dn_rx_bitslip[p]),
       .cfg       (cfg),
       .phase     (phases),
+      .step      (step),
       .rx        (rx)
     );
 
@@ -298,6 +314,16 @@ module nsk_top
       .ftime     (lane_time[p]),
       .tx        (tx)
     );
+
+    // Steps of the transmit lane, none until it takes its changes in steps
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic step_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign step.take   = 1'b0;
+    assign step.codes  = '0;
+    assign step.busy   = 1'b0;
+    assign step_unused = ^{step.busy, step.offset};
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
     assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
@@ -318,6 +344,7 @@ module nsk_top
     assign stat.lane_state[p]      = rx.state;
     assign stat.lane_cap_fall[p]   = rx.cap_fall;
     assign stat.lane_cap_late[p]   = rx.cap_late;
+    assign stat.lane_cap_hold[p]   = rx.cap_hold;
     assign stat.lane_crc_err[p]    = rx.crc_err;
     assign stat.lane_hdr_err[p]    = rx.hdr_err;
     assign stat.lane_relock[p]     = rx.relock;

@@ -27,7 +27,19 @@ module nsk_rx_lane_chk
   input logic              lost,
   input logic              switch_pulse,
   input logic              path_valid,
-  input logic              path_fall
+  input logic              path_fall,
+  input logic              uplink,
+  input logic              cap_skip,
+  input logic              cap_hold,
+  input logic              path_jump,
+  input logic              step_take,
+  input logic signed [3:0] step_codes,
+  input logic              force_path,
+  input logic              reselect,
+  input logic              follow,
+  input logic              follow_open,
+  input logic              phase_taken,
+  input logic        [9:0] cap_offset
 );
 
   localparam logic [1:0] SEARCH_SETTLE = 2'd0;
@@ -37,16 +49,24 @@ module nsk_rx_lane_chk
   // ===========================================================================
 
   // Word 1 follows word 0 unless a receive reset or a follow window cuts
-  // the frame
+  // the frame. A word repeated at a capture jump sits between them.
   a_eof_after_sof :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-    frame_start |=> frame_end || frame_cut || !lane_up || !cap_live);
+    frame_start ##1 !cap_skip |-> frame_end || frame_cut || !lane_up || !cap_live);
+
+  a_eof_after_skip :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    frame_start ##1 cap_skip |=> frame_end || frame_cut || !lane_up || !cap_live);
 
   // A frame passed one word off follows the failed frame's eof
   a_sof_before_eof :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_end && !realign |-> $past(
     frame_start
-  ));
+  ) || ($past(
+    cap_skip
+  ) && $past(
+    frame_start, 2
+  )));
 
   a_realign_after_cut :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) realign |-> crc_ok && $past(
@@ -92,8 +112,81 @@ module nsk_rx_lane_chk
   a_switch_moves_path :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     switch_pulse |-> path_fall != $past(
-      path_fall
+    path_fall
   ));
+
+  // ===========================================================================
+  // Prediction and holding register
+  // ===========================================================================
+
+  logic [1:0] selection;
+  logic [2:0] window_averages;
+  logic       in_overlap;
+
+  assign selection = {cap_hold, path_fall};
+  assign in_overlap = (cap_offset >= 10'd160 && cap_offset <= 10'd224) ||
+                      (cap_offset >= 10'd288 && cap_offset <= 10'd352) ||
+                      (cap_offset >= 10'd416 && cap_offset <= 10'd480);
+
+  // Averaged phases since the follow window last opened
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n || follow_open) begin
+      window_averages <= '0;
+    end else if (phase_taken && window_averages != '1) begin
+      window_averages <= window_averages + 1'b1;
+    end
+  end
+
+  a_no_hold_uplink :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    uplink |-> !cap_hold && !path_jump);
+
+  // The repeated word of a jump is the only one passed over
+  a_skip_after_jump :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) path_jump |=> cap_skip);
+
+  a_skip_only_after_jump :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) cap_skip |-> $past(path_jump));
+
+  a_skip_passed_over :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    cap_skip |-> !frame_start && !frame_end);
+
+  a_jump_on_step :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) path_jump |-> $past(
+    step_take && step_codes > 0
+  ) && path_fall && !cap_hold);
+
+  // Only a step to an earlier arrival puts the holding register in use
+  a_hold_from_step :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) $rose(
+    cap_hold
+  ) |-> $past(
+    step_take && step_codes < 0 && !force_path
+  ));
+
+  a_hold_not_forced :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) $past(force_path) |-> !cap_hold);
+
+  // A selection change that is neither a low-margin switch, a jump, a
+  // first choice nor software's own lands where both selections deliver
+  // the same word
+  a_change_in_overlap :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) $past(
+    path_valid
+  ) && path_valid && selection != $past(
+    selection
+  ) && !switch_pulse && !path_jump && !$past(
+    force_path
+  ) && !$past(
+    reselect
+  ) |=> in_overlap);
+
+  a_window_on_step :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) step_take && !uplink |=> follow);
+
+  a_window_bound :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) follow |-> window_averages < 3'd4);
 
   // ===========================================================================
   // Receive domain
@@ -137,5 +230,17 @@ bind nsk_rx_lane nsk_rx_lane_chk u_chk (
   .lost           (lost_q),
   .switch_pulse   (switch_pulse),
   .path_valid     (path_valid),
-  .path_fall      (path_fall)
+  .path_fall      (path_fall),
+  .uplink         (UPLINK),
+  .cap_skip       (cap_skip),
+  .cap_hold       (cap_hold),
+  .path_jump      (u_cross.path.jump),
+  .step_take      (step_take),
+  .step_codes     (step_codes),
+  .force_path     (force_path),
+  .reselect       (cfg.cap_reselect[LANE] || u_cross.path.reselect_wait),
+  .follow         (u_lock.lock.follow),
+  .follow_open    (step_take || follow_fine != u_lock.lock.fine),
+  .phase_taken    (phase_taken),
+  .cap_offset     (offset_q)
 );

@@ -12,7 +12,7 @@ interface nsk_dn_rx_if #(
   logic [NUM_PORTS-1:0] eof;
   logic [NUM_PORTS-1:0] crc_ok;
   up_frame_t            frame      [NUM_PORTS];
-  logic [9:0]           cap_offset [NUM_PORTS];
+  logic [CAP_OFFSET_W-1:0] cap_offset [NUM_PORTS];
   logic [NUM_PORTS-1:0] crc_err;
   logic [NUM_PORTS-1:0] hdr_err;
   logic [NUM_PORTS-1:0] relock;

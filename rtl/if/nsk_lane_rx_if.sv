@@ -17,9 +17,10 @@ interface nsk_lane_rx_if ();
   up_frame_t        up_fields;    // decode for an upstream-format lane
 
   // Capture of word 0, relative to its launching rx_clk edge
-  logic [9:0]       cap_offset;   // T/256 units, 0 to 511
+  logic [CAP_OFFSET_W-1:0] cap_offset;  // T/256 units, held cycle included
   logic             cap_fall;     // falling-edge path selected
   logic             cap_late;     // captured at the second core edge
+  logic             cap_hold;     // delivered one cycle later, held
 
   // Events, one pulse each
   logic             crc_err;
@@ -37,7 +38,7 @@ interface nsk_lane_rx_if ();
 
   modport lane (
     output state, up, sof, eof, crc_ok, dn, up_fields,
-    output cap_offset, cap_fall, cap_late,
+    output cap_offset, cap_fall, cap_late, cap_hold,
     output crc_err, hdr_err, relock, lost, cap_switch,
     output upset, upset_fatal,
     input  tx_fine
@@ -45,7 +46,7 @@ interface nsk_lane_rx_if ();
 
   modport core (
     input  state, up, sof, eof, crc_ok, dn, up_fields,
-    input  cap_offset, cap_fall, cap_late,
+    input  cap_offset, cap_fall, cap_late, cap_hold,
     input  crc_err, hdr_err, relock, lost, cap_switch,
     input  upset, upset_fatal
   );

@@ -17,6 +17,7 @@ interface nsk_stat_if #(
   lane_state_e                lane_state    [NUM_LANES];
   logic [NUM_LANES-1:0]       lane_cap_fall;
   logic [NUM_LANES-1:0]       lane_cap_late;
+  logic [NUM_LANES-1:0]       lane_cap_hold;
   logic [NUM_LANES-1:0]       lane_crc_err;
   logic [NUM_LANES-1:0]       lane_hdr_err;
   logic [NUM_LANES-1:0]       lane_relock;
@@ -97,7 +98,7 @@ interface nsk_stat_if #(
   logic                       dom_upset_fatal;
 
   modport lanes  (
-    output lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    output lane_state, lane_cap_fall, lane_cap_late, lane_cap_hold, lane_crc_err, lane_hdr_err,
     output lane_relock, lane_lost, lane_cap_switch,
     output lane_upset, lane_upset_fatal
   );
@@ -129,7 +130,7 @@ interface nsk_stat_if #(
     output sc_merge_upset, sc_merge_upset_fatal
   );
   modport regs (
-    input  lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    input  lane_state, lane_cap_fall, lane_cap_late, lane_cap_hold, lane_crc_err, lane_hdr_err,
     input  lane_relock, lane_lost, lane_cap_switch,
     input  time_state, time_count, time_mismatch, tq_fill, tq_reject, tq_late,
     input  tq_fired, phase_moved,

@@ -240,6 +240,7 @@ module nsk_regs
         .lane_state    (stat.lane_state[p]),
         .cap_fall      (stat.lane_cap_fall[p]),
         .cap_late      (stat.lane_cap_late[p]),
+        .cap_hold      (UPLINK ? 1'b0 : stat.lane_cap_hold[p]),
         .fenced        (UPLINK ? 1'b0 : stat.port_fenced[p%NUM_PORTS]),
         .eq_pending    (UPLINK ? 1'b0 : stat.eq_pending[p%NUM_PORTS]),
         .phase         (phase.phase[p]),

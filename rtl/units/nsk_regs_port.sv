@@ -31,6 +31,7 @@ module nsk_regs_port
     input lane_state_e                  lane_state,
     input logic                         cap_fall,
     input logic                         cap_late,
+    input logic                         cap_hold,
     input logic                         fenced,
     input logic                         eq_pending,
     input logic        [   PHASE_W-1:0] phase,
@@ -260,7 +261,7 @@ module nsk_regs_port
       R_CTRL: rdata = ctrl_word;
       R_ASYM: rdata = {16'd0, asym_q};
       R_CMD: rdata = '0;
-      R_STATUS: rdata = {22'd0, eq_pending, fenced, 2'd0, cap_late, cap_fall, 1'b0, lane_state};
+      R_STATUS: rdata = {22'd0, eq_pending, fenced, 1'd0, cap_hold, cap_late, cap_fall, 1'b0, lane_state};
       R_PHASE: rdata = {15'd0, phase_valid, phase};
       R_EQ: rdata = {8'd0, applied_fine, 7'd0, applied_parity, 2'd0, applied_depth};
       R_RTT: rdata = {8'd0, cal_rtt};

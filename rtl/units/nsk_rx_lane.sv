@@ -17,6 +17,7 @@ module nsk_rx_lane
   output logic                                     rx_bitslip,
          nsk_cfg_if.unit                           cfg,
          nsk_phase_if.user                         phase,
+         nsk_step_if.rx                            step,
          nsk_lane_rx_if.lane                       rx
 );
 
@@ -76,27 +77,31 @@ module nsk_rx_lane
   // Crossing and capture path
   // ===========================================================================
 
-  logic                         force_path;
-  logic                         force_fall;
-  logic                         rx_active;
-  logic                         search_ack_core;
-  logic                         search_upset;
-  logic                         search_upset_fatal;
-  logic                         phase_ready;
-  logic                         phase_taken;
-  logic                         follow_hold;
-  logic                         path_valid;
-  logic                         path_fall;
-  logic                         switch_pulse;
-  logic                         cap_late;
-  logic                         cap_late_q;
-  logic        [SUBCYCLE_W-1:0] offset_q;
-  logic        [    WORD_W-1:0] cap_word;
-  logic                         cap_live;
-  logic                         path_upset;
-  logic                         path_upset_fatal;
-  logic        [    FINE_W-1:0] follow_fine;
-  lane_state_e                  state;
+  logic                           force_path;
+  logic                           force_fall;
+  logic                           rx_active;
+  logic                           search_ack_core;
+  logic                           search_upset;
+  logic                           search_upset_fatal;
+  logic                           phase_ready;
+  logic                           phase_taken;
+  logic                           follow_hold;
+  logic                           path_valid;
+  logic                           path_fall;
+  logic                           switch_pulse;
+  logic                           cap_late;
+  logic                           cap_late_q;
+  logic                           cap_hold;
+  logic        [CAP_OFFSET_W-1:0] offset_q;
+  logic        [      WORD_W-1:0] cap_word;
+  logic                           cap_live;
+  logic                           cap_skip;
+  logic                           step_take;
+  logic signed [             3:0] step_codes;
+  logic                           path_upset;
+  logic                           path_upset_fatal;
+  logic        [      FINE_W-1:0] follow_fine;
+  lane_state_e                    state;
 
   if (UPLINK) begin : g_up_force
     assign force_path = cfg.up_cap_force;
@@ -106,41 +111,49 @@ module nsk_rx_lane
     assign force_fall = cfg.port[LANE].cap_force_fall;
   end
 
-  // The upstream lane never follows a fine-code change
+  // The upstream lane never follows a fine-code change and takes no step
   assign follow_fine = UPLINK ? '0 : rx.tx_fine;
+  assign step_take   = UPLINK ? 1'b0 : step.take;
+  assign step_codes  = UPLINK ? '0 : step.codes;
 
-  nsk_rx_cross u_cross (
-    .clk_core       (clk_core),
-    .rst_core_n     (rst_core_n),
-    .rx_rst_n       (rx_rst_n),
-    .rx_data        (rx_data),
-    .rx_live        (rx_live),
-    .search_ack     (search_ack),
-    .upset_flip     (upset_flip),
-    .fatal_flip     (fatal_flip),
-    .phase_in       (phase.phase[LANE]),
-    .phase_sub_in   (phase.sub[LANE]),
-    .phase_valid_in (phase.valid[LANE]),
-    .phase_update_in(phase.update[LANE]),
-    .force_path     (force_path),
-    .force_fall     (force_fall),
-    .reselect       (cfg.cap_reselect[LANE]),
-    .follow_hold    (follow_hold),
-    .state          (state),
-    .rx_active      (rx_active),
-    .search_ack_core(search_ack_core),
-    .rx_upset       (search_upset),
-    .rx_upset_fatal (search_upset_fatal),
-    .phase_ready    (phase_ready),
-    .phase_taken    (phase_taken),
-    .path_valid     (path_valid),
-    .path_fall      (path_fall),
-    .switch_pulse   (switch_pulse),
-    .cap_late       (cap_late),
-    .cap_late_q     (cap_late_q),
-    .offset_q       (offset_q),
+  nsk_rx_cross #(
+    .HOLD(!UPLINK)
+  ) u_cross (
+    .clk_core        (clk_core),
+    .rst_core_n      (rst_core_n),
+    .rx_rst_n        (rx_rst_n),
+    .rx_data         (rx_data),
+    .rx_live         (rx_live),
+    .search_ack      (search_ack),
+    .upset_flip      (upset_flip),
+    .fatal_flip      (fatal_flip),
+    .phase_in        (phase.phase[LANE]),
+    .phase_sub_in    (phase.sub[LANE]),
+    .phase_valid_in  (phase.valid[LANE]),
+    .phase_update_in (phase.update[LANE]),
+    .force_path      (force_path),
+    .force_fall      (force_fall),
+    .reselect        (cfg.cap_reselect[LANE]),
+    .follow_hold     (follow_hold),
+    .state           (state),
+    .step_take       (step_take),
+    .step_codes      (step_codes),
+    .rx_active       (rx_active),
+    .search_ack_core (search_ack_core),
+    .rx_upset        (search_upset),
+    .rx_upset_fatal  (search_upset_fatal),
+    .phase_ready     (phase_ready),
+    .phase_taken     (phase_taken),
+    .path_valid      (path_valid),
+    .path_fall       (path_fall),
+    .switch_pulse    (switch_pulse),
+    .cap_late        (cap_late),
+    .cap_late_q      (cap_late_q),
+    .cap_hold        (cap_hold),
+    .offset_q        (offset_q),
     .cap_word        (cap_word),
     .cap_live        (cap_live),
+    .cap_skip        (cap_skip),
     .path_upset      (path_upset),
     .path_upset_fatal(path_upset_fatal)
   );
@@ -171,6 +184,7 @@ module nsk_rx_lane
     .rst_core_n     (rst_core_n),
     .cap_word       (cap_word),
     .cap_live       (cap_live),
+    .cap_skip       (cap_skip),
     .rx_active      (rx_active),
     .search_ack_core(search_ack_core),
     .phase_ready    (phase_ready),
@@ -181,6 +195,7 @@ module nsk_rx_lane
     .lock_good      (cfg.glb.lock_good),
     .loss_bad       (cfg.glb.loss_bad),
     .tx_fine        (follow_fine),
+    .step_take      (step_take),
     .state          (state),
     .search_req     (search_req),
     .lane_up        (lane_up),
@@ -210,9 +225,11 @@ module nsk_rx_lane
   assign rx.crc_ok      = crc_ok;
   assign rx.dn          = dn_unpack(frame);
   assign rx.up_fields   = up_unpack(frame);
-  assign rx.cap_offset  = {1'b0, cap_late_q, offset_q};
+  assign rx.cap_offset  = offset_q;
   assign rx.cap_fall    = path_fall;
   assign rx.cap_late    = cap_late_q;
+  assign rx.cap_hold    = cap_hold;
+  assign step.offset    = offset_q;
   assign rx.crc_err     = crc_err_q;
   assign rx.hdr_err     = hdr_err_q;
   assign rx.relock      = relock_q;

@@ -11,6 +11,7 @@ module nsk_rx_lock
   // Crossing and capture path
   input logic [WORD_W-1:0] cap_word,
   input logic              cap_live,
+  input logic              cap_skip,
   input logic              rx_active,
   input logic              search_ack_core,
   input logic              phase_ready,
@@ -21,8 +22,9 @@ module nsk_rx_lock
   input logic [       7:0] lock_good,
   input logic [       7:0] loss_bad,
 
-  // Fine code in force on the port's own transmit lane
+  // Fine code in force on the port's own transmit lane, and its steps
   input logic [FINE_W-1:0] tx_fine,
+  input logic              step_take,
 
   // Lock and frames
   output lane_state_e               state,
@@ -109,14 +111,15 @@ module nsk_rx_lock
 
   assign hdr_hit = cap_live && (cap_word[HDR_MSB:HDR_LSB] == FRAME_HEADER);
 
-  // Word-0 CRC part registered alongside the held word 0
+  // Word-0 CRC part registered alongside the held word 0. A word repeated
+  // at a capture jump is passed over, so the frame pairs the words around it.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       word0_q <= '0;
       crc0_q  <= '0;
       hdr0_q  <= 1'b0;
       live0_q <= 1'b0;
-    end else begin
+    end else if (!cap_skip) begin
       word0_q <= cap_word;
       crc0_q  <= crc16_word0(cap_word);
       hdr0_q  <= hdr_hit;
@@ -147,20 +150,20 @@ module nsk_rx_lock
 
   assign state = lock.state;
   assign search_req = lock.search_req;
-  assign picking = (state == LANE_CHECK || lock.probing) && !lock.parity_set;
+  assign picking = (state == LANE_CHECK || lock.probing) && !lock.parity_set && !cap_skip;
   assign pick_ok = hdr_hit && !(lock.avoid_valid && (lock.word_phase == lock.avoid_phase));
   assign keep_parity = (state_next == LANE_UP) ||
                        (state == LANE_ALIGN && state_next == LANE_PHASE) ||
                        (state == LANE_PHASE && state_next == LANE_CHECK);
   assign probe_done = lock.good_count == LOCK_CNT_W'(PROBE_FRAMES - 1);
-  assign eof_slot = lock.in_word1 && lock.parity_set;
+  assign eof_slot = lock.in_word1 && lock.parity_set && !cap_skip;
   assign late_moved = cap_late != cap_late_q;
   assign frame_drop = (state == LANE_CHECK || state == LANE_UP) && !cap_live;
   assign good_done = ({1'b0, lock.good_count} + 1'b1) >= {1'b0, lock_good};
   assign bad_done = ({1'b0, lock.bad_count} + 1'b1) >= {1'b0, loss_bad};
 
   // The frame after a failed one is tried one word later
-  assign realign = lock.follow && lock.retry && (state == LANE_UP) && frame_good;
+  assign realign = lock.follow && lock.retry && (state == LANE_UP) && frame_good && !cap_skip;
   assign follow_hold = lock.follow && (lock.follow_count < FOLLOW_CHECK);
 
   always_comb begin
@@ -204,12 +207,13 @@ module nsk_rx_lock
     lock_next            = lock;
     lock_next.state      = state_next;
     lock_next.search_req = (state == LANE_ALIGN) && !search_ack_core && !lock.probing;
-    lock_next.word_phase = !lock.word_phase;
-    lock_next.retry      = frame_cut;
+    lock_next.word_phase = lock.word_phase ^ !cap_skip;
+    lock_next.retry      = cap_skip ? lock.retry : frame_cut;
 
-    // Follow window of a fine-code change on the port's own transmit lane
-    lock_next.fine = tx_fine;
-    if (tx_fine != lock.fine) begin
+    // Follow window of a step or fine-code change on the port's own
+    // transmit lane
+    lock_next.fine       = tx_fine;
+    if (tx_fine != lock.fine || step_take) begin
       lock_next.follow       = 1'b1;
       lock_next.follow_count = '0;
     end else if (state == LANE_UP && state_next != LANE_UP) begin
@@ -236,7 +240,7 @@ module nsk_rx_lock
       lock_next.parity_set = pick_ok;
       if (pick_ok) lock_next.pick_phase = lock.word_phase;
     end else begin
-      lock_next.in_word1 = !lock.in_word1;
+      lock_next.in_word1 = lock.in_word1 ^ !cap_skip;
     end
 
     // The word parity is kept from the probe to LANE_UP. A frame that
@@ -313,9 +317,9 @@ module nsk_rx_lock
   // head held by slow control survives a word captured twice. The frame is
   // still counted as bad.
   assign lane_up     = state == LANE_UP;
-  assign slot_end    = lane_up && lock.in_word1 && cap_live && live0_q;
+  assign slot_end    = lane_up && lock.in_word1 && cap_live && live0_q && !cap_skip;
   assign frame_cut   = slot_end && lock.follow && !frame_good;
-  assign frame_start = lane_up && !lock.in_word1 && cap_live && !realign;
+  assign frame_start = lane_up && !lock.in_word1 && cap_live && !realign && !cap_skip;
   assign frame_end   = (slot_end && !frame_cut) || realign;
   assign crc_ok      = frame_end && frame_good;
 

@@ -26,7 +26,8 @@ module nsk_rx_lane_tb #(
   localparam int UPDATE_EVERY = 64;  // core cycles per phase result
   localparam int LOCK_GOOD = 6;
   localparam int LOSS_BAD = 4;
-  localparam longint WATCHDOG = 64'd3_000_000;  // core cycles
+  localparam longint WATCHDOG = 64'd6_000_000;  // core cycles
+  localparam int ROUND_TRIP = 48;  // core cycles from a step to its arrival move
 
   // ===========================================================================
   // Design under test
@@ -48,6 +49,8 @@ module nsk_rx_lane_tb #(
 
   nsk_lane_rx_if rx ();
 
+  nsk_step_if step ();
+
   // Fine code of the port's own transmit lane
   logic [FINE_W-1:0] tx_fine = '0;
 
@@ -66,6 +69,7 @@ module nsk_rx_lane_tb #(
     .rx_bitslip(rx_bitslip),
     .cfg       (cfg),
     .phase     (phase),
+    .step      (step),
     .rx        (rx)
   );
 
@@ -113,8 +117,8 @@ module nsk_rx_lane_tb #(
     bad_hdr[n] = 1'b0;
     bad_crc[n] = 1'b0;
     if ((n >= force_bad_from && n < force_bad_from + force_bad_count) || ($urandom_range(
-            0, 999
-        ) < error_permille)) begin
+        0, 999
+      ) < error_permille)) begin
       if (!crc_only && $urandom_range(0, 1) == 0) begin
         bad_hdr[n] = 1'b1;
         b[FRAME_W-1-$urandom_range(0, HEADER_W-1)] ^= 1'b1;
@@ -199,7 +203,7 @@ module nsk_rx_lane_tb #(
     c.aligned       = (start % WORD_W) == 0;
     c.w             = int'((start % FRAME_W) / WORD_W);
     c.rule_edge     = (c.phi >= T / 4) ? m1 : m1 + 1;
-    m_cap           = (c.fall && c.phi < T / 2) ? m1 + 1 : m1;
+    m_cap           = ((c.fall && c.phi < T / 2) ? m1 + 1 : m1) + (rx.cap_hold ? 1 : 0);
     captures[m_cap] = c;
   endfunction
 
@@ -245,6 +249,13 @@ module nsk_rx_lane_tb #(
   longint last_update = 0;
   longint cycle = 0;
 
+  // Steps of the port's own transmit lane, and the prediction they give:
+  // codes since the samples of the latest average began, and since it
+  longint last_take = -100;
+  int     move_average = 0;
+  int     move_recent = 0;
+  int     step_request = 0;
+
   function automatic int phase_of(input longint r);
     longint phi;
     phi = CORE_START + edge_after(r) * T - r;
@@ -258,10 +269,15 @@ module nsk_rx_lane_tb #(
     end
     phase.valid  = '0;
     phase.update = '0;
+    step.take    = 1'b0;
+    step.codes   = '0;
+    step.busy    = 1'b0;
     forever begin
       @(negedge clk_core);
       cycle++;
       phase.update = '0;
+      step.take    = 1'b0;
+      step.codes   = '0;
       if (cycle % UPDATE_EVERY == 0 && last_edge > 0) begin
         phase_value        = phase_of(last_edge);
         phase.phase[LANE]  = PHASE_W'(phase_value);
@@ -269,6 +285,18 @@ module nsk_rx_lane_tb #(
         phase.valid[LANE]  = 1'b1;
         phase.update[LANE] = 1'b1;
         last_update        = cycle;
+        move_average       = move_recent;
+        move_recent        = 0;
+      end
+      if (step_request != 0) begin
+        step.take  = 1'b1;
+        step.codes = 4'(step_request);
+        last_take  = cycle;
+        if (!UPLINK) begin
+          move_average += step_request;
+          move_recent += step_request;
+        end
+        step_request = 0;
       end
       if (cycle > WATCHDOG) begin
         fail("watchdog expired");
@@ -297,6 +325,7 @@ module nsk_rx_lane_tb #(
   int     hdr_errs = 0;
   int     crc_errs = 0;
   bit     forced = 1'b0;
+  bit     stepping = 1'b0;
   bit     exact_rule = 1'b1;
   bit     settling = 1'b0;
   bit     moving = 1'b0;
@@ -376,7 +405,8 @@ module nsk_rx_lane_tb #(
 
         // Capture rule exactly after a fresh selection, outside the sticky
         // zone otherwise; T/8 margin unless software forced the path
-        if ((exact_rule || c.phi < T / 8 || c.phi > 3 * T / 8) && !forced && (m - 1) != c.rule_edge)
+        if ((exact_rule || c.phi < T / 8 || c.phi > 3 * T / 8) && !forced && !stepping &&
+            (m - 1) != c.rule_edge)
           fail($sformatf(
                "capture at edge %0d, rule gives %0d (phase %0d fs)", m - 1, c.rule_edge, c.phi));
         if (!forced && margin_of(c.fall, c.phi) < T / 8 - 1000)
@@ -384,7 +414,7 @@ module nsk_rx_lane_tb #(
                "capture margin %0d fs below T/8 (fall %0b)", margin_of(c.fall, c.phi), c.fall));
 
         // Alignment does not depend on the bitslip count
-        if (latency_ref < 0) begin
+        if (latency_ref < 0 || stepping) begin
           latency_ref = (m - 1) * T + CORE_START - (t0 + c.n * FRAME_W * UI);
         end else if ((m - 1) * T + CORE_START - (t0 + c.n * FRAME_W * UI) != latency_ref) begin
           fail($sformatf(
@@ -394,12 +424,14 @@ module nsk_rx_lane_tb #(
                ));
         end
 
-        // Reported capture offset
-        if (cycle - last_update > 4) begin
+        // Reported capture offset, the predicted one on a port that steps
+        if (cycle - last_update > 4 && cycle - last_take > 4) begin
           logic [9:0] exp_off;
           bit         exp_late;
-          exp_late = rx.cap_fall && (phase_value < PERIOD / 2);
-          exp_off  = 10'(phase_value / DDMTD_N) + (exp_late ? 10'd256 : 10'd0);
+          int         code;
+          code     = ((phase_value / DDMTD_N) - move_average) & 255;
+          exp_late = rx.cap_fall && (code < 128);
+          exp_off  = 10'(code) + (exp_late ? 10'd256 : 10'd0) + (rx.cap_hold ? 10'd256 : 10'd0);
           if (rx.cap_offset !== exp_off || rx.cap_late !== exp_late)
             fail($sformatf(
                  "cap_offset %0d late %0b, expected %0d %0b",
@@ -462,7 +494,7 @@ module nsk_rx_lane_tb #(
     core_cycles(4);
     phi = (T * phase_permille) / 1000;
     t0 = CORE_START + 20 * T - phi - SERDES_LAT - 2 * FRAME_W * UI +
-        longint'($urandom_range(0, 3)) * T;
+      longint'($urandom_range(0, 3)) * T;
     latency_ref = -1;
   endtask
 
@@ -494,6 +526,45 @@ module nsk_rx_lane_tb #(
     if (!ok) fail($sformatf("no lock after relock at offset %0d", offset));
     core_cycles(2 * observe_frames);
   endtask
+
+  // One step of the port's own transmit lane. Its arrival move reaches the
+  // lane a round trip later: a step of +s delays the far end by s codes.
+  task automatic take_step(input int codes);
+    step_request = codes;
+    @(negedge clk_core);
+    @(posedge clk_core);
+    if (!UPLINK) begin
+      fork
+        begin
+          automatic int moved = codes;
+          core_cycles(ROUND_TRIP);
+          t0 += longint'(moved) * T / 256;
+        end
+      join_none
+    end
+  endtask
+
+  // A series of steps of at most size codes, a positive walk to a later
+  // arrival
+  task automatic walk(input int codes, input int size, input int spacing);
+    int left;
+    int s;
+    left = codes < 0 ? -codes : codes;
+    while (left > 0) begin
+      s = left < size ? left : size;
+      take_step(codes < 0 ? -s : s);
+      left -= s;
+      core_cycles(spacing);
+    end
+    core_cycles(2 * ROUND_TRIP);
+  endtask
+
+  // Capture offset the lane should report, from the true phase
+  function automatic int true_offset();
+    int code;
+    code = phase_of(last_edge) / DDMTD_N;
+    return code + ((rx.cap_fall && code < 128) ? 256 : 0) + (rx.cap_hold ? 256 : 0);
+  endfunction
 
   task automatic core_reset();
     lost_allowed = 1'b1;
@@ -529,7 +600,7 @@ module nsk_rx_lane_tb #(
   // at the next falling edge of the register's clock and the vote repairs
   // them at the rising edge after.
   task automatic upset_copy(input string name, input nsk_upset_pkg::copy_e copy);
-    int found[$];
+    int found [$];
     int index;
     nsk_upset_pkg::registry::match(name, found);
     if (found.size() != 1) begin
@@ -538,7 +609,8 @@ module nsk_rx_lane_tb #(
     end
     index = found[0];
     for (int b = 0; b < nsk_upset_pkg::registry::width(index); b++) begin
-      if (!nsk_upset_pkg::registry::flip(index, copy, b)) fail($sformatf("flip of bit %0d refused", b));
+      if (!nsk_upset_pkg::registry::flip(index, copy, b))
+        fail($sformatf("flip of bit %0d refused", b));
     end
     @(negedge clk_core);
     #1;
@@ -801,6 +873,216 @@ module nsk_rx_lane_tb #(
       core_cycles(4);
       exact_rule = 1'b1;
       report("follow_fine_change", e0);
+    end
+
+    // Series of steps on the port's own transmit lane from every side of
+    // the selection boundaries: no frame fails or is lost, the lane stays
+    // up, and the capture follows the predicted phase through 192, 320 and
+    // 448 and the jump at 64 in both directions
+    if (!UPLINK) begin
+      int starts[8];
+      int relocks_before;
+      int jumps;
+      int switches;
+      int realigns;
+      int size;
+      int spacing;
+      starts   = '{62, 66, 126, 130, 190, 194, 250, 6};
+      e0       = errors;
+      jumps    = 0;
+      switches = 0;
+      realigns = 0;
+      stepping = 1'b1;
+      fork
+        begin : count_events
+          forever begin
+            @(posedge clk_core);
+            if (dut.u_cross.path.jump) jumps++;
+            if (rx.cap_switch) switches++;
+            if (dut.realign) realigns++;
+          end
+        end
+      join_none
+      foreach (starts[i]) begin
+        set_fiber((starts[i] * 1000 + 128) / 256);
+        core_reset();
+        relock($urandom_range(0, FRAME_W - 1), 6);
+        core_cycles(4 * UPDATE_EVERY);
+        relocks_before = relocks_seen;
+        size           = (i % 2 == 0) ? 3 : 1;
+        spacing        = (i % 2 == 0) ? 256 : 128;
+        walk(-140, size, spacing);
+        if (true_offset() < 160 || true_offset() > 608)
+          fail($sformatf("start %0d: offset %0d after the walk up", starts[i], true_offset()));
+        walk(280, size, spacing);
+        walk(-140, size, spacing);
+        core_cycles(4 * UPDATE_EVERY);
+        if (!rx.up) fail($sformatf("start %0d: lane down after the series", starts[i]));
+        if (relocks_seen != relocks_before)
+          fail($sformatf(
+               "start %0d: %0d relocks in the series", starts[i], relocks_seen - relocks_before));
+      end
+      disable count_events;
+      if (jumps == 0) fail("no jump at 64");
+      if (switches != 0) fail($sformatf("%0d path switches in the series", switches));
+      if (realigns != 0) fail($sformatf("%0d frames passed one word off", realigns));
+      report("step_series", e0);
+
+      // Single steps of 1 and 3 codes both ways at three phases
+      e0 = errors;
+      begin
+        int phases_codes[3];
+        int single[4];
+        phases_codes = '{100, 250, 62};
+        single       = '{1, -1, 3, -3};
+        foreach (phases_codes[i]) begin
+          set_fiber((phases_codes[i] * 1000 + 128) / 256);
+          core_reset();
+          relock($urandom_range(0, FRAME_W - 1), 6);
+          relocks_before = relocks_seen;
+          foreach (single[k]) begin
+            take_step(single[k]);
+            core_cycles(6 * UPDATE_EVERY);
+          end
+          if (!rx.up || relocks_seen != relocks_before)
+            fail($sformatf("phase %0d: lane left UP at a single step", phases_codes[i]));
+        end
+      end
+      report("single_steps", e0);
+
+      // Jump at 64: taken one cycle later on the falling-edge path, the
+      // repeated word discarded, no frame lost
+      e0 = errors;
+      set_fiber((100 * 1000 + 128) / 256);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      core_cycles(4 * UPDATE_EVERY);
+      if (rx.cap_fall) fail("direct path expected at offset 100");
+      jumps          = 0;
+      relocks_before = relocks_seen;
+      fork
+        begin : count_jumps
+          forever begin
+            @(posedge clk_core);
+            if (dut.u_cross.path.jump) jumps++;
+          end
+        end
+      join_none
+      walk(40, 1, 128);
+      core_cycles(6 * UPDATE_EVERY);
+      disable count_jumps;
+      if (jumps != 1) fail($sformatf("%0d jumps, expected 1", jumps));
+      if (!rx.cap_fall || !rx.cap_late || rx.cap_hold)
+        fail("late falling-edge path expected after the jump");
+      if (rx.cap_offset < 10'd300 || rx.cap_offset > 10'd330)
+        fail($sformatf("offset %0d after the jump", rx.cap_offset));
+      if (relocks_seen != relocks_before) fail("relock at the jump");
+      report("jump_at_64", e0);
+
+      // The hold is kept across relocks and released by a move back
+      // through 320, by CAP_RESELECT and by CAP_FORCE
+      e0 = errors;
+      set_fiber((62 * 1000 + 128) / 256);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      core_cycles(4 * UPDATE_EVERY);
+      walk(-12, 3, 256);
+      core_cycles(4 * UPDATE_EVERY);
+      if (!rx.cap_hold || rx.cap_fall) fail("held direct path expected above 320");
+      for (int k = 0; k < 3; k++) begin
+        relock($urandom_range(0, FRAME_W - 1), 6);
+        if (!rx.cap_hold) fail("hold not kept across a relock");
+      end
+      walk(12, 1, 128);
+      core_cycles(4 * UPDATE_EVERY);
+      if (rx.cap_hold || !rx.cap_fall) fail("hold not released at 320");
+      walk(-12, 3, 256);
+      core_cycles(4 * UPDATE_EVERY);
+      if (!rx.cap_hold) fail("hold not taken again");
+      stepping               = 1'b0;
+      exact_rule             = 1'b0;
+      lost_allowed           = 1'b1;
+      settling               = 1'b1;
+      moving                 = 1'b1;
+      cfg.cap_reselect[LANE] = 1'b1;
+      core_cycles(1);
+      cfg.cap_reselect[LANE] = 1'b0;
+      core_cycles(4 * UPDATE_EVERY);
+      wait_up(20000, ok);
+      if (rx.cap_hold) fail("hold kept after CAP_RESELECT");
+      stepping = 1'b1;
+      walk(-260, 3, 256);
+      core_cycles(4 * UPDATE_EVERY);
+      if (!rx.cap_hold) fail("hold not taken after the reselect");
+      cfg.port[DN_INDEX].cap_force      = 1'b1;
+      cfg.port[DN_INDEX].cap_force_fall = 1'b1;
+      core_cycles(4);
+      if (rx.cap_hold) fail("hold kept under CAP_FORCE");
+      cfg.port[DN_INDEX].cap_force = 1'b0;
+      core_cycles(4 * UPDATE_EVERY);
+      wait_up(20000, ok);
+      settling     = 1'b0;
+      moving       = 1'b0;
+      lost_allowed = 1'b0;
+      stepping     = 1'b0;
+      tx_fine      = '0;
+      core_reset();
+      latency_ref = -1;
+      wait_up(20000, ok);
+      core_cycles(4);
+      exact_rule = 1'b1;
+      report("hold_relock_release", e0);
+
+      // A walk past 608 on the held falling-edge path takes the word one
+      // cycle earlier, loses one word and raises CAP_SWITCH
+      e0 = errors;
+      set_fiber((62 * 1000 + 128) / 256);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      core_cycles(4 * UPDATE_EVERY);
+      switches = 0;
+      fork
+        begin : count_switches
+          forever begin
+            @(posedge clk_core);
+            if (rx.cap_switch) switches++;
+          end
+        end
+      join_none
+      stepping = 1'b1;
+      walk(-270, 3, 256);
+      if (switches != 0) fail("path switch below 608");
+      settling     = 1'b1;
+      moving       = 1'b1;
+      lost_allowed = 1'b1;
+      walk(-30, 3, 256);
+      core_cycles(6 * UPDATE_EVERY);
+      settling     = 1'b0;
+      moving       = 1'b0;
+      lost_allowed = 1'b0;
+      core_cycles(4 * UPDATE_EVERY);
+      disable count_switches;
+      if (switches != 1) fail($sformatf("%0d path switches past 608, expected 1", switches));
+      if (!rx.cap_hold || rx.cap_fall) fail("held direct path expected past 608");
+      if (!rx.up) fail("lane down after the switch past 608");
+      stepping = 1'b0;
+      core_reset();
+      latency_ref = -1;
+      wait_up(20000, ok);
+      core_cycles(4);
+      report("limit_608", e0);
+    end else begin
+      // The upstream lane has no holding register and ignores steps
+      e0 = errors;
+      set_fiber(150);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      for (int k = 0; k < 60; k++) begin
+        take_step(-3);
+        core_cycles(64);
+        if (rx.cap_hold || dut.u_lock.lock.follow) fail("upstream lane took a step");
+      end
+      report("uplink_no_steps", e0);
     end
 
     // Runs of bad frames in CHECK with every header intact: LOSS_BAD - 1
