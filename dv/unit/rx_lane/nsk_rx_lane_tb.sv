@@ -26,7 +26,9 @@ module nsk_rx_lane_tb #(
   localparam int UPDATE_EVERY = 64;  // core cycles per phase result
   localparam int LOCK_GOOD = 6;
   localparam int LOSS_BAD = 4;
-  localparam longint WATCHDOG = 64'd6_000_000;  // core cycles
+  localparam longint WATCHDOG = 64'd12_000_000;  // core cycles
+  localparam int BEAT = 240;  // core cycles per DDMTD beat
+  localparam int BEAT_SAMPLES = 16;  // samples per averaged phase
   localparam int ROUND_TRIP = 48;  // core cycles from a step to its arrival move
 
   // ===========================================================================
@@ -256,6 +258,17 @@ module nsk_rx_lane_tb #(
   int     move_recent = 0;
   int     step_request = 0;
 
+  // Averages of one sample per beat, as the DDMTD engine gives them, in
+  // place of the exact phase
+  bit     beat_average = 1'b0;
+  int     beat_first;
+  int     beat_sum;
+  int     beat_count = 0;
+
+  function automatic int phase_wrap(input int value);
+    return (value % PERIOD + PERIOD) % PERIOD;
+  endfunction
+
   function automatic int phase_of(input longint r);
     longint phi;
     phi = CORE_START + edge_after(r) * T - r;
@@ -278,15 +291,27 @@ module nsk_rx_lane_tb #(
       phase.update = '0;
       step.take    = 1'b0;
       step.codes   = '0;
-      if (cycle % UPDATE_EVERY == 0 && last_edge > 0) begin
-        phase_value        = phase_of(last_edge);
-        phase.phase[LANE]  = PHASE_W'(phase_value);
-        phase.sub[LANE]    = SUBCYCLE_W'(phase_value / DDMTD_N);
-        phase.valid[LANE]  = 1'b1;
+      if (beat_average && cycle % BEAT == 0 && last_edge > 0) begin
+        int sample;
+        sample = phase_of(last_edge);
+        if (beat_count == 0) begin
+          beat_first = sample;
+          beat_sum   = 0;
+        end
+        beat_sum += phase_wrap(sample - beat_first + PERIOD / 2) - PERIOD / 2;
+        beat_count++;
+      end
+      if ((beat_average ? beat_count == BEAT_SAMPLES : cycle % UPDATE_EVERY == 0) && last_edge > 0) begin
+        beat_count = 0;
+        phase_value = beat_average ? phase_wrap(beat_first + beat_sum / BEAT_SAMPLES) :
+          phase_of(last_edge);
+        phase.phase[LANE] = PHASE_W'(phase_value);
+        phase.sub[LANE] = SUBCYCLE_W'(phase_value / DDMTD_N);
+        phase.valid[LANE] = 1'b1;
         phase.update[LANE] = 1'b1;
-        last_update        = cycle;
-        move_average       = move_recent;
-        move_recent        = 0;
+        last_update = cycle;
+        move_average = move_recent;
+        move_recent = 0;
       end
       if (step_request != 0) begin
         step.take  = 1'b1;
@@ -303,6 +328,59 @@ module nsk_rx_lane_tb #(
         $display("rx_lane: %0d passed, %0d failed", passed, failed + 1);
         $fatal(1, "watchdog");
       end
+    end
+  end
+
+  // ===========================================================================
+  // Selection changes against the true phase
+  // ===========================================================================
+
+  bit predict_check = 1'b0;
+  int change_inside = 0;
+  int changes_seen = 0;
+  int inside_least = 0;
+
+  function automatic int offset_in(input int selection, input int code);
+    bit late;
+    late = (selection % 2 == 1) && code < 128;
+    return code + (late ? 256 : 0) + (selection >= 2 ? 256 : 0);
+  endfunction
+
+  function automatic int inside_of(input int selection, input int offset);
+    int low;
+    int high;
+    low  = 32 + 128 * selection;
+    high = low + 192;
+    return (offset - low < high - offset) ? offset - low : high - offset;
+  endfunction
+
+  int selection_last = 0;
+
+  always @(posedge clk_core) begin
+    int was;
+    int now;
+    int code;
+    int worst;
+    int inside_now;
+    now            = 2 * int'(rx.cap_hold) + int'(rx.cap_fall);
+    was            = selection_last;
+    selection_last = now;
+    if (predict_check && rst_core_n && now != was && !rx.cap_switch) begin
+      code       = phase_of(last_edge) / DDMTD_N;
+      worst      = inside_of(was, offset_in(was, code));
+      inside_now = inside_of(now, offset_in(now, code));
+      if (inside_now < worst) worst = inside_now;
+      changes_seen++;
+      if (changes_seen == 1 || worst < inside_least) inside_least = worst;
+      if (worst < change_inside)
+        fail($sformatf(
+             "selection %0d to %0d at true code %0d, %0d codes inside, limit %0d",
+             was,
+             now,
+             code,
+             worst,
+             change_inside
+             ));
     end
   end
 
@@ -927,6 +1005,42 @@ module nsk_rx_lane_tb #(
       if (switches != 0) fail($sformatf("%0d path switches in the series", switches));
       if (realigns != 0) fail($sformatf("%0d frames passed one word off", realigns));
       report("step_series", e0);
+
+      // Prediction against the true offset: at every selection change the
+      // true offset lies inside both ranges by 5 codes at SIZE 3 and
+      // SPACING 128, and by 27 codes at reset values, with averages of 16
+      // beats
+      e0 = errors;
+      begin
+        int sizes[2];
+        int spacings[2];
+        int inside_limit[2];
+        sizes    = '{3, 2};
+        spacings = '{256, 2048};
+        inside_limit = '{5, 27};
+        beat_average = 1'b1;
+        foreach (sizes[k]) begin
+          set_fiber((100 * 1000 + 128) / 256);
+          core_reset();
+          relock($urandom_range(0, FRAME_W - 1), 6);
+          core_cycles(4 * BEAT * BEAT_SAMPLES);
+          changes_seen  = 0;
+          change_inside = inside_limit[k];
+          predict_check = 1'b1;
+          walk(-400, sizes[k], spacings[k]);
+          walk(400, sizes[k], spacings[k]);
+          walk(60, sizes[k], spacings[k]);
+          predict_check = 1'b0;
+          $display("eq_predict SIZE %0d: %0d changes, true offset at least %0d codes inside",
+                   sizes[k], changes_seen, inside_least);
+          if (changes_seen < 7)
+            fail($sformatf("SIZE %0d: %0d selection changes, expected 7", sizes[k], changes_seen));
+          core_cycles(4 * BEAT * BEAT_SAMPLES);
+        end
+        beat_average = 1'b0;
+        beat_count   = 0;
+      end
+      report("eq_predict", e0);
 
       // Single steps of 1 and 3 codes both ways at three phases
       e0 = errors;
