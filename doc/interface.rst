@@ -624,8 +624,7 @@ of every lane are readable in the registers.
 
 Behind the two paths, each downstream lane has a holding register. While it
 is in use (``CAP_HOLD``), every word is delivered to the core one cycle after
-the edge that took it. The upstream lane has no holding register. The hold
-is new and not built.
+the edge that took it. The upstream lane has no holding register.
 
 The capture offset of a lane is the delay from r to the core edge that
 delivers the word, in T/256 units. It is phi x 256/T, plus 256 when the word
@@ -726,8 +725,7 @@ counts for every step of s codes taken since the samples of that average
 began, counted from the cycle in which the step takes effect at the port's
 transmit lane. A step of +s delays the far end's launch, so it lowers the
 phase and the capture offset. The lane selects its capture from the
-predicted phase, ahead of the measured one, by the rules below. The
-prediction is new and not built.
+predicted phase, ahead of the measured one, by the rules below.
 
 An average whose samples span a step already holds part of its move, and a
 step counts from its transmit cycle while its move arrives about one round
@@ -838,9 +836,47 @@ reply head and its body stay paired.
 not override it, so words can be lost. Software must not force a path on a
 port whose series is running or pending.
 
-The built lane has the follow window but neither the prediction nor the
-holding register. It takes a fine-code change at once and has the limits
-listed in ``doc/known_issues.rst``.
+The rules above leave some choices, which the lane makes as listed below.
+
+1. The samples of an average are taken to begin at the averaged result
+   before it, so the prediction holds every step since that result. A step
+   between that result and the first sample of the next average is already
+   held by that average and is counted once more, which adds at most one
+   step to the overshoot of the table above.
+2. A step counts from its ``take`` cycle, and the selection it changes is in
+   force from the next cycle. The capture offset of the lane and the
+   ``offset`` of the step interface are registered, so they show every step
+   up to the cycle before.
+3. Moving up, a selection changes when the predicted offset after the step
+   is at or above 192, 320 or 448. Moving down, it changes when the offset
+   falls below the same value, and the jump is taken below 64. The held
+   falling-edge path moves one cycle earlier only when the predicted phase
+   lies above 608 codes by any part of a code. A step changes the selection
+   only in its own direction.
+4. The limit of 608 also applies when a new averaged phase, rather than a
+   step, takes the predicted offset above it. Outside the follow window
+   this is the rule of Section 5.2, and inside it the limit still applies.
+5. The margin rule of Section 5.2 is judged on the predicted phase. In the
+   follow window it is ignored until the third averaged phase after the
+   latest step or fine-code change. The first two averages can span the
+   move, and from the third on no step is held in the average, so the
+   predicted phase is the measured one.
+6. A switch on low margin changes the path and keeps the holding register.
+   Only a step down through 320, ``CAP_RESELECT``, ``CAP_FORCE`` or
+   ``rst_core_n`` releases it.
+7. The word repeated at the jump is passed over by the lock in every lane
+   state. It counts neither as a good nor as a bad word and is never word 0.
+8. The capture offset that the lane reports (``dn_rx.cap_offset``, used by
+   calibration and the echo) is the predicted one, and so is the ``offset``
+   of the step interface. It equals the measured offset once the latest
+   average holds no step.
+9. The follow window also opens at a change of the fine code in force that
+   comes without a step. The upstream lane ignores its step interface.
+
+The transmit lane does not yet take its changes in steps (Section 9.8), so
+the step interface of every port carries no step. The lane then follows a
+fine-code change with its follow window alone and has the limits listed in
+``doc/known_issues.rst``.
 
 5.5 DDMTD Phase Measurement
 ---------------------------
@@ -1495,8 +1531,6 @@ below.
      - 9.2, 9.3
    * - Carries across the fine-code wrap, postponement of a downward carry
      - 9.4
-   * - Predicted capture selection, holding register, ``CAP_HOLD``
-     - 5.2, 5.4
    * - Depth choice from the predicted offset, ``RANGE``
      - 9.2
    * - Echo window and repeated echo

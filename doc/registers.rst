@@ -1134,7 +1134,7 @@ The fields of the port registers are given in the table below.
      - ``CAP_HOLD``
      - 0
      - The holding register of the crossing is in use, so words reach the
-       core one cycle later (interface Section 5.2). Not built
+       core one cycle later (interface Section 5.2)
    * - ``PORT_STATUS``
      - [8]
      - ``FENCED``
