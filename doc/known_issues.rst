@@ -141,8 +141,9 @@ The tests in ``dv/known_failures.txt`` are listed below.
        cycles differ from the model's series, ``EQ_STEP``,
        ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
        ends' CDR slips on the jumps, which fails replies to the port. The
-       predicted capture selection and ``CAP_HOLD`` that ``top_eq_scan``
-       checks are not built either.
+       receive lane has the predicted capture selection and ``CAP_HOLD``
+       that ``top_eq_scan`` checks, but no transmit lane drives its step
+       interface yet.
        ``top_eq_steps_large`` has not been run yet, because its build did
        not finish on the loaded machine, so its failure is expected but not
        seen
@@ -258,7 +259,7 @@ The limitations below are known in the design as it stands.
        removal of the quiet frames and the calibration time of interface
        Section 9.6 (8.0 ms on the large build, worked out, not measured)
        belong to the same unbuilt design. ``sw/nsk_regs.h`` does not yet
-       have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD``,
+       have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``,
        the ``CAL_STATUS`` error fields or the ``FRACTION`` fields of
        ``CAL_TARGET`` and ``PORT_ONEWAY``.
    * - Frame counter reloads and updates

@@ -368,6 +368,8 @@
 #define NSK_PORT_STATUS_CAP_FALL_MASK                0x00000010u
 #define NSK_PORT_STATUS_CAP_LATE_SHIFT               5u
 #define NSK_PORT_STATUS_CAP_LATE_MASK                0x00000020u
+#define NSK_PORT_STATUS_CAP_HOLD_SHIFT               6u
+#define NSK_PORT_STATUS_CAP_HOLD_MASK                0x00000040u
 #define NSK_PORT_STATUS_FENCED_SHIFT                 8u
 #define NSK_PORT_STATUS_FENCED_MASK                  0x00000100u
 #define NSK_PORT_STATUS_EQ_PENDING_SHIFT             9u
