@@ -12,6 +12,7 @@ module nsk_rx_lane_fv
   input logic               rst_core_n,
   input logic               phase_update,
   input logic [PHASE_W-1:0] phase_start,
+  input logic [SUBCYCLE_W-1:0] sub_start,
   input logic [        6:0] offset_start,
   input logic [        7:0] lock_good,
   input logic [        7:0] loss_bad
@@ -75,17 +76,24 @@ module nsk_rx_lane_fv
     .NUM_LANES(NUM_LANES)
   ) phase ();
   nsk_lane_rx_if rx ();
+  nsk_step_if step ();
 
-  // No fine-code change, so the follow window never opens
-  assign rx.tx_fine = '0;
+  // No fine-code change and no step, so the follow window never opens
+  assign rx.tx_fine  = '0;
+  assign step.take  = 1'b0;
+  assign step.codes = '0;
+  assign step.busy  = 1'b0;
 
   logic [PHASE_W-1:0] phase_held;
+  logic [SUBCYCLE_W-1:0] sub_held;
+  logic               phase_rest;
   logic [        7:0] lock_good_held;
   logic [        7:0] loss_bad_held;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       phase_held     <= phase_start;
+      sub_held       <= sub_start;
       lock_good_held <= lock_good;
       loss_bad_held  <= loss_bad;
     end
@@ -104,6 +112,8 @@ module nsk_rx_lane_fv
     assume (offset_start < 7'(FRAME_W));
     if (!first) begin
       assume (32'(phase_held) < PERIOD);
+      assume (32'(sub_held) * DDMTD_N <= 32'(phase_held));
+      assume (32'(phase_held) < (32'(sub_held) + 1) * DDMTD_N);
       assume (lock_good_held != '0 && lock_good_held <= 8'd4);
       assume (loss_bad_held != '0 && loss_bad_held <= 8'd4);
     end
@@ -148,7 +158,7 @@ module nsk_rx_lane_fv
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       phase.phase[l] = phase_held;
-      phase.sub[l]   = '0;
+      phase.sub[l]   = sub_held;
     end
     phase.valid  = '1;
     phase.update = {NUM_LANES{phase_update}};
@@ -171,6 +181,7 @@ module nsk_rx_lane_fv
     .rx_bitslip(rx_bitslip),
     .cfg       (cfg),
     .phase     (phase),
+    .step      (step),
     .rx        (rx)
   );
 
@@ -201,8 +212,16 @@ module nsk_rx_lane_fv
   logic lock_copies_equal;
   logic prefer_fall;
   logic late_expected;
+  logic prediction_clear;
+
+  // Without a step the prediction is the averaged phase and the holding
+  // register stays out of use
+  assign prediction_clear = !u_lane.u_cross.path.hold && !u_lane.u_cross.path.jump
+      && !u_lane.u_cross.skip_q && u_lane.u_cross.path.move_average == '0
+      && u_lane.u_cross.path.move_recent == '0;
 
   assign prefer_fall = !(32'(phase_held) >= 2 * EIGHTH && 32'(phase_held) < 6 * EIGHTH);
+  assign phase_rest  = 32'(phase_held) != 32'(sub_held) * DDMTD_N;
 
   assign search_copies_equal = u_lane.u_search.u_search.copy_a == u_lane.u_search.u_search.copy_b
       && u_lane.u_search.u_search.copy_a == u_lane.u_search.u_search.copy_c
@@ -244,15 +263,16 @@ module nsk_rx_lane_fv
       && u_lane.u_cross.active_q
       && !u_lane.u_cross.rx_upset
       && !u_lane.u_cross.rx_upset_fatal
-      && u_lane.u_cross.phase_q == phase_held
-      && u_lane.u_cross.phase_sub_q == '0
+      && u_lane.u_cross.phase_sub_q == sub_held
+      && u_lane.u_cross.phase_rest_q == phase_rest
       && u_lane.u_cross.phase_ok
       && u_lane.u_cross.phase_fresh == '0
       && !u_lane.u_cross.path_valid
       && u_lane.u_cross.path_fall == prefer_fall
       && !u_lane.u_cross.switch_pulse
       && !u_lane.u_cross.path.reselect_wait
-      && u_lane.u_cross.offset_q == '0
+      && prediction_clear
+      && u_lane.u_cross.offset_q == {2'b00, late_expected, sub_held}
       && u_lane.u_cross.cap_late_q == late_expected
       && u_lane.u_cross.cap_q[WORD_W]
       && fall_late[WORD_W];
@@ -328,9 +348,11 @@ module nsk_rx_lane_fv
       h_copies : assert (search_copies_equal && lock_copies_equal);
       h_resets : assert (!settled || (u_lane.u_rx_reset.stage == '1
           && u_lane.u_cross.u_active_sync.stage == '1 && u_lane.u_search.rx_live));
-      h_path : assert (!settled || (u_lane.u_cross.phase_q == phase_held
+      h_path : assert (!settled || (u_lane.u_cross.phase_sub_q == sub_held
+          && u_lane.u_cross.phase_rest_q == phase_rest
           && u_lane.u_cross.phase_ok && u_lane.u_cross.path_fall == prefer_fall
           && !u_lane.u_cross.path.reselect_wait));
+      h_prediction : assert (prediction_clear);
       h_path_valid : assert (u_lane.u_cross.path_valid == past_align
           || rx.state == LANE_PHASE);
       h_hold : assert (!(past_align || u_lane.u_lock.lock.probing)
@@ -386,6 +408,7 @@ module nsk_rx_lane_fv
   s_slip_state : assert property (rx_bitslip |-> slip_state_ok);
   s_no_slip_at_zero : assert property (rx_bitslip |-> boundary != '0);
   s_attempt_limit : assert property (!rx.up |-> 32'(attempt_cycles) < ATTEMPT_LIMIT);
+  s_prediction : assert property (prediction_clear);
 `endif
 
 endmodule

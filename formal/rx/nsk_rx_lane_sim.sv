@@ -24,6 +24,7 @@ module nsk_rx_lane_sim;
   logic               rst_core_n;
   logic               phase_update;
   logic [PHASE_W-1:0] phase_start;
+  logic [SUBCYCLE_W-1:0] sub_start;
   logic [6:0]         offset_start;
   int                 lead_ps  = CORE_PERIOD * LEAD_PERCENT[0] / 100;
 
@@ -33,6 +34,7 @@ module nsk_rx_lane_sim;
     .rst_core_n  (rst_core_n),
     .phase_update(phase_update),
     .phase_start (phase_start),
+    .sub_start   (sub_start),
     .offset_start(offset_start),
     .lock_good   (8'd4),
     .loss_bad    (8'd4)
@@ -71,11 +73,13 @@ module nsk_rx_lane_sim;
     phase_update = 1'b0;
     offset_start = '0;
     phase_start  = '0;
+    sub_start    = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       // Move the rx_clk edge while the lane is in reset
       @(negedge clk_core);
       lead_ps = CORE_PERIOD * LEAD_PERCENT[p] / 100;
       phase_start = PHASE_W'(PERIOD * LEAD_PERCENT[p] / 100);
+      sub_start   = SUBCYCLE_W'(32'(phase_start) / DDMTD_N);
       for (int offset = 0; offset < FRAME_W; offset++) begin
         int waited;
         int seen;

@@ -42,15 +42,15 @@ reset_uplink: abc bmc3
 attempt_uplink: abc bmc3
 
 [script]
-prove: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-cover: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-reset: read_slang -DFORMAL -DRX_FV_PROGRESS nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-attempt: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-attempt_cover: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-prove_uplink: read_slang -DFORMAL -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-cover_uplink: read_slang -DFORMAL -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-reset_uplink: read_slang -DFORMAL -DRX_FV_PROGRESS -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
-attempt_uplink: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+prove: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+cover: read_slang -DFORMAL nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+reset: read_slang -DFORMAL -DRX_FV_PROGRESS nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+attempt: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+attempt_cover: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+prove_uplink: read_slang -DFORMAL -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+cover_uplink: read_slang -DFORMAL -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+reset_uplink: read_slang -DFORMAL -DRX_FV_PROGRESS -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
+attempt_uplink: read_slang -DFORMAL -DRX_FV_PROGRESS -DRX_FV_ATTEMPT -G UPLINK=1 nsk_pkg.sv nsk_sync_bit.sv nsk_sync_reset.sv nsk_tmr_reg.sv nsk_cfg_if.sv nsk_phase_if.sv nsk_lane_rx_if.sv nsk_step_if.sv nsk_rx_search.sv nsk_rx_cross.sv nsk_rx_lock.sv nsk_rx_lane.sv nsk_rx_lane_fv.sv --top nsk_rx_lane_fv
 prep -top nsk_rx_lane_fv
 select -assert-count 1 t:$dff c:*fall_q %i
 delete t:$dff c:*fall_q %i
@@ -65,6 +65,7 @@ opt_clean
 ../../rtl/if/nsk_cfg_if.sv
 ../../rtl/if/nsk_phase_if.sv
 ../../rtl/if/nsk_lane_rx_if.sv
+../../rtl/if/nsk_step_if.sv
 ../../rtl/units/nsk_rx_search.sv
 ../../rtl/units/nsk_rx_cross.sv
 ../../rtl/units/nsk_rx_lock.sv

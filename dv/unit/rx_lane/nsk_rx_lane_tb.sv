@@ -1055,8 +1055,24 @@ module nsk_rx_lane_tb #(
           relock($urandom_range(0, FRAME_W - 1), 6);
           relocks_before = relocks_seen;
           foreach (single[k]) begin
+            int window_averages;
+            int waited;
             take_step(single[k]);
-            core_cycles(6 * UPDATE_EVERY);
+            core_cycles(1);
+            if (!dut.u_lock.lock.follow) fail("no follow window at a step");
+
+            // The window closes with the fourth averaged phase after the step
+            window_averages = 0;
+            waited          = 0;
+            while (dut.u_lock.lock.follow && waited < 10 * UPDATE_EVERY) begin
+              @(posedge clk_core);
+              #1;
+              if (dut.phase_taken && dut.u_lock.lock.follow) window_averages++;
+              waited++;
+            end
+            if (window_averages != 4 || dut.u_lock.lock.follow)
+              fail($sformatf("follow window closed after %0d averages", window_averages));
+            core_cycles(2 * UPDATE_EVERY);
           end
           if (!rx.up || relocks_seen != relocks_before)
             fail($sformatf("phase %0d: lane left UP at a single step", phases_codes[i]));
