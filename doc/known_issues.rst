@@ -141,8 +141,9 @@ The tests in ``dv/known_failures.txt`` are listed below.
        cycles differ from the model's series, ``EQ_STEP``,
        ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
        ends' CDR slips on the jumps, which fails replies to the port. The
-       predicted capture selection and ``CAP_HOLD`` that ``top_eq_scan``
-       checks are not built either.
+       receive lane has the predicted capture selection and ``CAP_HOLD``
+       that ``top_eq_scan`` checks, but no transmit lane drives its step
+       interface yet.
        ``top_eq_steps_large`` has not been run yet, because its build did
        not finish on the loaded machine, so its failure is expected but not
        seen
@@ -221,17 +222,9 @@ The limitations below are known in the design as it stands.
      - The specification carries out a change as a series of steps of at
        most 3 codes (``doc/interface.rst`` Sections 5.2, 5.4 and 9), which
        closes W1 to W3, W6, W7, W9 and W17 of ``doc/design_review.rst``.
-       The transmit side is built: the series, the carries across the
-       fine-code wrap, the depth choice and the hold of a downward carry
-       (interface Section 9.8), without the quiet frames. The receive side
-       (predicted capture selection and the holding register, interface
-       Section 9.9) is not, so the receive lane follows each step with its
-       follow window only and the depth choice is given an offset of zero in
-       place of the predicted one, so it never refuses a walk. Until it is built, a path
-       switch after a step can lose an upstream frame, the capture margin
-       can be below T/8 until the third averaged phase, and a walk that
-       takes the offset past a selection boundary is not followed without
-       loss.
+       Both lanes of a port are built for it, the transmit side as given in
+       interface Section 9.8. The limits that remain are those of the next
+       row.
    * - Equalization series as specified
      - A downward carry across the fine-code wrap loses one empty frame at
        the far end, because the lane must skip one word index. Only a PHY
@@ -251,9 +244,7 @@ The limitations below are known in the design as it stands.
        allocations, not measured. The predicted offset runs up to 27 codes
        ahead of the true one at ``SIZE`` 3 and ``SPACING`` 128, which leaves
        5 codes of the 32 inside each range. The calibration time of interface
-       Section 9.6 (8.0 ms on the large build, worked out, not measured)
-       belongs to the unbuilt calibration by series. ``sw/nsk_regs.h`` does
-       not yet have ``CAP_HOLD``.
+       Section 9.6 (8.0 ms on the large build) is worked out, not measured.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration

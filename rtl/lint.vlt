@@ -17,5 +17,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_eq_if.sv" -match "*'frame'*"
 // central units read the master bundle, whose phase no lane reads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_time_if.sv"
 
-// The receive lanes do not yet take the step pulses of their transmit lanes
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_step_if.sv"
+// The receive lane follows the steps themselves and does not read busy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/nsk_step_if.sv" -match "*'busy'*"

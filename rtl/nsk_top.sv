@@ -214,6 +214,9 @@ module nsk_top
   logic [WORD_W-1:0] up_tx_word_lane;
   logic [FINE_W-1:0] up_tx_fine_lane;
 
+  // The upstream lane takes no step, and its transmit lane holds take low
+  nsk_step_if up_step ();
+
   nsk_rx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -227,13 +230,9 @@ module nsk_top
     .rx_bitslip(up_rx_bitslip),
     .cfg       (cfg),
     .phase     (phases),
+    .step      (up_step),
     .rx        (up_rx)
   );
-
-  // The upstream lane takes no steps
-  nsk_step_if up_step ();
-
-  assign up_step.offset = '0;
 
   nsk_tx_lane #(
     .LANE     (UP_LANE),
@@ -256,6 +255,7 @@ module nsk_top
   assign stat.lane_state[UP_LANE]      = up_rx.state;
   assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
   assign stat.lane_cap_late[UP_LANE]   = up_rx.cap_late;
+  assign stat.lane_cap_hold[UP_LANE]   = up_rx.cap_hold;
   assign stat.lane_crc_err[UP_LANE]    = up_rx.crc_err;
   assign stat.lane_hdr_err[UP_LANE]    = up_rx.hdr_err;
   assign stat.lane_relock[UP_LANE]     = up_rx.relock;
@@ -290,6 +290,7 @@ module nsk_top
       .rx_bitslip(dn_rx_bitslip[p]),
       .cfg       (cfg),
       .phase     (phases),
+      .step      (step),
       .rx        (rx)
     );
 
@@ -306,16 +307,6 @@ module nsk_top
       .tx        (tx),
       .step      (step)
     );
-
-    // The receive lane has no step port yet. Until it drives the predicted
-    // capture offset, the offset is tied to zero, so the depth choice takes
-    // the shortest walk and never refuses. The measured offset is not used,
-    // because it misses the prediction's jump and held cycle and would
-    // refuse walks that the predicted offset allows.
-    logic [CAP_OFFSET_W-1:0] step_offset_unconnected;
-
-    assign step_offset_unconnected = '0;
-    assign step.offset             = step_offset_unconnected;
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
     assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
@@ -336,6 +327,7 @@ module nsk_top
     assign stat.lane_state[p]      = rx.state;
     assign stat.lane_cap_fall[p]   = rx.cap_fall;
     assign stat.lane_cap_late[p]   = rx.cap_late;
+    assign stat.lane_cap_hold[p]   = rx.cap_hold;
     assign stat.lane_crc_err[p]    = rx.crc_err;
     assign stat.lane_hdr_err[p]    = rx.hdr_err;
     assign stat.lane_relock[p]     = rx.relock;
