@@ -134,19 +134,37 @@ The tests in ``dv/known_failures.txt`` are listed below.
        per-port value and the weight rule a shared module. After that change
        the shared tags of port 1 go 29.6 % off domain 2's weight share
        (limit 3 %) on seed 1. The cause has not been found.
-   * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
-       ``top_eq_scan``, ``top_eq_load``
-     - Equalization steps not built. The lane applies the whole setting at
-       frame A, so the code at the serializers, ``PORT_EQ`` and the exit
-       cycles differ from the model's series, ``EQ_STEP``,
-       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
-       ends' CDR slips on the jumps, which fails replies to the port. The
-       receive lane has the predicted capture selection and ``CAP_HOLD``
-       that ``top_eq_scan`` checks, but no transmit lane drives its step
-       interface yet.
-       ``top_eq_steps_large`` has not been run yet, because its build did
-       not finish on the loaded machine, so its failure is expected but not
-       seen
+   * - ``top_eq_steps``, ``top_eq_steps_large``
+     - The series, the carries and the registers of ``top_eq_steps`` match
+       the model on the small build (every step at its cycle and code,
+       ``PORT_EQ``, ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` at every read, no
+       CDR slip and no lost frame), but ``EQ_CANCEL`` is raised once in each
+       direction of the ``SIZE`` 3 group. The cause has not been found.
+       ``top_eq_steps_large`` has not been run on the series design,
+       because the large testbench was not built
+   * - ``top_eq_wrap``
+     - One read of ``PORT_EQ_STEPS`` during a postponed downward carry shows
+       the wait and 3 steps left where the model has already counted the
+       carry (2 steps, no wait). Every step, including that carry, is seen
+       at the model's cycle and code. The lane counts a step when its frame
+       is presented (interface Section 9.8) and the model when the frame is
+       selected, so a read in the frames between the two differs
+   * - ``top_eq_load``
+     - ``PORT_EQ_END`` of a series stopped by a carry under commands in
+       every frame is one frame above the model. The lane takes the carry
+       in the first empty frame of S to S + 64 (interface Section 9.4),
+       and the model of this state of the testbench ends the wait at S + 63
+   * - ``top_eq_scan``
+     - The capture selection read during the 255-code walks differs from
+       the test's prediction near offset 192 on ports 0 to 2. The steps of
+       the transmit lanes are not in question in the lines printed
+   * - ``top_eq_update``, ``top_eq_corners``, ``top_eq_lead_edges``,
+       ``top_eq_traffic``
+     - These tests passed on the lane that applied the whole setting at
+       frame A and kept the k + 33 rule. Interface Section 9.2 replaces both
+       with the series of steps, so the first read after A shows the first
+       step (2 codes at ``SIZE`` 2) and not the setting. The tests check
+       the removed behaviour and are left as they are
 
 1.3 Proofs
 ----------
