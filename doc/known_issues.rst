@@ -167,10 +167,11 @@ The tests in ``dv/known_failures.txt`` are listed below.
        the removed behaviour and are left as they are
    * - ``top_cal``, ``top_cal_spread``
      - The tests wait at most 400,000 core cycles for ``CAL_STATUS.BUSY``
-       to clear. Calibration by series at reset values takes 246,504
-       frames (493,008 cycles) on the small build (interface Section 9.6),
-       so ``BUSY`` is still set when the wait ends and ``CAL_DONE`` has not
-       been raised. Every other check of both tests passes.
+       to clear. Calibration by series at reset values is worked out at
+       246,504 frames (493,008 cycles) on the small build (interface
+       Section 9.6), and ``BUSY`` is still set when the wait ends, so
+       ``CAL_DONE`` has not been raised. Whether the calibration ends
+       within the worked-out time was not measured. Every other check of both tests passes.
        ``top_cal_wrap`` passes
 
 1.3 Proofs
