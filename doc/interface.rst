@@ -1605,7 +1605,6 @@ the step's frame S. The code changes in the cycle of the middle column.
      - A zero word
      - Word 0 of S + 1, read one frame shallower
 
-
 9.9 Parts Not Built
 -------------------
 
