@@ -165,7 +165,7 @@ The tests in ``dv/known_failures.txt`` are listed below.
        with the series of steps, so the first read after A shows the first
        step (2 codes at ``SIZE`` 2) and not the setting. The tests check
        the removed behaviour and are left as they are
-   * - ``top_cal``, ``top_cal_spread``
+   * - ``top_cal``, ``top_cal_spread``, ``top_cal_jitter2``
      - The tests wait at most 400,000 core cycles for ``CAL_STATUS.BUSY``
        to clear. Calibration by series at reset values is worked out at
        246,504 frames (493,008 cycles) on the small build (interface
