@@ -171,8 +171,9 @@ The tests in ``dv/known_failures.txt`` are listed below.
        246,504 frames (493,008 cycles) on the small build (interface
        Section 9.6), and ``BUSY`` is still set when the wait ends, so
        ``CAL_DONE`` has not been raised. Whether the calibration ends
-       within the worked-out time was not measured. Every other check of both tests passes.
-       ``top_cal_wrap`` passes
+       within the worked-out time was not measured. Every other check of
+       the three tests passes. ``top_cal_wrap`` and ``top_cal_jitter``
+       (seed 3) pass
 
 1.3 Proofs
 ----------
