@@ -624,8 +624,7 @@ of every lane are readable in the registers.
 
 Behind the two paths, each downstream lane has a holding register. While it
 is in use (``CAP_HOLD``), every word is delivered to the core one cycle after
-the edge that took it. The upstream lane has no holding register. The hold
-is new and not built.
+the edge that took it. The upstream lane has no holding register.
 
 The capture offset of a lane is the delay from r to the core edge that
 delivers the word, in T/256 units. It is phi x 256/T, plus 256 when the word
@@ -726,8 +725,7 @@ counts for every step of s codes taken since the samples of that average
 began, counted from the cycle in which the step takes effect at the port's
 transmit lane. A step of +s delays the far end's launch, so it lowers the
 phase and the capture offset. The lane selects its capture from the
-predicted phase, ahead of the measured one, by the rules below. The
-prediction is new and not built.
+predicted phase, ahead of the measured one, by the rules below.
 
 An average whose samples span a step already holds part of its move, and a
 step counts from its transmit cycle while its move arrives about one round
@@ -838,9 +836,47 @@ reply head and its body stay paired.
 not override it, so words can be lost. Software must not force a path on a
 port whose series is running or pending.
 
-The built lane has the follow window but neither the prediction nor the
-holding register. It takes a fine-code change at once and has the limits
-listed in ``doc/known_issues.rst``.
+The rules above leave some choices, which the lane makes as listed below.
+
+1. The samples of an average are taken to begin at the averaged result
+   before it, so the prediction holds every step since that result. A step
+   between that result and the first sample of the next average is already
+   held by that average and is counted once more, which adds at most one
+   step to the overshoot of the table above.
+2. A step counts from its ``take`` cycle, and the selection it changes is in
+   force from the next cycle. The capture offset of the lane and the
+   ``offset`` of the step interface are registered, so they show every step
+   up to the cycle before.
+3. Moving up, a selection changes when the predicted offset after the step
+   is at or above 192, 320 or 448. Moving down, it changes when the offset
+   falls below the same value, and the jump is taken below 64. The held
+   falling-edge path moves one cycle earlier only when the predicted phase
+   lies above 608 codes by any part of a code. A step changes the selection
+   only in its own direction.
+4. The limit of 608 also applies when a new averaged phase, rather than a
+   step, takes the predicted offset above it. Outside the follow window
+   this is the rule of Section 5.2, and inside it the limit still applies.
+5. The margin rule of Section 5.2 is judged on the predicted phase. In the
+   follow window it is ignored until the third averaged phase after the
+   latest step or fine-code change. The first two averages can span the
+   move, and from the third on no step is held in the average, so the
+   predicted phase is the measured one.
+6. A switch on low margin changes the path and keeps the holding register.
+   Only a step down through 320, ``CAP_RESELECT``, ``CAP_FORCE`` or
+   ``rst_core_n`` releases it.
+7. The word repeated at the jump is passed over by the lock in every lane
+   state. It counts neither as a good nor as a bad word and is never word 0.
+8. The capture offset that the lane reports (``dn_rx.cap_offset``, used by
+   calibration and the echo) is the predicted one, and so is the ``offset``
+   of the step interface. It equals the measured offset once the latest
+   average holds no step.
+9. The follow window also opens at a change of the fine code in force that
+   comes without a step. The upstream lane ignores its step interface.
+
+The transmit lane does not yet take its changes in steps (Section 9.8), so
+the step interface of every port carries no step. The lane then follows a
+fine-code change with its follow window alone and has the limits listed in
+``doc/known_issues.rst``.
 
 5.5 DDMTD Phase Measurement
 ---------------------------
@@ -1259,10 +1295,8 @@ cancel of an update with a lower fine code fewer than k + 33 frames ahead
 are therefore no longer part of the specification. The drop window of a
 depth decrease stays. Calibration schedules its updates 104 frames ahead.
 
-The series, the depth choice, ``EQ_STEP``, ``PORT_EQ_END`` and
-``PORT_EQ_STEPS`` are new and not built. The built lane applies (D', P', F') at frame A at once, keeps 32
-quiet frames ahead of a lower fine code and has the limits listed in
-``doc/known_issues.rst``.
+The transmit lane's reading of the rules above, where they leave a choice,
+is given in Section 9.8.
 
 9.3 Interpolator at a Step
 --------------------------
@@ -1330,8 +1364,10 @@ bytes leave from the next frame that no other hold covers. The bytes wait in the
 serializer and the echo requests in calibration. The frame that is lost
 carries the credit count of the frame before it, and a grant that would
 have been counted in it is sent in the next frame. The step is postponed
-frame by frame until such a frame is assembled, for at most 64 frames. If
-none of those 64 frames is empty, the series stops at the setting in force
+frame by frame until such a frame is assembled, for at most 64 frames after
+its scheduled frame S, so it is taken in the first empty frame of S to
+S + 64. If none of those 65 frames is empty, the series stops in frame
+S + 64 at the setting in force
 and is reported as in Section 9.2. The later steps of a series keep their
 spacing from the postponed step, and ``PORT_EQ_END`` moves with them.
 ``CARRY_WAIT`` in ``PORT_EQ_STEPS`` is set while the step waits.
@@ -1406,8 +1442,9 @@ An average covers 16 beat periods (1,920 frames), and the move arrives
 within about one round trip of the step, so the third average holds no
 sample from before the move. An echo whose port takes a step before its
 reply is captured is discarded and measured again once that wait is over.
-The echo window is new. The built calibration waits for three averaged
-phases after each update but does not repeat an echo.
+Calibration counts the averaged phases from the cycle in which the port's
+transmit lane reports the step, and a discarded echo also moves the echo
+identifier on, so that a late reply to it is ignored.
 
 9.6 Calibration
 ---------------
@@ -1460,9 +1497,11 @@ this section and has not been measured. An echo is taken to last at most
 Where rule 1 of Section 9.2 leaves only a longer walk, a series of up to 511
 codes adds up to 128 spacings (131,072 frames). When the code in force is
 above 240, the move to the first measurement code is an earlier move of up
-to 15 codes, which adds up to 7 spacings (7,168 frames). The rounds, the
-echo window and the final series are new. The built calibration moves the
-code in one update per round and applies the final setting at once.
+to 15 codes, which adds up to 7 spacings (7,168 frames). Calibration waits
+for the end of every update of a round and of every final series without a
+time limit, because the transmit lane ends every accepted request with
+``EQ_DONE`` or ``EQ_CANCEL``, and a request replaced by software fails its
+port at once.
 
 9.7 Agreement Budget
 --------------------
@@ -1505,41 +1544,103 @@ averaging and the PHY must meet.
 
 An endpoint under a child hub therefore arrives within +/-46.9 ps of the
 target, and two endpoints agree within 93.8 ps. Endpoints of one hub agree
-within 69.8 ps. The fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET`` are
-new and not built. The built hub rounds at each level, which adds up to
-48.8 ps between endpoints under different child hubs.
+within 69.8 ps. ``PORT_ONEWAY`` holds the one-way delay truncated to
+T/4096, and the equalization delay is worked out from the target with its
+fraction before it is rounded to one code. The agreement across two levels
+has not been measured, because the testbench has no child hub.
 
-9.8 Parts Not Built
+9.8 Transmit Lane at a Step
+---------------------------
+
+Each downstream transmit lane holds its pending update, the depth change of
+an assembled frame A, the series and the step in flight in voted registers.
+The upstream lane takes no update and no step. The choices below settle the
+points that Sections 9.2 to 9.4 leave open, and the testbench checks the
+lane against them.
+
+.. list-table:: Choices of the transmit lane
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Choice
+   * - Request cycle
+     - The lead is counted in the cycle in which the request arrives. The
+       depth choice and the replacement are made in the cycle after it, and
+       a step whose frame is assembled in that cycle is not taken
+   * - Tie of two walks
+     - At R = -256 the walks of -256 codes (D') and +256 codes (D' - 1) are
+       equally long, and D' - 1 is taken, the later arrival. At R = +256 the
+       lane keeps D'
+   * - Predicted offset at a request
+     - The offset read from the receive lane, less the codes of a step whose
+       frame is assembled and not yet presented. At most one step is in
+       flight, because ``SPACING`` exceeds the deepest buffer
+   * - First step of a replacing series
+     - The lane counts frames since the port's previous step, saturating at
+       65,535, so a step more than 65,535 frames back never delays frame A
+   * - Reload between the assembly and the presentation of frame A
+     - The depth change of A is cancelled as before (Section 9.2), and the
+       step of frame A with it. This is the one step that a reload undoes
+       after its frame is assembled
+   * - ``STOPPED`` and ``RANGE``
+     - Every request clears both, a refused one included. ``RANGE`` is set
+       only by a refusal of the depth choice
+   * - Empty frame
+     - A slot with no valid contents counts as empty if its count bits
+       [12:0] are not zero
+   * - Hold of a downward carry
+     - The lane raises the same hold as for a drop window, from the
+       selector cycle of the step's frame until the frame in which the
+       step is taken, stopped or replaced, or a reload arrives.
+       ``CREDIT_RESET`` is a slow-control frame, so it is held as well
+   * - Credit count of the lost frame
+     - Word 0 of the lost frame is never presented. The count is
+       cumulative, modulo 64, so the next frame carries every grant
+   * - Step pulse
+     - ``take`` of the step interface is high in the cycle in which the new
+       code first shows at the lane's ``tx_fine``, which is the old word-0
+       time of the step's frame (Section 9.3)
+   * - ``PORT_EQ`` and ``PORT_EQ_STEPS``
+     - Both count a step when its code takes effect, so a step whose frame
+       is still in the buffer is counted in ``STEPS`` and not yet in
+       ``PORT_EQ``
+   * - ``EQ_DONE`` of a request without a step
+     - Raised when word 0 of frame A leaves at its new depth
+   * - ``PORT_EQ_END`` of a stopped series
+     - The frame of the port's last step, of this series or an earlier
+       one. A port that has taken no step since ``rst_core_n`` keeps the
+       planned end frame
+
+The words the lane presents at a carry are given in the table below, for
+the step's frame S. The code changes in the cycle of the middle column.
+
+.. list-table:: Words presented at a carry
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Carry
+     - Old word-0 time of S
+     - Following cycles
+   * - Upward, from parity 0
+     - Word 1 of S - 1 again
+     - Word 0 and word 1 of S
+   * - Upward, from parity 1
+     - Word 1 of S - 1 again
+     - Word 0 and word 1 of S, read one frame deeper
+   * - Downward, from parity 1
+     - Word 1 of S, whose CRC no longer matches
+     - Word 0 of S + 1
+   * - Downward, from parity 0
+     - A zero word
+     - Word 0 of S + 1, read one frame shallower
+
+9.9 Parts Not Built
 -------------------
 
-The parts of this specification that the RTL does not have yet are listed
-below.
-
-.. list-table:: Parts not built
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Part
-     - Sections
-   * - Series of steps, ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``
-     - 9.2, 9.3
-   * - Carries across the fine-code wrap, postponement of a downward carry
-     - 9.4
-   * - Predicted capture selection, holding register, ``CAP_HOLD``
-     - 5.2, 5.4
-   * - Depth choice from the predicted offset, ``RANGE``
-     - 9.2
-   * - Echo window and repeated echo
-     - 9.5
-   * - Calibration by series, ``ERROR`` and ``ERROR_PORT``, failure of a
-       replaced calibration request
-     - 9.6
-   * - Fraction bits of ``PORT_ONEWAY`` and ``CAL_TARGET``
-     - 9.7
-   * - ``LOSS_BAD`` of at least 3
-     - 5.4 (``doc/registers.rst`` Section 4.2)
-   * - Removal of the quiet frames and of the k + 33 rule
-     - 9.2
+Every part of Sections 5 and 9 is built. The agreement budget of Section 9.7
+across two hub levels has not been measured, because the testbench has no
+child hub.
 
 10 Slow Control
 ===============

@@ -128,18 +128,46 @@ The tests in ``dv/known_failures.txt`` are listed below.
        top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
        reading single words) gives 4 frames. The limit at unequal weights
        needs a decision of the specification.
-   * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
-       ``top_eq_scan``, ``top_eq_load``
-     - Equalization steps not built. The lane applies the whole setting at
-       frame A, so the code at the serializers, ``PORT_EQ`` and the exit
-       cycles differ from the model's series, ``EQ_STEP``,
-       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
-       ends' CDR slips on the jumps, which fails replies to the port. The
-       predicted capture selection and ``CAP_HOLD`` that ``top_eq_scan``
-       checks are not built either.
-       ``top_eq_steps_large`` has not been run yet, because its build did
-       not finish on the loaded machine, so its failure is expected but not
-       seen
+   * - ``top_eq_steps``, ``top_eq_steps_large``
+     - The series, the carries and the registers of ``top_eq_steps`` match
+       the model on the small build (every step at its cycle and code,
+       ``PORT_EQ``, ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` at every read, no
+       CDR slip and no lost frame), but ``EQ_CANCEL`` is raised once in each
+       direction of the ``SIZE`` 3 group. The cause has not been found.
+       ``top_eq_steps_large`` has not been run on the series design,
+       because the large testbench was not built
+   * - ``top_eq_wrap``
+     - One read of ``PORT_EQ_STEPS`` during a postponed downward carry shows
+       the wait and 3 steps left where the model has already counted the
+       carry (2 steps, no wait). Every step, including that carry, is seen
+       at the model's cycle and code. The lane counts a step when its frame
+       is presented (interface Section 9.8) and the model when the frame is
+       selected, so a read in the frames between the two differs
+   * - ``top_eq_load``
+     - ``PORT_EQ_END`` of a series stopped by a carry under commands in
+       every frame is one frame above the model. The lane takes the carry
+       in the first empty frame of S to S + 64 (interface Section 9.4),
+       and the model of this state of the testbench ends the wait at S + 63
+   * - ``top_eq_scan``
+     - The capture selection read during the 255-code walks differs from
+       the test's prediction near offset 192 on ports 0 to 2. The steps of
+       the transmit lanes are not in question in the lines printed
+   * - ``top_eq_update``, ``top_eq_corners``, ``top_eq_lead_edges``,
+       ``top_eq_traffic``
+     - These tests passed on the lane that applied the whole setting at
+       frame A and kept the k + 33 rule. Interface Section 9.2 replaces both
+       with the series of steps, so the first read after A shows the first
+       step (2 codes at ``SIZE`` 2) and not the setting. The tests check
+       the removed behaviour and are left as they are
+   * - ``top_cal``, ``top_cal_spread``, ``top_cal_jitter2``
+     - The tests wait at most 400,000 core cycles for ``CAL_STATUS.BUSY``
+       to clear. Calibration by series at reset values is worked out at
+       246,504 frames (493,008 cycles) on the small build (interface
+       Section 9.6), and ``BUSY`` is still set when the wait ends, so
+       ``CAL_DONE`` has not been raised. Whether the calibration ends
+       within the worked-out time was not measured. Every other check of
+       the three tests passes. ``top_cal_wrap`` and ``top_cal_jitter``
+       (seed 3) pass
 
 1.3 Proofs
 ----------
@@ -216,21 +244,9 @@ The limitations below are known in the design as it stands.
      - The specification carries out a change as a series of steps of at
        most 3 codes (``doc/interface.rst`` Sections 5.2, 5.4 and 9), which
        closes W1 to W3, W6, W7, W9 and W17 of ``doc/design_review.rst``.
-       None of it is built (interface Section 9.8). The built lane applies
-       a fine-code change at once at frame A, and its receive lane follows
-       the move with the follow window only, so these limits remain in the
-       design. A decrease that crosses the capture edge loses one upstream
-       frame, which the quiet frames keep free of replies only for far ends
-       that reply within 30 frames. A path switch after a move can lose a
-       frame, the capture margin can be below T/8 until the third averaged
-       phase, a child hub does not follow a move on its upstream link, an
-       echo measured in the window can be off by up to 183 ps, a move of
-       several unit intervals makes the far end's CDR slip, and a fine code
-       that crosses the wrap still needs a disruptive parity change. A held
-       request that has already completed with ``ST_TIMEOUT`` or
-       ``ST_LINK_DOWN`` stays in the serializer and can be sent after A, and
-       a far end's late ``CREDIT_ACK`` or echo reply can fall in the lost
-       frame.
+       Both lanes of a port are built for it, the transmit side as given in
+       interface Section 9.8. The limits that remain are those of the next
+       row.
    * - Equalization series as specified
      - A downward carry across the fine-code wrap loses one empty frame at
        the far end, because the lane must skip one word index. Only a PHY
@@ -249,13 +265,8 @@ The limitations below are known in the design as it stands.
        averaged-phase and interpolator terms (interface Section 9.7) are
        allocations, not measured. The predicted offset runs up to 27 codes
        ahead of the true one at ``SIZE`` 3 and ``SPACING`` 128, which leaves
-       5 codes of the 32 inside each range. ``LOSS_BAD`` of 3 or more, the
-       removal of the quiet frames and the calibration time of interface
-       Section 9.6 (8.0 ms on the large build, worked out, not measured)
-       belong to the same unbuilt design. ``sw/nsk_regs.h`` does not yet
-       have ``EQ_STEP``, ``PORT_EQ_END``, ``PORT_EQ_STEPS``, ``CAP_HOLD``,
-       the ``CAL_STATUS`` error fields or the ``FRACTION`` fields of
-       ``CAL_TARGET`` and ``PORT_ONEWAY``.
+       5 codes of the 32 inside each range. The calibration time of interface
+       Section 9.6 (8.0 ms on the large build) is worked out, not measured.
    * - Frame counter reloads and updates
      - A reload of the frame counter that changes the count cancels every
        pending equalization update (interface Section 9.2), so calibration

@@ -214,6 +214,9 @@ module nsk_top
   logic [WORD_W-1:0] up_tx_word_lane;
   logic [FINE_W-1:0] up_tx_fine_lane;
 
+  // The upstream lane takes no step, and its transmit lane holds take low
+  nsk_step_if up_step ();
+
   nsk_rx_lane #(
     .LANE     (UP_LANE),
     .NUM_PORTS(NUM_PORTS),
@@ -227,6 +230,7 @@ module nsk_top
     .rx_bitslip(up_rx_bitslip),
     .cfg       (cfg),
     .phase     (phases),
+    .step      (up_step),
     .rx        (up_rx)
   );
 
@@ -240,7 +244,8 @@ module nsk_top
     .tx_word   (up_tx_word_lane),
     .tx_fine   (up_tx_fine_lane),
     .ftime     (lane_time[UP_LANE]),
-    .tx        (up_tx)
+    .tx        (up_tx),
+    .step      (up_step)
   );
 
   assign up_rx.tx_fine = '0;
@@ -250,6 +255,7 @@ module nsk_top
   assign stat.lane_state[UP_LANE]      = up_rx.state;
   assign stat.lane_cap_fall[UP_LANE]   = up_rx.cap_fall;
   assign stat.lane_cap_late[UP_LANE]   = up_rx.cap_late;
+  assign stat.lane_cap_hold[UP_LANE]   = up_rx.cap_hold;
   assign stat.lane_crc_err[UP_LANE]    = up_rx.crc_err;
   assign stat.lane_hdr_err[UP_LANE]    = up_rx.hdr_err;
   assign stat.lane_relock[UP_LANE]     = up_rx.relock;
@@ -266,6 +272,7 @@ module nsk_top
 
     nsk_lane_rx_if rx ();
     nsk_lane_tx_if tx ();
+    nsk_step_if    step ();
 
     logic [WORD_W-1:0] tx_word_lane;
     logic [FINE_W-1:0] tx_fine_lane;
@@ -283,6 +290,7 @@ module nsk_top
       .rx_bitslip(dn_rx_bitslip[p]),
       .cfg       (cfg),
       .phase     (phases),
+      .step      (step),
       .rx        (rx)
     );
 
@@ -296,7 +304,8 @@ module nsk_top
       .tx_word   (tx_word_lane),
       .tx_fine   (tx_fine_lane),
       .ftime     (lane_time[p]),
-      .tx        (tx)
+      .tx        (tx),
+      .step      (step)
     );
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
@@ -318,6 +327,7 @@ module nsk_top
     assign stat.lane_state[p]      = rx.state;
     assign stat.lane_cap_fall[p]   = rx.cap_fall;
     assign stat.lane_cap_late[p]   = rx.cap_late;
+    assign stat.lane_cap_hold[p]   = rx.cap_hold;
     assign stat.lane_crc_err[p]    = rx.crc_err;
     assign stat.lane_hdr_err[p]    = rx.hdr_err;
     assign stat.lane_relock[p]     = rx.relock;
@@ -346,6 +356,8 @@ module nsk_top
     assign tx.eq_depth  = eq.depth;
     assign tx.eq_parity = eq.parity;
     assign tx.eq_fine   = eq.fine;
+    assign tx.eq_size   = cfg.glb.eq_size;
+    assign tx.eq_spacing = cfg.glb.eq_spacing;
 
     // Lane status
     assign slot.drop_window[p]   = tx.drop_window;
@@ -356,10 +368,16 @@ module nsk_top
     assign eq.applied_fine[p]    = tx.applied_fine;
     assign eq.done[p]            = tx.eq_done;
     assign eq.cancel[p]          = tx.eq_cancel;
+    assign eq.step[p]            = step.take;
     assign stat.eq_done[p]         = tx.eq_done;
     assign stat.eq_cancel[p]       = tx.eq_cancel;
     assign stat.eq_pending[p]      = tx.eq_pending;
     assign stat.eq_parity_error[p] = tx.parity_error;
+    assign stat.eq_steps[p]        = tx.eq_steps;
+    assign stat.eq_end[p]          = tx.eq_end;
+    assign stat.eq_stopped[p]      = tx.eq_stopped;
+    assign stat.eq_range[p]        = tx.eq_range;
+    assign stat.eq_carry_wait[p]   = tx.eq_carry_wait;
 
   end
 

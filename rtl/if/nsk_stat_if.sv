@@ -17,6 +17,7 @@ interface nsk_stat_if #(
   lane_state_e                lane_state    [NUM_LANES];
   logic [NUM_LANES-1:0]       lane_cap_fall;
   logic [NUM_LANES-1:0]       lane_cap_late;
+  logic [NUM_LANES-1:0]       lane_cap_hold;
   logic [NUM_LANES-1:0]       lane_crc_err;
   logic [NUM_LANES-1:0]       lane_hdr_err;
   logic [NUM_LANES-1:0]       lane_relock;
@@ -60,11 +61,18 @@ interface nsk_stat_if #(
   logic                       cal_done;        // pulse
   logic [RTT_W-1:0]           cal_rtt       [NUM_PORTS];
   logic [RTT_W-1:0]           cal_oneway    [NUM_PORTS];
+  logic [CAL_FRAC_W-1:0]      cal_oneway_frac [NUM_PORTS];
   logic [NUM_PORTS-1:0]       cal_error;       // pulse: echo lost or out of range
+  logic [NUM_PORTS-1:0]       cal_failed;      // ports failed since the last start
   logic [NUM_PORTS-1:0]       eq_done;
   logic [NUM_PORTS-1:0]       eq_cancel;
   logic [NUM_PORTS-1:0]       eq_pending;
   logic [NUM_PORTS-1:0]       eq_parity_error;
+  logic [EQ_STEPS_W-1:0]      eq_steps      [NUM_PORTS];
+  logic [31:0]                eq_end        [NUM_PORTS];
+  logic [NUM_PORTS-1:0]       eq_stopped;
+  logic [NUM_PORTS-1:0]       eq_range;
+  logic [NUM_PORTS-1:0]       eq_carry_wait;
 
   // ===========================================================================
   // Slow control
@@ -97,7 +105,7 @@ interface nsk_stat_if #(
   logic                       dom_upset_fatal;
 
   modport lanes  (
-    output lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    output lane_state, lane_cap_fall, lane_cap_late, lane_cap_hold, lane_crc_err, lane_hdr_err,
     output lane_relock, lane_lost, lane_cap_switch,
     output lane_upset, lane_upset_fatal
   );
@@ -114,11 +122,12 @@ interface nsk_stat_if #(
     output agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop
   );
   modport cal (
-    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    output cal_busy, cal_done, cal_rtt, cal_oneway, cal_oneway_frac, cal_error, cal_failed,
     output cal_upset, cal_upset_fatal
   );
   modport eq (
-    output eq_done, eq_cancel, eq_pending, eq_parity_error
+    output eq_done, eq_cancel, eq_pending, eq_parity_error,
+    output eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait
   );
   modport sc_fwd (
     output sc_timeout, sc_link_down, sc_reject,
@@ -129,14 +138,15 @@ interface nsk_stat_if #(
     output sc_merge_upset, sc_merge_upset_fatal
   );
   modport regs (
-    input  lane_state, lane_cap_fall, lane_cap_late, lane_crc_err, lane_hdr_err,
+    input  lane_state, lane_cap_fall, lane_cap_late, lane_cap_hold, lane_crc_err, lane_hdr_err,
     input  lane_relock, lane_lost, lane_cap_switch,
     input  time_state, time_count, time_mismatch, tq_fill, tq_reject, tq_late,
     input  tq_fired, phase_moved,
     input  dom_throttling, dom_clear, dom_wait, dom_qfull, port_autofence, port_fenced,
     input  agg_almost_full, agg_error, agg_max_fill, agg_throttled, up_crc_cmd_drop,
-    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_error,
+    input  cal_busy, cal_done, cal_rtt, cal_oneway, cal_oneway_frac, cal_error, cal_failed,
     input  eq_done, eq_cancel, eq_pending, eq_parity_error,
+    input  eq_steps, eq_end, eq_stopped, eq_range, eq_carry_wait,
     input  sc_timeout, sc_link_down, sc_reject, sc_stale_reply, sc_pool_free,
     input  sc_dom_cells, sc_dom_replies,
     input  lane_upset, lane_upset_fatal, sc_fwd_upset, sc_fwd_upset_fatal,
