@@ -18,10 +18,9 @@ itself.
 Replies on every link flow on credits. The receiver of a link grants its
 window as a running count, and the sender starts a reply only while it holds
 a credit. The window of every link covers its credit loop up to 100 m, so no
-link is credit-bound. The upstream lane runs at line rate while the domains
-that hold replies gain at least 16 of deficit per gain cycle together. When
-only one or two domains of weight 1 hold replies, the reader waits for gain
-cycles and sends below line rate (Section 8.3).
+link is credit-bound. The reader sends one reply in every reply slot while
+the hub holds a reply and the parent has granted a credit, whatever the
+weights (Section 8.1).
 
 ``nsk_sc_fwd`` owns the request pool, the reservation of pool entries and
 link tags, admission, the per-port link state, timers and generations, and
@@ -704,24 +703,90 @@ in the register map.
 8 Upstream Replies
 ==================
 
-8.1 Deficit round robin
------------------------
+8.1 Reader
+----------
 
-The reader picks the next domain by deficit round robin. A reply costs 16. A
-domain with replies in its list may send one reply per visit when its deficit
-is at least 16. When no domain with replies has enough deficit, every domain
-with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
-one cycle. A domain whose list goes from empty to non-empty starts with a
-deficit of 16, so its first reply goes on its next visit without a gain
-round. A backlogged list never empties, so the shares are not changed by
-this, and the deficit stays below 76. Over a long busy period every domain
-gets a share of replies in proportion to its weight, and one domain can delay
-another by at most one reply per round.
+The reader picks the domain of the next reply by two rules in order. A
+domain whose rate credit covers one reply is served first, in round robin
+order among such domains. When no domain qualifies, deficit round robin by
+weight picks among the domains that hold replies. Both rules use the weight
+``dom.weight``, where 0 counts as 1. Every reply is charged to the rate
+credit of its domain, whichever rule picked it, so over a busy period the
+shares are those of the weights and the rate credit changes only the order
+within them.
+
+A domain holds replies while its list count is not zero. H is the sum of the
+weights of the domains that hold replies in the cycle of the pick, and the
+share of a domain is line rate times its weight over H. A reply slot is two
+upstream frames.
+
+Each domain has a rate credit, kept as given below.
+
+==============  ==============================================================
+Item            Rule
+==============  ==============================================================
+Width           12 bits, two's complement
+Gain            The domain's weight, in every cycle in which a reply head is
+                taken upstream, for every domain whether it holds replies or
+                not
+Cap             ``RATE_CAP`` (Section 8.3). A gain stops at the cap
+Cost            H of the pick cycle, charged in the cycle after the pick
+Floor           Minus ``RATE_CAP``. A cost stops at the floor
+Ready           The domain holds replies and its credit is at least H
+Clear           Every credit is 0 in every cycle in which no list holds a
+                reply, at a core reset and at a reset from the parent
+Skipped reply   A reply skipped after a reset from the parent (Section 8.4)
+                costs nothing
+==============  ==============================================================
+
+The credit grows with the replies sent and not with time, so a parent that
+withholds its credits stops every credit and changes no share. The clear
+makes every backlog start from zero. A domain that holds no reply during a
+backlog of others keeps gaining up to the cap, and this store serves its
+next replies ahead of a flood (Section 8.3). The floor keeps the debt of a
+domain that deficit round robin served beyond its credit, a flooder for
+example, within one cap, so that the domain is not held back for long once
+the others are backlogged.
+
+With every domain backlogged, H is the sum of all weights. The gains of one
+slot add up to H and every reply takes H, so the credits sum to zero from
+the clear on. The replies of a domain over a period then differ from its
+weighted share by its change of credit divided by H, whichever rule picked
+them, as long as no credit reaches the cap or the floor. A domain whose
+credit reaches H is served before every domain below H, so the credits
+stay within a few replies' cost of zero.
+
+Deficit round robin serves when no domain is ready. A reply costs 16. A
+domain with replies may send one reply per visit when its deficit is at
+least 16. When no domain with replies has enough deficit, every domain with
+replies gains four times its weight per gain round. The reader applies, in
+the cycle of the pick, the fewest rounds from 1 to 4 after which some domain
+with replies has a deficit of at least 16, and picks among those domains.
+Four rounds always suffice, because a round adds at least 4 and a deficit is
+never negative. The deficits are the same as with one round per cycle, only
+the rounds take no cycles of their own. A domain whose list goes from empty
+to non-empty starts with a deficit of 16, so its first reply goes on its
+next visit. A backlogged list never empties, so the shares are not changed
+by this, and the deficit stays below 76 and fits in 7 bits. A rate pick
+leaves every deficit and the round robin position of this rule alone, and
+the rate rule keeps a round robin position of its own.
 
 The start value matters when the weights differ. A victim of weight 1
 starting from 0 would need four gain rounds, while a flooder of weight 15
 sends about four replies per round, and the victim's reply would wait behind
 about 12 of them at the 99th percentile.
+
+The reader picks in the cycle after the reply register empties, when no read
+is in flight. The read of the cell follows in the next cycle, or one cycle
+later when a write holds the RAM (Section 4.4), and the reply register holds
+the reply from the second cycle after the read. The sender takes the reply
+register with the body of the reply before it and offers the next head in the
+following frame, so the register must hold the next reply by the fifth cycle
+after the take. It holds it from the fourth, or from the fifth after a
+write. The credits and deficits of a pick are updated in the
+cycle after it, and the next pick comes at least four cycles later. The
+reader therefore sends one reply in every reply slot while a list holds a
+reply and the parent has granted a credit, whatever the weights.
 
 8.2 Upstream credits
 --------------------
@@ -770,19 +835,51 @@ the parent hub is 19 frames, which keeps the loop of a 100 m uplink within
 ports can hold a reply in staging longer and lengthen the loop beyond that,
 but the parent's drain then sets the rate and the window does not.
 
-The reader also sets the rate when few domains hold replies. A domain of
-weight 1 gains 4 per gain cycle and a reply costs 16 (Section 8.1), so a lone
-domain of weight 1 sends one reply in at least 5 cycles against 4 at line
-rate. With every weight at 1, ``dv/tb/run.sh top_sc_staging_group 1`` on the
-small build sent its 224 reply heads 5.35 cycles apart on average, because
-the end of its drain leaves one or two domains with replies. The flood
-figures of Section 12 were measured with this reader.
+The former reader took a cycle of its own for each gain round, so a lone
+domain of weight 1 sent one reply in at least 5 cycles against 4 at line
+rate, and the flood figures of Section 12 marked as such were measured with
+it.
 
 With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
-register and at most one more that the round robin takes before it. This
-adds at most 3 replies (6 frames), and one more frame when the head is held
-for an echo reply, to its latency.
+register and at most one more that the reader picked before it. This adds at
+most 3 replies (6 frames), and one more frame when the head is held for an
+echo reply, to its latency. At equal weights this holds under deficit round
+robin alone. At unequal weights it holds for protected traffic, which the
+rate credit serves ahead of the flood.
+
+Traffic of a domain is protected when its requests come at random times,
+each frame with the same chance, each is a read of one to four words
+(READ, or READ_BLOCK of two to four words), and its replies average at most
+half of its share, the share being taken with every domain that carries
+traffic holding replies. A flooding domain that holds replies alone gains
+its weight in every slot and pays H, its own weight, so its credit stays
+below H and it is never ready. While another domain holds replies, H
+exceeds the flooder's weight and the flooder's credit falls toward the
+floor. A protected domain gains its weight in every slot of the flood and
+spends at most half of that on average, so its credit stays near the cap
+and its replies are ready when they arrive. A protected domain of weight 1
+against a flooder of weight 15 gains 1 per slot and pays 16 per reply, so a
+read of four words takes 64, and the credit is back only 64 slots later.
+
+The cap must cover the largest run of demand above the gains. It is sized
+by a measurement with the cap at its largest value, 1,023. In each case
+below the deepest fall of each protected domain's credit from its highest
+value so far is recorded, and ``RATE_CAP`` is twice the largest fall of all
+cases, plus H of the case, rounded up to a power of two less one and at
+most 1,023. The flood tests at unequal weights then run at that cap. The
+cases are the protected traffic on every domain but one against a flooder
+of weight 15 with the others at 1, the same with the flooder at 1 and the
+others at 15, and a flooder of weight 15 with one protected domain of
+weight 1 and the other domains idle at weight 15. Each runs the protected
+traffic alone and again with the flood, and the rise of the 99th-percentile
+latency of the protected domains must be at most 8 frames.
+
+A domain that offers more than its share has no latency bound under a
+flood, under this or any rule that keeps the weights. While the flooder is
+backlogged the domain is served at most at its share, so its list grows for
+as long as it offers more, and any rule that served it faster would take
+the difference from the flooder's share. Its share is still checked.
 
 When a flood starts, its ports deliver replies faster than the staging drain
 takes them. Nine ports at line rate deliver 2.25 replies per cycle, and the
@@ -854,7 +951,7 @@ entry, and the ack never comes (Section 10).
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
 domain FIFOs, the staging and the lists, and clears every count, timer,
-deficit and generation. The reset identifier of every port is set to 1, so
+deficit, rate credit and generation. The reset identifier of every port is set to 1, so
 that its next reset uses 0 (Section 6). Requests in flight are lost and are
 completed by the parent's own timer. While the reset is
 asserted no frame is offered downstream or upstream and no in-band access is
@@ -909,7 +1006,7 @@ credit count is given below.
    * - Replies of one domain
      - Sent upstream in the order written.
    * - Replies of different domains
-     - Order set by deficit round robin only.
+     - Order set by the rate credit, then deficit round robin (Section 8.1).
    * - Reservation and release for one domain in one cycle
      - Both apply. The reservation is checked against the counts before the release.
    * - Completion by the hub and a staged reply in one cycle
@@ -1170,8 +1267,8 @@ lists never empty and the rise has no bound. With one request in 20 frames
 that holds two replies sends the second only after the flooding domain's
 quantum of 15 replies. The top-level test at 15 to 1
 (``top_sc_flood_weighted``), with one victim reading single words, gives 4
-frames. The bound of Section 8.3 therefore holds at unequal weights only
-while a light domain never holds two replies at once. The flood rise at 100 m
+frames. These three figures were measured on the former reader, without the
+rate credit of Section 8.1. The flood rise at 100 m
 with the parent's staging at its longest of 19 frames is the worst of five
 seeds of ``top_sc_flood_staging`` (``make flood_staging``).
 
@@ -1237,8 +1334,25 @@ loss_expiry        The same read loses the head of word 8 under group load.
                    generation steps once over the wait. At least 8 of the
                    16 losses must wait.
 flood_weighted     The flood test with the flooder at weight 15 and the
-                   victim at weight 1, and again at equal weights. The
-                   victim's p99 rises by at most 8 frames.
+                   others at weight 1, which offer more than their share
+                   (Section 8.3). Every domain's replies during the flood
+                   are within 3 % of its share, taken with every domain
+                   backlogged, and the rise of the p99 is printed. The
+                   latency limit does not apply.
+rate_heavy         Protected traffic (Section 8.3) on every domain but 0,
+                   at weight 1, against a flood of domain 0 at weight 15.
+                   The p99 of the protected domains rises by at most 8
+                   frames, with ``RATE_CAP`` as built.
+rate_light         The same with the flooder at weight 1 and the protected
+                   domains at 15.
+rate_idle          A flooder of weight 15, one protected domain of weight
+                   1, and the other domains idle at weight 15.
+line_one           One domain of weight 1 backlogged by block reads with
+                   the parent granting freely. Reply heads over 2,000
+                   frames are at least 999, against 1,000 at line rate.
+line_two           The same with two domains of weight 1.
+line_uneven        The same with two domains of weights 15 and 1.
+line_all           The same with every domain at weight 1.
 flood_start        The flood starts on nine ports at once inside the
                    measurement window, with the victim on a port of another
                    staging group. The victim's p99 rises by at most 8 frames.
