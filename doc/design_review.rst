@@ -847,3 +847,117 @@ the findings below.
        the reset in progress
      - ``sc_unit`` ``loss_expiry`` for the second and ``lost_head`` for a
        head lost with the lane. None for the others
+
+The reviews of the reader's rate credit, made on the changed specification
+before its RTL, gave the findings below. RS-1 to RS-4 were folded into the
+specification before the second review, which gave RS-5 to RS-11. RS-4 was
+replaced by the fix of RS-5 to RS-7.
+
+.. list-table:: Review of the reader's rate credit
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RS-1
+     - A cap of four replies (64 at 15 to 1) refills at the protected
+       domain's weight per slot, so a read that comes within 64 slots of
+       the last falls back to deficit round robin and waits for the
+       flooder's quantum
+     - High
+     - The cap is sized from a measurement of the protected traffic, with
+       the figure in the specification (slow control 8.3)
+     - ``sc_unit`` ``rate_heavy``, ``rate_light`` and ``rate_idle``
+   * - RS-2
+     - A credit that grows with time fills every domain to the cap while
+       the parent withholds its credits, so the replies after it go in
+       round robin and not by weight
+     - Medium
+     - The credit grows only in slots in which a reply head is taken
+       upstream (slow control 8.1)
+     - ``sc_unit`` ``fairness``, assertion ``a_rate_gain``
+   * - RS-3
+     - With the cost taken as the sum of all weights, a protected domain of
+       weight 1 beside a flooder of 15 and six idle domains of 15 pays 106
+       per reply and gains 1 per slot, so it is never ready at its share
+     - High
+     - A reply costs the sum of the weights of the domains that hold
+       replies (slow control 8.1)
+     - ``sc_unit`` ``rate_idle``
+   * - RS-4
+     - Credits kept over an idle hub let a domain start a backlog with a
+       full store and take up to a cap of replies ahead of the weights
+     - Medium
+     - Every credit was cleared while no list held a reply. Replaced by the
+       burst limit of RS-7, which bounds the replies a store can give
+     - ``sc_unit`` ``fairness``
+   * - RS-5
+     - With the credits cleared whenever the hub was empty, a flood that
+       starts on an empty hub finds every store at 0. A protected domain of
+       weight 1 beside a flooder of 15 needs about 120 slots to cover a read
+       of four words, and its reads fall back to deficit round robin in that
+       time
+     - High
+     - An empty hub keeps every credit, and a core reset sets every credit
+       to ``RATE_CAP`` (slow control 8.1)
+     - ``sc_unit`` ``rate_heavy``, ``rate_light`` and ``rate_idle``, whose
+       flood starts in the first frame of the measured run
+   * - RS-6
+     - A flooder whose list empties now and then (97 % of line rate, or one
+       reply per slot) cleared the protected domain's store in every empty
+       cycle
+     - High
+     - No clear on an empty hub, as RS-5
+     - None at the flooder's list emptying. The top-level flood tests run
+       at line rate from several ports
+   * - RS-7
+     - A store of 511 given to a weight-1 domain that then becomes backlogged
+       beside seven domains of 15 gives it about 5 % above its share over
+       20,000 frames
+     - High
+     - A domain that holds replies builds no store beyond one reply, and
+       only its first four replies of a burst can be rate picks. A store
+       then gives at most the lesser of 4 and ``RATE_CAP`` / H replies, and
+       ``RATE_CAP`` is 255, 2 replies (2.1 %) in that case (slow control 8.1)
+     - ``sc_unit`` ``fairness``, assertions ``a_rate_holder_store`` and
+       ``a_rate_burst_ready``
+   * - RS-8
+     - A write that delays the read of a pick loads the reply register one
+       cycle after the next body, so the sender takes it one cycle late and
+       every later write collision costs a frame
+     - Medium
+     - The reader picks in the cycle in which the sender takes the reply
+       register, so the register is loaded by the next body even after a
+       write (slow control 8.1)
+     - ``sc_unit`` ``line_one``, ``line_two``, ``line_uneven`` and
+       ``line_all``, assertions ``a_pick_when_free`` and ``a_read_in_time``
+   * - RS-9
+     - A flooder that starts its flood with a full store is ready for as
+       long as it floods, and a protected domain's reply waits for it in
+       the round robin of ready domains
+     - Medium
+     - The burst limit of RS-7 makes a flooder ready for at most four
+       replies of its flood (slow control 8.3)
+     - ``sc_unit`` ``rate_heavy`` and ``rate_idle``, where the flooder
+       starts at the cap
+   * - RS-10
+     - The cycle of a gain seen by a pick, the order of gain and cost in
+       one cycle, the state after each reset and the cost of a skipped reply
+       were open
+     - Medium
+     - A pick sees the state at the start of its cycle, the gain is applied
+       before the cost, a core reset sets the credits to the cap and the
+       pointers and deficits as before, and a reset from the parent and an
+       empty hub change nothing. A skipped reply is a pick without a cost
+       (slow control 8.1)
+     - Assertions ``a_rate_gain``, ``a_rate_first`` and ``a_hold_weight``
+   * - RS-11
+     - ``RATE_CAP``, the weight range, the largest H and the stimulus of the
+       new tests were not given
+     - Medium
+     - Build parameter row for ``RATE_CAP``, the weight range and largest H
+       in slow control 8.1, and the stimulus in slow control 8.3 and 12
+     - None

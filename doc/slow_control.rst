@@ -40,6 +40,7 @@ Reply cells (two words)              1024         256
 Staging window per port              32           32
 Upstream reply window                32           32
 Reply sequence modulus               32           32
+Rate credit cap (``RATE_CAP``)       255          255
 Credit count modulus                 64           64
 Request pool                         16           16
 Reserved pool entries per domain     1            1
@@ -707,54 +708,71 @@ in the register map.
 ----------
 
 The reader picks the domain of the next reply by two rules in order. A
-domain whose rate credit covers one reply is served first, in round robin
-order among such domains. When no domain qualifies, deficit round robin by
-weight picks among the domains that hold replies. Both rules use the weight
-``dom.weight``, where 0 counts as 1. Every reply is charged to the rate
-credit of its domain, whichever rule picked it, so over a busy period the
-shares are those of the weights and the rate credit changes only the order
-within them.
+domain whose rate credit covers one reply, and that has used fewer than four
+rate picks in its current burst, is served first, in round robin order among
+such domains. When no domain qualifies, deficit round robin by weight picks
+among the domains that hold replies. Both rules use the weight
+``dom.weight`` of 1 to 15, where 0 counts as 1. Every reply is charged to
+the rate credit of its domain, whichever rule picked it, so over a busy
+period the shares are those of the weights and the rate credit changes only
+the order within them.
 
-A domain holds replies while its list count is not zero. H is the sum of the
-weights of the domains that hold replies in the cycle of the pick, and the
-share of a domain is line rate times its weight over H. A reply slot is two
-upstream frames.
+A domain holds replies while its list count is not zero. Its burst starts
+when its list goes from empty to non-empty and lasts while the list holds
+replies. H is the sum of the weights of the domains that hold replies at the
+start of a cycle, at most 60 on the small build and 120 on the large, and
+the share of a domain is line rate times its weight over H. A reply slot is
+two upstream frames.
 
-Each domain has a rate credit, kept as given below.
+Each domain has a rate credit and a burst count, kept as given below.
 
 ==============  ==============================================================
 Item            Rule
 ==============  ==============================================================
-Width           12 bits, two's complement
+Width           10 bits, two's complement
 Gain            The domain's weight, in every cycle in which a reply head is
-                taken upstream, for every domain whether it holds replies or
-                not
-Cap             ``RATE_CAP`` (Section 8.3). A gain stops at the cap
-Cost            H of the pick cycle, charged in the cycle after the pick
-Floor           Minus ``RATE_CAP``. A cost stops at the floor
-Ready           The domain holds replies and its credit is at least H
-Clear           Every credit is 0 in every cycle in which no list holds a
-                reply, at a core reset and at a reset from the parent
+                taken upstream, for every domain. A domain that holds replies
+                gains only up to H, and one that holds none up to
+                ``RATE_CAP``. A gain never lowers a credit
+Cost            H of the pick cycle, charged in the cycle after the pick, down
+                to the floor of minus ``RATE_CAP``
+Both at once    The gain with its limit first, then the cost with the floor
+Burst count     Steps at every rate pick, cleared while the list is empty
+Ready           The domain holds replies, its credit is at least H and its
+                burst count is below 4
+Core reset      Every credit is set to ``RATE_CAP`` and every burst count
+                to 0
 Skipped reply   A reply skipped after a reset from the parent (Section 8.4)
-                costs nothing
+                is picked as any other and costs no credit
 ==============  ==============================================================
 
+``RATE_CAP`` is 255 in both builds (Section 8.3). A pick in a cycle sees the
+credits, burst counts, deficits and H at the start of that cycle, so a gain
+of a head taken in the same cycle is seen by the next pick. Neither a reset
+from the parent nor an empty hub changes a credit, a burst count, a deficit
+or a round robin position.
+
 The credit grows with the replies sent and not with time, so a parent that
-withholds its credits stops every credit and changes no share. The clear
-makes every backlog start from zero. A domain that holds no reply during a
-backlog of others keeps gaining up to the cap, and this store serves its
-next replies ahead of a flood (Section 8.3). The floor keeps the debt of a
-domain that deficit round robin served beyond its credit, a flooder for
-example, within one cap, so that the domain is not held back for long once
-the others are backlogged.
+withholds its credits stops every credit and changes no share. A domain that
+holds no reply while others send gains up to the cap, and this store serves
+its next replies ahead of a flood (Section 8.3). A domain that holds replies
+builds no store beyond one reply. The floor keeps the debt of a domain that
+deficit round robin served beyond its credit, a flooder for example, within
+one cap, so that the domain is not held back for long once the others are
+backlogged.
 
 With every domain backlogged, H is the sum of all weights. The gains of one
-slot add up to H and every reply takes H, so the credits sum to zero from
-the clear on. The replies of a domain over a period then differ from its
-weighted share by its change of credit divided by H, whichever rule picked
-them, as long as no credit reaches the cap or the floor. A domain whose
-credit reaches H is served before every domain below H, so the credits
-stay within a few replies' cost of zero.
+slot add up to H and every reply takes H, so apart from the limits the
+credits keep their sum. The replies of a domain over a period then differ
+from its weighted share by its change of credit divided by H, whichever rule
+picked them. A store spends at most the lesser of 4 and ``RATE_CAP`` / H
+replies ahead of the share when a domain becomes backlogged, because after
+four rate picks in one burst only deficit round robin serves it and a holder
+builds no new store. The worst case is one domain of weight 1 beside seven
+of weight 15 on the large build (H = 106). Its store gives it 2 replies
+against a share of 94.3 replies in 20,000 frames, 2.1 %, within the 3 % of
+the requirement. A cap of 511 would give 4 replies (4.2 %), so 255 is the
+largest cap that meets the share requirement.
 
 Deficit round robin serves when no domain is ready. A reply costs 16. A
 domain with replies may send one reply per visit when its deficit is at
@@ -769,24 +787,27 @@ to non-empty starts with a deficit of 16, so its first reply goes on its
 next visit. A backlogged list never empties, so the shares are not changed
 by this, and the deficit stays below 76 and fits in 7 bits. A rate pick
 leaves every deficit and the round robin position of this rule alone, and
-the rate rule keeps a round robin position of its own.
+the rate rule keeps a round robin position of its own. At a core reset both
+positions point at the last domain and every deficit is 16.
 
 The start value matters when the weights differ. A victim of weight 1
 starting from 0 would need four gain rounds, while a flooder of weight 15
 sends about four replies per round, and the victim's reply would wait behind
 about 12 of them at the 99th percentile.
 
-The reader picks in the cycle after the reply register empties, when no read
-is in flight. The read of the cell follows in the next cycle, or one cycle
-later when a write holds the RAM (Section 4.4), and the reply register holds
-the reply from the second cycle after the read. The sender takes the reply
-register with the body of the reply before it and offers the next head in the
-following frame, so the register must hold the next reply by the fifth cycle
-after the take. It holds it from the fourth, or from the fifth after a
-write. The credits and deficits of a pick are updated in the
+The upstream lane takes at most one frame per frame, in the cycle in which
+``ftime.sel`` is set, and the sender takes the reply register in the cycle
+in which the body of the reply before it is taken, or in the cycle after it
+when the register was empty then. The reader picks in the cycle of that take
+when no read is in flight. The read of the cell follows in the next cycle,
+or one cycle later when a write holds the RAM (Section 4.4), and the reply
+register holds the reply from the second cycle after the read. With the
+take in cycle t, the register holds the next reply from t + 3, or t + 4
+after a write, and the next body is taken in t + 4. A late read therefore
+never moves a take. The credits and deficits of a pick are updated in the
 cycle after it, and the next pick comes at least four cycles later. The
-reader therefore sends one reply in every reply slot while a list holds a
-reply and the parent has granted a credit, whatever the weights.
+reader sends one reply in every reply slot while a list holds a reply and
+the parent has granted a credit, whatever the weights.
 
 8.2 Upstream credits
 --------------------
@@ -852,28 +873,38 @@ Traffic of a domain is protected when its requests come at random times,
 each frame with the same chance, each is a read of one to four words
 (READ, or READ_BLOCK of two to four words), and its replies average at most
 half of its share, the share being taken with every domain that carries
-traffic holding replies. A flooding domain that holds replies alone gains
-its weight in every slot and pays H, its own weight, so its credit stays
-below H and it is never ready. While another domain holds replies, H
-exceeds the flooder's weight and the flooder's credit falls toward the
-floor. A protected domain gains its weight in every slot of the flood and
-spends at most half of that on average, so its credit stays near the cap
-and its replies are ready when they arrive. A protected domain of weight 1
-against a flooder of weight 15 gains 1 per slot and pays 16 per reply, so a
-read of four words takes 64, and the credit is back only 64 slots later.
+traffic holding replies. A flooding domain is ready for at most four replies at
+the start of its flood, because its burst lasts as long as the flood, and
+deficit round robin serves it after that. A protected domain gains its
+weight in every slot of the flood and spends at most half of that on
+average, so its credit stays near the cap and its replies are ready when
+they arrive. Each of its reads is a burst of its own, because its words are
+sent as fast as they arrive. A protected domain of weight 1 against a
+flooder of weight 15 gains 1 per slot and pays 16 per reply, so a read of
+four words takes 64, and the credit is back only 64 slots later. A store
+kept across an empty hub, and set to the cap at a core reset, protects the
+first reads of a flood as well.
 
-The cap must cover the largest run of demand above the gains. It is sized
-by a measurement with the cap at its largest value, 1,023. In each case
-below the deepest fall of each protected domain's credit from its highest
-value so far is recorded, and ``RATE_CAP`` is twice the largest fall of all
-cases, plus H of the case, rounded up to a power of two less one and at
-most 1,023. The flood tests at unequal weights then run at that cap. The
-cases are the protected traffic on every domain but one against a flooder
-of weight 15 with the others at 1, the same with the flooder at 1 and the
-others at 15, and a flooder of weight 15 with one protected domain of
-weight 1 and the other domains idle at weight 15. Each runs the protected
-traffic alone and again with the flood, and the rise of the 99th-percentile
-latency of the protected domains must be at most 8 frames.
+The cap must cover the largest run of demand above the gains, and the share
+requirement limits it to 255 (Section 8.1). The cases below run the protected
+traffic of every protected domain alone for 40,000 frames and then again
+with the flood of domain 0, which starts in the first frame of the measured
+run, when every credit, the flooder's included, is at the cap. The flood
+keeps eight block reads of 16 words outstanding on ports 0 to 3, and the
+protected reads go to the other ports. The chance of a read in a frame is
+0.1 times the weight of the protected domain over the sum of the weights of
+the domains with traffic, which is half the share at 2.5 words a read. The
+rise of the 99th-percentile latency of the protected reads, from the request
+at the parent to the last word at the parent, must be at most 8 frames, and
+the deepest fall of a protected domain's credit below the cap is recorded.
+
+========  =========================  =====================  ===============
+Case      Flooder                    Protected domains      Other domains
+========  =========================  =====================  ===============
+heavy     Weight 15                  All others, weight 1   None
+light     Weight 1                   All others, weight 15  None
+idle      Weight 15                  Domain 1, weight 1     Idle, weight 15
+========  =========================  =====================  ===============
 
 A domain that offers more than its share has no latency bound under a
 flood, under this or any rule that keeps the weights. While the flooder is
@@ -950,8 +981,8 @@ entry, and the ack never comes (Section 10).
 ---------
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
-domain FIFOs, the staging and the lists, and clears every count, timer,
-deficit, rate credit and generation. The reset identifier of every port is set to 1, so
+domain FIFOs, the staging and the lists, clears every count, timer, deficit
+and generation, and sets every rate credit to ``RATE_CAP`` (Section 8.1). The reset identifier of every port is set to 1, so
 that its next reset uses 0 (Section 6). Requests in flight are lost and are
 completed by the parent's own timer. While the reset is
 asserted no frame is offered downstream or upstream and no in-band access is
