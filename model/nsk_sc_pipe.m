@@ -115,7 +115,6 @@ var
   rd_cell    : cell_t;
   held       : boolean;   -- reply register toward the upstream lane
   held_reply : reply_t;
-  rr_dom     : dom_t;
 
 -- =============================================================================
 -- Helpers
@@ -254,7 +253,7 @@ endruleset;
 -- One core cycle of the pipeline
 -- =============================================================================
 
-ruleset lane_takes : boolean do
+ruleset lane_takes : boolean; first : dom_t do
   rule "cycle"
     true
   ==>
@@ -397,12 +396,14 @@ ruleset lane_takes : boolean do
       undefine held_reply;
     endif;
 
-    -- Reader: one read at a time, only in a cycle without a write
+    -- Reader: one read at a time, only in a cycle without a write. The pick
+    -- may be any domain with replies, so every order of the RTL's rules is
+    -- covered.
     rd_issue := false;
     picked := false;
     for k : dom_t do
-      if !picked & list[(rr_dom + 1 + k) % NUM_DOMAINS].count > 0 then
-        pick := (rr_dom + 1 + k) % NUM_DOMAINS;
+      if !picked & list[(first + k) % NUM_DOMAINS].count > 0 then
+        pick := (first + k) % NUM_DOMAINS;
         picked := true;
       endif;
     endfor;
@@ -411,7 +412,6 @@ ruleset lane_takes : boolean do
       rd_dom   := pick;
       rd_cell  := list[pick].head;
       list[pick].count := list[pick].count - 1;
-      rr_dom   := pick;
     endif;
     rd_valid := rd_issue;
     if !rd_issue then undefine rd_dom; undefine rd_cell; endif;
@@ -480,7 +480,6 @@ begin
   issued    := 0;
   rd_valid  := false;
   held      := false;
-  rr_dom    := NUM_DOMAINS - 1;
 end;
 
 -- =============================================================================
