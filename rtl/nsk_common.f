@@ -56,6 +56,7 @@ rtl/units/nsk_sc_merge_rx.sv
 rtl/units/nsk_sc_merge_stage.sv
 rtl/units/nsk_sc_merge_acct.sv
 rtl/units/nsk_sc_merge_send.sv
+rtl/units/nsk_sc_merge_rate.sv
 rtl/units/nsk_sc_merge_free.sv
 rtl/units/nsk_sc_merge_receive.sv
 rtl/units/nsk_sc_merge.sv

@@ -38,14 +38,14 @@ prove_far_32: smtbmc bitwuzla
 bmc_kept: abc bmc3
 
 [script]
-bmc: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
-prove: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
-cover: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
-prove_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
-cover_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
-bmc_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
-bmc_kept: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G FAR_KEPT=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
-prove_far_32: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G REPLY_WINDOW=32 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+bmc: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
+prove: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
+cover: read_slang --top nsk_sc_formal -DFORMAL nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_formal.sv
+prove_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+cover_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+bmc_far: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+bmc_kept: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G FAR_KEPT=1 -G NUM_PORTS=1 -DFAR_GOALS_ONLY nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
+prove_far_32: read_slang --top nsk_sc_formal -DFORMAL -G FAR_END=1 -G REPLY_WINDOW=32 nsk_pkg.sv nsk_cfg_if.sv nsk_stat_if.sv nsk_lane_rx_if.sv nsk_dn_rx_if.sv nsk_time_if.sv nsk_scdn_if.sv nsk_sc_alloc_if.sv nsk_upreply_if.sv nsk_credit_if.sv nsk_ram_sp.sv nsk_ram_dp.sv nsk_tmr_reg.sv nsk_sc_merge_rx.sv nsk_sc_merge_stage.sv nsk_sc_merge_acct.sv nsk_sc_merge_send.sv nsk_sc_merge_rate.sv nsk_sc_merge_free.sv nsk_sc_merge_receive.sv nsk_sc_weight.sv nsk_sc_merge.sv nsk_sc_merge_fv.sv nsk_sc_far_end.sv nsk_sc_formal.sv
 prep -top nsk_sc_formal
 
 [files]
@@ -66,6 +66,7 @@ prep -top nsk_sc_formal
 ../../rtl/units/nsk_sc_merge_stage.sv
 ../../rtl/units/nsk_sc_merge_acct.sv
 ../../rtl/units/nsk_sc_merge_send.sv
+../../rtl/units/nsk_sc_merge_rate.sv
 ../../rtl/units/nsk_sc_merge_free.sv
 ../../rtl/units/nsk_sc_merge_receive.sv
 ../../rtl/units/nsk_sc_weight.sv

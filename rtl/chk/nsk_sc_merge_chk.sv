@@ -16,7 +16,12 @@ module nsk_sc_merge_chk
     parameter int GROUP_W      = (CELL_W + 1) / 2,
     parameter int INDEX_W      = CELL_W - GROUP_W,
     parameter int NUM_GROUPS   = 8,
-    parameter int ROW_W        = 8
+    parameter int ROW_W        = 8,
+    parameter int DOM_W        = 3,
+    parameter int RATE_W       = 10,
+    parameter int RATE_CAP     = 255,
+    parameter int HOLD_W       = 7,
+    parameter int DOM_MASK_W   = NUM_DOMAINS
 ) (
     input logic                        clk_core,
     input logic                        rst_core_n,
@@ -69,7 +74,19 @@ module nsk_sc_merge_chk
     input up_shared_t                  up_frame,
     input logic                        up_taken,
     input logic                        parent_reset,
-    input logic                        nxt_valid
+    input logic                        nxt_valid,
+    input logic                        nxt_take,
+    input logic       [DOM_MASK_W-1:0] backlog,
+    input logic                        dom_found,
+    input logic                        pick_now,
+    input logic                        rd_want,
+    input logic       [           6:0] deficit       [NUM_DOMAINS],
+    input logic       [     DOM_W-1:0] rd_dom,
+    input logic                        charge,
+    input logic       [DOM_MASK_W-1:0] rate_ready,
+    input logic       [DOM_MASK_W-1:0] holding,
+    input logic       [    HOLD_W-1:0] hold_weight,
+    input logic       [    RATE_W-1:0] rate_credit   [NUM_DOMAINS]
 );
 
   default clocking cb @(posedge clk_core);
@@ -329,6 +346,93 @@ module nsk_sc_merge_chk
   a_pool_kept :
   assert property (pool_cells_q == pool_cells |-> pool_total <= pool_cells);
 
+  // ===========================================================================
+  // Reader: a pick whenever the reply register is free, line rate
+  // ===========================================================================
+
+  a_rounds_suffice :
+  assert property (backlog != '0 |-> dom_found);
+  a_pick_when_free :
+  assert property ((!nxt_valid || nxt_take) && !rd_want && !rd_pend && backlog != '0 |-> pick_now);
+  a_read_in_time :
+  assert property (rd_pend |-> $past(pick_now, 2) || $past(pick_now, 3));
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_deficit
+    a_deficit_bound :
+    assert property (backlog[d] |-> deficit[d] < 7'd76);
+  end
+
+  // ===========================================================================
+  // Reader: rate credits ahead of the deficits
+  // ===========================================================================
+
+  logic [NUM_DOMAINS-1:0] rate_first;
+  logic                   picked;
+  logic [     HOLD_W-1:0] hold_sum;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      rate_first <= '0;
+      picked     <= 1'b0;
+    end else begin
+      rate_first <= backlog & rate_ready;
+      picked     <= pick_now;
+    end
+  end
+
+  always_comb begin
+    hold_sum = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (list_count[d] != '0) begin
+        hold_sum = hold_sum + HOLD_W'((dom_cfg[d].weight == '0) ? 4'd1 : dom_cfg[d].weight);
+      end
+    end
+  end
+
+  a_rate_first :
+  assert property (picked && rate_first != '0 |-> rate_first[rd_dom]);
+  a_hold_weight :
+  assert property (hold_weight == hold_sum);
+
+  localparam logic signed [RATE_W-1:0] CAP = RATE_W'(RATE_CAP);
+  localparam logic signed [RATE_W-1:0] ONE = 1;
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_rate
+    logic signed [RATE_W-1:0] credit_now;
+    logic signed [RATE_W-1:0] cost_now;
+    logic                     charged;
+
+    assign credit_now = rate_credit[d];
+    assign cost_now   = RATE_W'(hold_weight);
+    assign charged    = charge && rd_dom == DOM_W'(d);
+
+    a_rate_range :
+    assert property (credit_now <= CAP && credit_now >= -CAP);
+    // Last cycle's credit and whether it could change
+    logic signed [RATE_W-1:0] credit_last;
+    logic                     still_last;
+    logic                     store_last;
+
+    always_ff @(posedge clk_core) begin
+      if (!rst_core_n) begin
+        credit_last <= '0;
+        still_last  <= 1'b0;
+        store_last  <= 1'b0;
+      end else begin
+        credit_last <= credit_now;
+        still_last  <= !head_taken && !charged;
+        store_last  <= head_taken && holding[d] && credit_now >= cost_now - ONE && !charged;
+      end
+    end
+
+    a_rate_gain :
+    assert property (still_last |-> credit_now == credit_last);
+    a_rate_holder_store :
+    assert property (store_last |-> credit_now == credit_last);
+    a_rate_holding :
+    assert property (holding[d] == (list_count[d] != '0));
+  end
+
 endmodule
 
 bind nsk_sc_merge nsk_sc_merge_chk #(
@@ -338,7 +442,11 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .CELL_W      (CELL_W),
     .REPLY_WINDOW(REPLY_WINDOW),
     .NUM_GROUPS  (NUM_GROUPS),
-    .ROW_W       (STAGE_ROW_W)
+    .ROW_W       (STAGE_ROW_W),
+    .DOM_W       (DOM_W),
+    .RATE_W      (RATE_W),
+    .RATE_CAP    (RATE_CAP),
+    .HOLD_W      (HOLD_W)
 ) u_chk (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
@@ -391,5 +499,17 @@ bind nsk_sc_merge nsk_sc_merge_chk #(
     .up_frame      (upreply.frame),
     .up_taken      (upreply.taken),
     .parent_reset  (parent_reset),
-    .nxt_valid     (nxt_valid)
+    .nxt_valid     (nxt_valid),
+    .nxt_take      (nxt_take),
+    .backlog       (backlog),
+    .dom_found     (dom_found),
+    .pick_now      (pick_now),
+    .rd_want       (rd_want),
+    .deficit       (deficit),
+    .rd_dom        (rd_dom),
+    .charge        (charge),
+    .rate_ready    (rate_ready),
+    .holding       (holding),
+    .hold_weight   (hold_weight),
+    .rate_credit   (rate_credit)
 );

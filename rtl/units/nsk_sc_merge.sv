@@ -9,7 +9,8 @@ module nsk_sc_merge
     parameter int NUM_DOMAINS  = nsk_pkg::LARGE_NUM_DOMAINS,
     parameter int REPLY_WORDS  = nsk_pkg::LARGE_REPLY_WORDS,
     parameter int REPLY_WINDOW = nsk_pkg::LARGE_REPLY_WINDOW,
-    parameter int CELL_W       = 10
+    parameter int CELL_W       = 10,
+    parameter int RATE_CAP     = 255
 ) (
     input logic                 clk_core,
     input logic                 rst_core_n,
@@ -288,11 +289,20 @@ module nsk_sc_merge
   // Reader and deficit round robin
   // ===========================================================================
 
+  localparam int ROUNDS = 4;
+  localparam int ROUND_W = 3;
+  localparam int SUM_W = DEFICIT_W + 2;
+
   logic [  DEFICIT_W-1:0] deficit    [NUM_DOMAINS];
   logic [            3:0] weight     [NUM_DOMAINS];
   logic [  DEFICIT_W-1:0] refill_gain[NUM_DOMAINS];
+  logic [      SUM_W-1:0] round_gain [NUM_DOMAINS] [ROUNDS+1];
+  logic [      SUM_W-1:0] triple_gain[NUM_DOMAINS];
   logic [      DOM_W-1:0] rr_dom;
   logic [NUM_DOMAINS-1:0] backlog;
+  logic [NUM_DOMAINS-1:0] reach      [   ROUNDS+1];
+  logic [       ROUNDS:0] reach_any;
+  logic [    ROUND_W-1:0] rounds;
   logic [NUM_DOMAINS-1:0] eligible;
   logic                   dom_found;
   logic [      DOM_W-1:0] dom_pick;
@@ -315,9 +325,41 @@ module nsk_sc_merge
       .gain  (refill_gain)
   );
 
+  // Gain of 0 to 4 rounds, the odd multiple registered from the weight
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      triple_gain <= '{default: '0};
+    end else begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        triple_gain[d] <= SUM_W'(refill_gain[d]) + SUM_W'({refill_gain[d], 1'b0});
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_round
+    assign round_gain[d][0] = '0;
+    assign round_gain[d][1] = SUM_W'(refill_gain[d]);
+    assign round_gain[d][2] = SUM_W'({refill_gain[d], 1'b0});
+    assign round_gain[d][3] = triple_gain[d];
+    assign round_gain[d][4] = SUM_W'({refill_gain[d], 2'b00});
+  end
+
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_elig
-    assign backlog[d]  = list_count[d] != '0 && !(rd_want && 32'(rd_dom) == d);
-    assign eligible[d] = backlog[d] && deficit[d] >= REPLY_COST;
+    assign backlog[d] = list_count[d] != '0 && !(rd_want && 32'(rd_dom) == d);
+    for (genvar k = 0; k <= ROUNDS; k++) begin : g_reach
+      assign reach[k][d] = backlog[d]
+          && SUM_W'(deficit[d]) + round_gain[d][k] >= SUM_W'(REPLY_COST);
+    end
+  end
+
+  // Fewest gain rounds that give a domain with replies a whole reply
+  always_comb begin
+    for (int k = 0; k <= ROUNDS; k++) reach_any[k] = |reach[k];
+    rounds = ROUND_W'(ROUNDS);
+    for (int k = ROUNDS - 1; k >= 0; k--) begin
+      if (reach_any[k]) rounds = ROUND_W'(k);
+    end
+    eligible = reach[rounds];
   end
 
   always_comb begin
@@ -336,21 +378,111 @@ module nsk_sc_merge
     end
   end
 
-  logic pick_now;
-  logic refill_now;
-  logic nxt_take;
-  logic nxt_free;
-  assign nxt_free   = !nxt_valid || nxt_take;
-  assign pick_now   = !nxt_valid && !rd_want && !rd_pend && dom_found;
-  assign refill_now = nxt_free && !rd_want && !rd_pend && !dom_found && |backlog;
-  assign rd_issue   = rd_want && !wr_valid;
+  // Rate credits, served ahead of the deficits
+  localparam int RATE_W = 10;
+  localparam int HOLD_W = 7;
+
+  logic                   head_taken;
+  logic                   pick_done;
+  logic [    CELLS_W-1:0] count_next_of [NUM_DOMAINS];
+  logic [            3:0] share_weight  [NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] hold_next;
+  logic [NUM_DOMAINS-1:0] rate_ready;
+  logic [NUM_DOMAINS-1:0] rate_eligible;
+  logic [     HOLD_W-1:0] hold_weight;
+  logic [      DOM_W-1:0] rate_rr;
+  logic                   rate_found;
+  logic [      DOM_W-1:0] rate_pick;
+  logic                   pick_rate;
+  logic [     HOLD_W-1:0] pick_cost;
+  logic                   charge;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_DOMAINS-1:0] holding;
+  logic [     RATE_W-1:0] rate_credit   [NUM_DOMAINS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_share
+    assign share_weight[d] = refill_gain[d][5:2];
+    assign hold_next[d]    = count_next_of[d] != '0;
+  end
+
+  nsk_sc_merge_rate #(
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .RATE_W     (RATE_W),
+      .RATE_CAP   (RATE_CAP),
+      .HOLD_W     (HOLD_W)
+  ) u_rate (
+      .clk_core   (clk_core),
+      .rst_core_n (rst_core_n),
+      .weight     (share_weight),
+      .hold_next  (hold_next),
+      .head_taken (head_taken),
+      .charge     (charge),
+      .charge_dom (rd_dom),
+      .charge_cost(pick_cost),
+      .ready      (rate_ready),
+      .hold_weight(hold_weight),
+      .holding    (holding),
+      .credit     (rate_credit)
+  );
+
+  assign rate_eligible = backlog & rate_ready;
+
+  always_comb begin
+    rate_found = 1'b0;
+    rate_pick  = '0;
+    for (int k = NUM_DOMAINS; k >= 1; k--) begin
+      logic [DOM_W:0] d;
+      d = DOM_W'(rate_rr) + (DOM_W + 1)'(k);
+      if (d >= (DOM_W + 1)'(NUM_DOMAINS)) begin
+        d = d - (DOM_W + 1)'(NUM_DOMAINS);
+      end
+      if (rate_eligible[DOM_W'(d)]) begin
+        rate_found = 1'b1;
+        rate_pick  = DOM_W'(d);
+      end
+    end
+  end
+
+  logic                   pick_now;
+  logic                   nxt_take;
+  logic [    ROUND_W-1:0] pick_rounds;
+  logic [NUM_DOMAINS-1:0] pick_backlog;
+  logic [      DOM_W-1:0] pick_dom;
+
+  // Pick in the cycle in which the sender takes the reply register, so that
+  // a read held back by a write still meets the next body
+  assign pick_now = (!nxt_valid || nxt_take) && !rd_want && !rd_pend && (rate_found || dom_found);
+  assign pick_dom = rate_found ? rate_pick : dom_pick;
+  assign rd_issue = rd_want && !wr_valid;
+
+  // A reply skipped after a reset from the parent costs no credit
+  assign charge   = pick_done && stale[rd_dom] == '0;
+
+  // Credits and deficits of a pick are settled in the next cycle
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      pick_done    <= 1'b0;
+      pick_rate    <= 1'b0;
+      pick_cost    <= '0;
+      pick_rounds  <= '0;
+      pick_backlog <= '0;
+    end else begin
+      pick_done    <= pick_now;
+      pick_rate    <= rate_found;
+      pick_cost    <= hold_weight;
+      pick_rounds  <= rounds;
+      pick_backlog <= backlog;
+    end
+  end
 
   // ===========================================================================
   // Upstream sender
   // ===========================================================================
 
   logic                parent_reset;
-  logic                head_taken;
   logic [   DOM_W-1:0] cur_dom;
 
   // Read only by the bound checker
@@ -403,7 +535,8 @@ module nsk_sc_merge
     assign dom_load[d]  = rd_pend && 32'(rd_dom) == d;
 
     logic [CELLS_W-1:0] count_next;
-    assign count_next = list_count[d] + CELLS_W'(dom_write[d]) - CELLS_W'(dom_read[d]);
+    assign count_next       = list_count[d] + CELLS_W'(dom_write[d]) - CELLS_W'(dom_read[d]);
+    assign count_next_of[d] = count_next;
 
     always_ff @(posedge clk_core) begin
       if (!rst_core_n) begin
@@ -431,10 +564,9 @@ module nsk_sc_merge
         // A list that goes from empty to non-empty starts with one reply's worth
         if (list_count[d] == '0 && !(rd_want && 32'(rd_dom) == d)) begin
           deficit[d] <= REPLY_COST;
-        end else if (pick_now && dom_pick == DOM_W'(d)) begin
-          deficit[d] <= deficit[d] - REPLY_COST;
-        end else if (refill_now && backlog[d]) begin
-          deficit[d] <= deficit[d] + refill_gain[d];
+        end else if (pick_done && !pick_rate && pick_backlog[d]) begin
+          deficit[d] <= DEFICIT_W'(SUM_W'(deficit[d]) + round_gain[d][pick_rounds]
+              - ((rd_dom == DOM_W'(d)) ? SUM_W'(REPLY_COST) : '0));
         end
       end
     end
@@ -449,6 +581,7 @@ module nsk_sc_merge
       rd_dom        <= '0;
       rd_cell       <= '0;
       rr_dom        <= DOM_W'(NUM_DOMAINS - 1);
+      rate_rr       <= DOM_W'(NUM_DOMAINS - 1);
       nxt_valid     <= 1'b0;
       nxt_dom       <= '0;
       nxt_word0     <= '0;
@@ -457,8 +590,12 @@ module nsk_sc_merge
 
       if (pick_now) begin
         rd_want <= 1'b1;
-        rd_dom  <= dom_pick;
-        rr_dom  <= dom_pick;
+        rd_dom  <= pick_dom;
+        if (rate_found) begin
+          rate_rr <= rate_pick;
+        end else begin
+          rr_dom <= dom_pick;
+        end
       end else if (rd_issue) begin
         rd_want <= 1'b0;
       end
