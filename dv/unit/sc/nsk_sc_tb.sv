@@ -938,6 +938,7 @@ module nsk_sc_tb;
   // ===========================================================================
 
   `include "nsk_sc_tests.svh"
+  `include "nsk_sc_reader_tests.svh"
 
   initial begin
     string test;

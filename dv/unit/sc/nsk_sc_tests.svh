@@ -974,9 +974,7 @@ endtask
 
 // The flood test with the flooder at weight 15 and the victims at 1
 task automatic test_flood_weighted();
-  cfg.dom[0].weight = 4'd15;
-  for (int d = 1; d < NUM_DOMAINS; d++) cfg.dom[d].weight = 4'd1;
-  test_flood();
+  test_flood_over_share();
 endtask
 
 // The light domains together ask for one reply in 20 frames, below their
@@ -1018,6 +1016,10 @@ task automatic run_test(string name);
     "loss_expiry":    test_loss_expiry();
     "flood_weighted": test_flood_weighted();
     "flood_weighted_light": test_flood_weighted_light();
-    default:          fail($sformatf("unknown test %s", name));
+    default: begin
+      bit known;
+      run_reader_test(name, known);
+      if (!known) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

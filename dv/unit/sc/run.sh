@@ -37,6 +37,7 @@ sources=(
   rtl/units/nsk_sc_merge_stage.sv
   rtl/units/nsk_sc_merge_acct.sv
   rtl/units/nsk_sc_merge_send.sv
+  rtl/units/nsk_sc_merge_rate.sv
   rtl/units/nsk_sc_merge_free.sv
   rtl/units/nsk_sc_merge_receive.sv
   rtl/units/nsk_sc_merge.sv
@@ -75,6 +76,12 @@ tests=(
   "small loss_order 1"
   "small loss_expiry 1"
   "small lost_head 1"
+  "small line_one 1"
+  "small line_two 1"
+  "small line_uneven 1"
+  "small line_all 1"
+  "small rate_light 1"
+  "small rate_idle 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -89,12 +96,20 @@ tests=(
   "large loss_order 1"
   "large loss_expiry 1"
   "large lost_head 1"
+  "large line_one 1"
+  "large line_two 1"
+  "large line_uneven 1"
+  "large line_all 1"
+  "large rate_light 1"
+  "large rate_idle 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
 failing=(
   "small flood_weighted 1"
   "small flood_weighted_light 1"
+  "small rate_heavy 1"
+  "large rate_heavy 1"
 )
 
 passed=0
