@@ -892,7 +892,7 @@ replaced by the fix of RS-5 to RS-7.
        full store and take up to a cap of replies ahead of the weights
      - Medium
      - Every credit was cleared while no list held a reply. Replaced by the
-       burst limit of RS-7, which bounds the replies a store can give
+       holder limit of RS-7, which bounds the replies a store can give
      - ``sc_unit`` ``fairness``
    * - RS-5
      - With the credits cleared whenever the hub was empty, a flood that
@@ -918,12 +918,12 @@ replaced by the fix of RS-5 to RS-7.
        beside seven domains of 15 gives it about 5 % above its share over
        20,000 frames
      - High
-     - A domain that holds replies builds no store beyond one reply, and
-       only its first four replies of a burst can be rate picks. A store
-       then gives at most the lesser of 4 and ``RATE_CAP`` / H replies, and
-       ``RATE_CAP`` is 255, 2 replies (2.1 %) in that case (slow control 8.1)
-     - ``sc_unit`` ``fairness``, assertions ``a_rate_holder_store`` and
-       ``a_rate_burst_ready``
+     - A domain that holds replies gains only up to H - 1, so it builds no
+       store and a store gives at most ``RATE_CAP`` / H replies ahead of the
+       share, an
+       error of at most ``RATE_CAP`` / (10,000 w) over 20,000 frames.
+       ``RATE_CAP`` is 255, 2.55 % at weight 1 (slow control 8.1)
+     - ``sc_unit`` ``fairness``, assertion ``a_rate_holder_store``
    * - RS-8
      - A write that delays the read of a pick loads the reply register one
        cycle after the next body, so the sender takes it one cycle late and
@@ -939,8 +939,9 @@ replaced by the fix of RS-5 to RS-7.
        long as it floods, and a protected domain's reply waits for it in
        the round robin of ready domains
      - Medium
-     - The burst limit of RS-7 makes a flooder ready for at most four
-       replies of its flood (slow control 8.3)
+     - A holder builds no store (RS-7), so a flooder spends its store in
+       its first replies and is not ready again during its flood (slow
+       control 8.3)
      - ``sc_unit`` ``rate_heavy`` and ``rate_idle``, where the flooder
        starts at the cap
    * - RS-10

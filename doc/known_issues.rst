@@ -118,16 +118,29 @@ The tests in ``dv/known_failures.txt`` are listed below.
    * - ``sc_unit_flood_weighted``
      - ``flood_weighted`` of the slow-control unit bench (small build)
        offers three weight-1 domains 0.1 requests per frame against a
-       weighted share of 0.083 replies per frame at 15 to 1, so their lists
-       never empty and their latency grows without bound. With one request
-       in 20 frames (``flood_weighted_light``) the p99 still rises from 19
-       to 100 frames. A light domain that holds two replies sends the
-       second only after the flooding domain's quantum, 15 replies or 30
-       frames at these weights, so the 8-frame limit cannot hold at unequal
-       weights unless a light domain never holds two replies at once. The
-       top-level test at 15 to 1 (``top_sc_flood_weighted``, one victim
-       reading single words) gives 4 frames. The limit at unequal weights
-       needs a decision of the specification.
+       weighted share of 0.083 replies per frame at 15 to 1, more than
+       their share. The 8-frame latency limit does not apply to it, because
+       a domain that offers more than its share is served at most at its
+       share while the flooder is backlogged, so its list grows for as long
+       as it offers more, under any rule that keeps the weights (slow
+       control 8.3). The test now checks the shares and prints the rise
+       (19 to 201 frames on seed 1). Its share check fails: the flooder
+       gets 0.810 of the replies against 0.833 and each light domain 0.062
+       to 0.065 against 0.056. The light domains are held back by the
+       parent's link tags, so their lists empty between requests, and each
+       empty spell gains them a store of rate credit, so they are not
+       backlogged in the sense of the share requirement.
+   * - ``sc_unit_rate_heavy``
+     - ``rate_heavy`` of the slow-control unit bench (small build): protected
+       traffic on three domains of weight 1 against a flooder of weight 15.
+       The p99 rises by 27 frames on seed 1 (limit 8). The protected
+       domains spend their whole store of 255 (lowest credits -14 to 35),
+       and a domain that holds replies gains only up to H - 1, so its reads
+       then go to deficit round robin behind the flooder's quantum. The cap
+       cannot rise above 255 without breaking the 3 % share requirement
+       (slow control 8.1 and 8.3). The cases with one protected domain
+       (``rate_idle``, rise 0) and with the flooder at weight 1
+       (``rate_light``, rise -2) pass.
    * - ``top_sc_reserve_weights``
      - Four domains of weights 1, 3, 5 and 7 on one port with a quota of 6.
        The test passed on the forwarder before its quota became a registered
@@ -348,8 +361,12 @@ The gaps in the verification are listed below.
        frames is the time that fills a window of 32 at 100 m. One run at 24
        frames (seed 1) rose by the same 3 frames, and longer staging is not
        tested. At unequal weights the
-       limit holds only while a light domain holds one reply at a time
-       (``sc_unit_flood_weighted``, Section 1.2).
+       limit holds for protected traffic (slow control 8.3) with one
+       protected domain and with a light flooder, but not with three
+       protected domains of weight 1 against a flooder of 15
+       (``sc_unit_rate_heavy``, Section 1.2). It does not apply to a domain
+       that offers more than its share (``sc_unit_flood_weighted``). The
+       rate credit cases were run on the small build and seed 1 only.
    * - Cover points not hit
      - ``cg_sc_fwd_pool.cp_accept.dropped``: the parent model now follows
        the reservation rule, so no top-level test drops a request, and a

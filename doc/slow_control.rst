@@ -708,23 +708,20 @@ in the register map.
 ----------
 
 The reader picks the domain of the next reply by two rules in order. A
-domain whose rate credit covers one reply, and that has used fewer than four
-rate picks in its current burst, is served first, in round robin order among
-such domains. When no domain qualifies, deficit round robin by weight picks
+domain whose rate credit covers one reply is served first, in round robin
+order among such domains. When no domain qualifies, deficit round robin by weight picks
 among the domains that hold replies. Both rules use the weight
 ``dom.weight`` of 1 to 15, where 0 counts as 1. Every reply is charged to
 the rate credit of its domain, whichever rule picked it, so over a busy
 period the shares are those of the weights and the rate credit changes only
 the order within them.
 
-A domain holds replies while its list count is not zero. Its burst starts
-when its list goes from empty to non-empty and lasts while the list holds
-replies. H is the sum of the weights of the domains that hold replies at the
+A domain holds replies while its list count is not zero. H is the sum of the weights of the domains that hold replies at the
 start of a cycle, at most 60 on the small build and 120 on the large, and
 the share of a domain is line rate times its weight over H. A reply slot is
 two upstream frames.
 
-Each domain has a rate credit and a burst count, kept as given below.
+Each domain has a rate credit, kept as given below.
 
 ==============  ==============================================================
 Item            Rule
@@ -732,47 +729,42 @@ Item            Rule
 Width           10 bits, two's complement
 Gain            The domain's weight, in every cycle in which a reply head is
                 taken upstream, for every domain. A domain that holds replies
-                gains only up to H, and one that holds none up to
+                gains only up to H - 1, and one that holds none up to
                 ``RATE_CAP``. A gain never lowers a credit
 Cost            H of the pick cycle, charged in the cycle after the pick, down
                 to the floor of minus ``RATE_CAP``
 Both at once    The gain with its limit first, then the cost with the floor
-Burst count     Steps at every rate pick, cleared while the list is empty
-Ready           The domain holds replies, its credit is at least H and its
-                burst count is below 4
-Core reset      Every credit is set to ``RATE_CAP`` and every burst count
-                to 0
+Ready           The domain holds replies and its credit is at least H
+Core reset      Every credit is set to ``RATE_CAP``
 Skipped reply   A reply skipped after a reset from the parent (Section 8.4)
                 is picked as any other and costs no credit
 ==============  ==============================================================
 
 ``RATE_CAP`` is 255 in both builds (Section 8.3). A pick in a cycle sees the
-credits, burst counts, deficits and H at the start of that cycle, so a gain
+credits, deficits and H at the start of that cycle, so a gain
 of a head taken in the same cycle is seen by the next pick. Neither a reset
-from the parent nor an empty hub changes a credit, a burst count, a deficit
-or a round robin position.
+from the parent nor an empty hub changes a credit, a deficit or a round
+robin position.
 
 The credit grows with the replies sent and not with time, so a parent that
 withholds its credits stops every credit and changes no share. A domain that
 holds no reply while others send gains up to the cap, and this store serves
 its next replies ahead of a flood (Section 8.3). A domain that holds replies
-builds no store beyond one reply. The floor keeps the debt of a domain that
+builds no store, so it is ready only from a store that it gained while it held
+none. The floor keeps the debt of a domain that
 deficit round robin served beyond its credit, a flooder for example, within
 one cap, so that the domain is not held back for long once the others are
 backlogged.
 
-With every domain backlogged, H is the sum of all weights. The gains of one
-slot add up to H and every reply takes H, so apart from the limits the
-credits keep their sum. The replies of a domain over a period then differ
-from its weighted share by its change of credit divided by H, whichever rule
-picked them. A store spends at most the lesser of 4 and ``RATE_CAP`` / H
-replies ahead of the share when a domain becomes backlogged, because after
-four rate picks in one burst only deficit round robin serves it and a holder
-builds no new store. The worst case is one domain of weight 1 beside seven
-of weight 15 on the large build (H = 106). Its store gives it 2 replies
-against a share of 94.3 replies in 20,000 frames, 2.1 %, within the 3 % of
-the requirement. A cap of 511 would give 4 replies (4.2 %), so 255 is the
-largest cap that meets the share requirement.
+With every domain backlogged, H is the sum of all weights and every credit
+stays below H once its store is spent, so deficit round robin alone serves
+and the shares are those of the weights. Every reply is still charged, so a
+store gives a domain that becomes backlogged at most ``RATE_CAP`` / H
+replies ahead of its share, against a share of 10,000 w / H replies in
+20,000 frames, an error of at most ``RATE_CAP`` / (10,000 w). At a cap of
+255 this is 2.55 % for a domain of weight 1 at any other weights, within the
+3 % of the requirement. A cap of 511 would give 5.1 %, so 255 is the largest
+cap of the form 2^k - 1 that meets the share requirement.
 
 Deficit round robin serves when no domain is ready. A reply costs 16. A
 domain with replies may send one reply per visit when its deficit is at
@@ -873,13 +865,13 @@ Traffic of a domain is protected when its requests come at random times,
 each frame with the same chance, each is a read of one to four words
 (READ, or READ_BLOCK of two to four words), and its replies average at most
 half of its share, the share being taken with every domain that carries
-traffic holding replies. A flooding domain is ready for at most four replies at
-the start of its flood, because its burst lasts as long as the flood, and
-deficit round robin serves it after that. A protected domain gains its
+traffic holding replies. A flooding domain that starts with a full store spends
+it in its first replies, about 17 at weight 15, and from then on its credit
+stays below H, because a holder gains only up to H - 1, so it is not ready
+again during its flood. A protected domain gains its
 weight in every slot of the flood and spends at most half of that on
 average, so its credit stays near the cap and its replies are ready when
-they arrive. Each of its reads is a burst of its own, because its words are
-sent as fast as they arrive. A protected domain of weight 1 against a
+they arrive. A protected domain of weight 1 against a
 flooder of weight 15 gains 1 per slot and pays 16 per reply, so a read of
 four words takes 64, and the credit is back only 64 slots later. A store
 kept across an empty hub, and set to the cap at a core reset, protects the
@@ -905,6 +897,28 @@ heavy     Weight 15                  All others, weight 1   None
 light     Weight 1                   All others, weight 15  None
 idle      Weight 15                  Domain 1, weight 1     Idle, weight 15
 ========  =========================  =====================  ===============
+
+The results on the small build, seed 1, at ``RATE_CAP`` 255, are given
+below (``dv/unit/sc/run.sh``, cases ``rate_heavy``, ``rate_light`` and
+``rate_idle``). The lowest credit is that of any protected domain during
+the run with the flood. The large build was not measured.
+
+========  ==============  ============  ==========  ==============  ======
+Case      p99 alone       p99, flood    Rise        Lowest credit   Reads
+========  ==============  ============  ==========  ==============  ======
+heavy     27 frames       54 frames     27 frames   -14             659
+light     44 frames       42 frames     -2 frames   -33             3,888
+idle      26 frames       26 frames     0 frames    -6              257
+========  ==============  ============  ==========  ==============  ======
+
+The light and idle cases meet the limit. The heavy case, with three
+protected domains of weight 1, misses it. Each of its protected domains
+spent its whole store (the lowest credits fell from 255 to between -14 and
+35), so some of their reads were served by deficit round robin behind the
+flooder's quantum. A domain that holds replies gains only up to H - 1, so a
+protected domain whose store is spent recovers only once its list empties.
+The cap of 255 is the largest that the share requirement allows, so the
+measurement gives no cap that meets both requirements in the heavy case.
 
 A domain that offers more than its share has no latency bound under a
 flood, under this or any rule that keeps the weights. While the flooder is
@@ -1136,13 +1150,15 @@ message model ran past five minutes. With a far end that uses every credit it fo
 error (2,430,800 states in 98 s).
 
 The results of the last ``make model`` run are given below (load average
-about 18, with other jobs on the same two cores).
+about 45, with other jobs on the same cores). The pipeline model's reader now
+picks any domain that holds replies, so every order of Section 8.1 is
+covered.
 
 =====================  ==========  ==========  ==========
 Model                  States      Run time    Result
 =====================  ==========  ==========  ==========
-Message model          1,816,806   52 s        No error
-Pipeline model         314,598     20 s        No error
+Message model          1,816,806   192 s       No error
+Pipeline model         313,756     98 s        No error
 =====================  ==========  ==========  ==========
 
 The models found the faults below, and each was fixed in this chapter before
@@ -1321,6 +1337,30 @@ Flood rise of domain 1 p99, 15 to 1              194 frames (fails)      not mea
 The fairness and flood tests use a parent that returns credits at once, so the
 credit loop of a long uplink is not covered by them. The flood test at uplink
 lengths below covers it.
+
+The reader of Section 8.1 was measured with the unit testbench on the small
+build, seed 1. The results are given below.
+
+==================  ==========================================================
+Test                Result
+==================  ==========================================================
+line_one            1,000 reply heads in 2,000 frames, line rate
+line_two            1,000
+line_uneven         1,000
+line_all            1,000
+fairness            Shares 0.0625, 0.1875, 0.3125 and 0.4375 for weights 1,
+                    3, 5 and 7, exactly the weighted shares
+flood               p99 19 frames alone, 20 with the flood
+flood_weighted      Shares 0.810 for the flooder (want 0.833) and 0.062 to
+                    0.065 for the others (want 0.056), so the share check
+                    fails. The p99 rises from 19 to 201 frames, which no
+                    limit covers (Section 8.3)
+flood_weighted_     p99 19 frames alone, 20 with the flood (81 frames on the
+light               former reader)
+rate_heavy          Rise 27 frames, fails (Section 8.3)
+rate_light          Rise -2 frames
+rate_idle           Rise 0 frames
+==================  ==========================================================
 
 The tests below are new with this revision. The endpoint and parent models
 follow the grant count of Section 5.2, and the parent model counts its link
