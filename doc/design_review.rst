@@ -870,7 +870,10 @@ replaced by the fix of RS-5 to RS-7.
      - High
      - The cap is sized from a measurement of the protected traffic, with
        the figure in the specification (slow control 8.3)
-     - ``sc_unit`` ``rate_heavy``, ``rate_light`` and ``rate_idle``
+     - ``sc_unit`` ``rate_heavy`` (rise 27 frames, fails, listed),
+       ``rate_light`` (-2) and ``rate_idle`` (0), small build, seed 1. The
+       share requirement caps the store at 255, which is too small for three
+       protected domains of weight 1
    * - RS-2
      - A credit that grows with time fills every domain to the cap while
        the parent withholds its credits, so the replies after it go in
@@ -903,8 +906,9 @@ replaced by the fix of RS-5 to RS-7.
      - High
      - An empty hub keeps every credit, and a core reset sets every credit
        to ``RATE_CAP`` (slow control 8.1)
-     - ``sc_unit`` ``rate_heavy``, ``rate_light`` and ``rate_idle``, whose
-       flood starts in the first frame of the measured run
+     - ``sc_unit`` ``rate_light`` and ``rate_idle``, whose flood starts in
+       the first frame of the measured run, passed. ``rate_heavy`` fails
+       (RS-1)
    * - RS-6
      - A flooder whose list empties now and then (97 % of line rate, or one
        reply per slot) cleared the protected domain's store in every empty
@@ -933,7 +937,8 @@ replaced by the fix of RS-5 to RS-7.
        register, so the register is loaded by the next body even after a
        write (slow control 8.1)
      - ``sc_unit`` ``line_one``, ``line_two``, ``line_uneven`` and
-       ``line_all``, assertions ``a_pick_when_free`` and ``a_read_in_time``
+       ``line_all`` (1,000 reply heads in 2,000 frames each), assertions
+       ``a_pick_when_free`` and ``a_read_in_time``
    * - RS-9
      - A flooder that starts its flood with a full store is ready for as
        long as it floods, and a protected domain's reply waits for it in
