@@ -1362,6 +1362,20 @@ rate_light          Rise -2 frames
 rate_idle           Rise 0 frames
 ==================  ==========================================================
 
+The top-level tests below were run on the same design, small build, seed 1.
+
+================================  ============================================
+Command                           Result
+================================  ============================================
+``dv/tb/run.sh top_sc 1``         1,036 checks passed
+``dv/tb/run.sh top_fair 1``       752 checks passed, replies 1,000, 2,000,
+                                  3,000 and 4,000 for weights 1 to 4
+``dv/tb/run.sh                    761 checks passed, rise 2 frames at 15 to
+top_sc_flood_weighted 1``         1 and 1 frame at equal weights, 100 m
+``dv/tb/run.sh                    754 checks passed, rise 2 frames
+top_sc_uplink_long 1``
+================================  ============================================
+
 The tests below are new with this revision. The endpoint and parent models
 follow the grant count of Section 5.2, and the parent model counts its link
 tags toward the hub by the rule of Section 3.6.
