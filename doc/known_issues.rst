@@ -138,9 +138,12 @@ The tests in ``dv/known_failures.txt`` are listed below.
        and a domain that holds replies gains only up to H - 1, so its reads
        then go to deficit round robin behind the flooder's quantum. The cap
        cannot rise above 255 without breaking the 3 % share requirement
-       (slow control 8.1 and 8.3). The cases with one protected domain
-       (``rate_idle``, rise 0) and with the flooder at weight 1
-       (``rate_light``, rise -2) pass.
+       (slow control 8.1 and 8.3). On seeds 2 and 3, run by hand, the rise
+       was 4 and 2 frames. The case with one protected domain
+       (``rate_idle``) passes on seed 1 (rise 0) and on seed 3 (2) but rose
+       by 376 frames on seed 2, so the limit at 15 to 1 is not met in
+       general. The case with the flooder at weight 1 (``rate_light``)
+       passes on seeds 1 to 3.
    * - ``top_sc_reserve_weights``
      - Four domains of weights 1, 3, 5 and 7 on one port with a quota of 6.
        The test passed on the forwarder before its quota became a registered

@@ -911,14 +911,18 @@ light     44 frames       42 frames     -2 frames   -33             3,888
 idle      26 frames       26 frames     0 frames    -6              257
 ========  ==============  ============  ==========  ==============  ======
 
-The light and idle cases meet the limit. The heavy case, with three
-protected domains of weight 1, misses it. Each of its protected domains
+Seeds 2 and 3 were run on the same design as well. The rises were 4 and 2
+frames in the heavy case, 376 and 2 frames in the idle case and -2 and 4
+frames in the light case, so the idle case also misses the limit on seed 2.
+The light case meets the limit on all three seeds. The heavy case, with three
+protected domains of weight 1, misses it on seed 1. Each of its protected domains
 spent its whole store (the lowest credits fell from 255 to between -14 and
 35), so some of their reads were served by deficit round robin behind the
 flooder's quantum. A domain that holds replies gains only up to H - 1, so a
 protected domain whose store is spent recovers only once its list empties.
 The cap of 255 is the largest that the share requirement allows, so the
-measurement gives no cap that meets both requirements in the heavy case.
+measurement gives no cap that meets both requirements against a flooder of
+weight 15.
 
 A domain that offers more than its share has no latency bound under a
 flood, under this or any rule that keeps the weights. While the flooder is
