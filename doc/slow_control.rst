@@ -18,10 +18,9 @@ itself.
 Replies on every link flow on credits. The receiver of a link grants its
 window as a running count, and the sender starts a reply only while it holds
 a credit. The window of every link covers its credit loop up to 100 m, so no
-link is credit-bound. The upstream lane runs at line rate while the domains
-that hold replies gain at least 16 of deficit per gain cycle together. When
-only one or two domains of weight 1 hold replies, the reader waits for gain
-cycles and sends below line rate (Section 8.3).
+link is credit-bound. The reader sends one reply in every reply slot while
+the hub holds a reply and the parent has granted a credit, whatever the
+weights (Section 8.1).
 
 ``nsk_sc_fwd`` owns the request pool, the reservation of pool entries and
 link tags, admission, the per-port link state, timers and generations, and
@@ -41,6 +40,7 @@ Reply cells (two words)              1024         256
 Staging window per port              32           32
 Upstream reply window                32           32
 Reply sequence modulus               32           32
+Rate credit cap (``RATE_CAP``)       255          255
 Credit count modulus                 64           64
 Request pool                         16           16
 Reserved pool entries per domain     1            1
@@ -708,24 +708,102 @@ in the register map.
 8 Upstream Replies
 ==================
 
-8.1 Deficit round robin
------------------------
+8.1 Reader
+----------
 
-The reader picks the next domain by deficit round robin. A reply costs 16. A
-domain with replies in its list may send one reply per visit when its deficit
-is at least 16. When no domain with replies has enough deficit, every domain
-with replies gains four times its weight (``dom.weight``, 0 counts as 1) in
-one cycle. A domain whose list goes from empty to non-empty starts with a
-deficit of 16, so its first reply goes on its next visit without a gain
-round. A backlogged list never empties, so the shares are not changed by
-this, and the deficit stays below 76. Over a long busy period every domain
-gets a share of replies in proportion to its weight, and one domain can delay
-another by at most one reply per round.
+The reader picks the domain of the next reply by two rules in order. A
+domain whose rate credit covers one reply is served first, in round robin
+order among such domains. When no domain qualifies, deficit round robin by weight picks
+among the domains that hold replies. Both rules use the weight
+``dom.weight`` of 1 to 15, where 0 counts as 1. Every reply is charged to
+the rate credit of its domain, whichever rule picked it, so over a busy
+period the shares are those of the weights and the rate credit changes only
+the order within them.
+
+A domain holds replies while its list count is not zero. H is the sum of the weights of the domains that hold replies at the
+start of a cycle, at most 60 on the small build and 120 on the large, and
+the share of a domain is line rate times its weight over H. A reply slot is
+two upstream frames.
+
+Each domain has a rate credit, kept as given below.
+
+==============  ==============================================================
+Item            Rule
+==============  ==============================================================
+Width           10 bits, two's complement
+Gain            The domain's weight, in every cycle in which a reply head is
+                taken upstream, for every domain. A domain that holds replies
+                gains only up to H - 1, and one that holds none up to
+                ``RATE_CAP``. A gain never lowers a credit
+Cost            H of the pick cycle, charged in the cycle after the pick, down
+                to the floor of minus ``RATE_CAP``
+Both at once    The gain with its limit first, then the cost with the floor
+Ready           The domain holds replies and its credit is at least H
+Core reset      Every credit is set to ``RATE_CAP``
+Skipped reply   A reply skipped after a reset from the parent (Section 8.4)
+                is picked as any other and costs no credit
+==============  ==============================================================
+
+``RATE_CAP`` is 255 in both builds (Section 8.3). A pick in a cycle sees the
+credits, deficits and H at the start of that cycle, so a gain
+of a head taken in the same cycle is seen by the next pick. Neither a reset
+from the parent nor an empty hub changes a credit, a deficit or a round
+robin position.
+
+The credit grows with the replies sent and not with time, so a parent that
+withholds its credits stops every credit and changes no share. A domain that
+holds no reply while others send gains up to the cap, and this store serves
+its next replies ahead of a flood (Section 8.3). A domain that holds replies
+builds no store, so it is ready only from a store that it gained while it held
+none. The floor keeps the debt of a domain that
+deficit round robin served beyond its credit, a flooder for example, within
+one cap, so that the domain is not held back for long once the others are
+backlogged.
+
+With every domain backlogged, H is the sum of all weights and every credit
+stays below H once its store is spent, so deficit round robin alone serves
+and the shares are those of the weights. Every reply is still charged, so a
+store gives a domain that becomes backlogged at most ``RATE_CAP`` / H
+replies ahead of its share, against a share of 10,000 w / H replies in
+20,000 frames, an error of at most ``RATE_CAP`` / (10,000 w). At a cap of
+255 this is 2.55 % for a domain of weight 1 at any other weights, within the
+3 % of the requirement. A cap of 511 would give 5.1 %, so 255 is the largest
+cap of the form 2^k - 1 that meets the share requirement.
+
+Deficit round robin serves when no domain is ready. A reply costs 16. A
+domain with replies may send one reply per visit when its deficit is at
+least 16. When no domain with replies has enough deficit, every domain with
+replies gains four times its weight per gain round. The reader applies, in
+the cycle of the pick, the fewest rounds from 1 to 4 after which some domain
+with replies has a deficit of at least 16, and picks among those domains.
+Four rounds always suffice, because a round adds at least 4 and a deficit is
+never negative. The deficits are the same as with one round per cycle, only
+the rounds take no cycles of their own. A domain whose list goes from empty
+to non-empty starts with a deficit of 16, so its first reply goes on its
+next visit. A backlogged list never empties, so the shares are not changed
+by this, and the deficit stays below 76 and fits in 7 bits. A rate pick
+leaves every deficit and the round robin position of this rule alone, and
+the rate rule keeps a round robin position of its own. At a core reset both
+positions point at the last domain and every deficit is 16.
 
 The start value matters when the weights differ. A victim of weight 1
 starting from 0 would need four gain rounds, while a flooder of weight 15
 sends about four replies per round, and the victim's reply would wait behind
 about 12 of them at the 99th percentile.
+
+The upstream lane takes at most one frame per frame, in the cycle in which
+``ftime.sel`` is set, and the sender takes the reply register in the cycle
+in which the body of the reply before it is taken, or in the cycle after it
+when the register was empty then. The reader picks in the cycle of that take
+when no read is in flight. The read of the cell follows in the next cycle,
+or one cycle later when a write holds the RAM (Section 4.4), and the reply
+register holds the reply from the second cycle after the read. With the
+take in cycle t, the register holds the next reply from t + 3, or t + 4
+after a write, and the next body is taken in t + 4. A late read therefore
+never moves a take. The credits and deficits of a pick are updated in the
+cycle after it, and the next pick comes at least four cycles later. The
+reader sends one reply in every reply slot while a list holds a reply and
+the parent has granted a credit, whatever the weights.
 
 8.2 Upstream credits
 --------------------
@@ -774,19 +852,87 @@ the parent hub is 19 frames, which keeps the loop of a 100 m uplink within
 ports can hold a reply in staging longer and lengthen the loop beyond that,
 but the parent's drain then sets the rate and the window does not.
 
-The reader also sets the rate when few domains hold replies. A domain of
-weight 1 gains 4 per gain cycle and a reply costs 16 (Section 8.1), so a lone
-domain of weight 1 sends one reply in at least 5 cycles against 4 at line
-rate. With every weight at 1, ``dv/tb/run.sh top_sc_staging_group 1`` on the
-small build sent its 224 reply heads 5.35 cycles apart on average, because
-the end of its drain leaves one or two domains with replies. The flood
-figures of Section 12 were measured with this reader.
+The former reader took a cycle of its own for each gain round, so a lone
+domain of weight 1 sent one reply in at least 5 cycles against 4 at line
+rate, and the flood figures of Section 12 marked as such were measured with
+it.
 
 With the uplink at line rate, a reply of another domain that arrives during a
 flood waits behind the flood reply on the lane, the one in the reply
-register and at most one more that the round robin takes before it. This
-adds at most 3 replies (6 frames), and one more frame when the head is held
-for an echo reply, to its latency.
+register and at most one more that the reader picked before it. This adds at
+most 3 replies (6 frames), and one more frame when the head is held for an
+echo reply, to its latency. At equal weights this holds under deficit round
+robin alone. At unequal weights it holds for protected traffic, which the
+rate credit serves ahead of the flood.
+
+Traffic of a domain is protected when its requests come at random times,
+each frame with the same chance, each is a read of one to four words
+(READ, or READ_BLOCK of two to four words), and its replies average at most
+half of its share, the share being taken with every domain that carries
+traffic holding replies. A flooding domain that starts with a full store spends
+it in its first replies, about 17 at weight 15, and from then on its credit
+stays below H, because a holder gains only up to H - 1, so it is not ready
+again during its flood. A protected domain gains its
+weight in every slot of the flood and spends at most half of that on
+average, so its credit stays near the cap and its replies are ready when
+they arrive. A protected domain of weight 1 against a
+flooder of weight 15 gains 1 per slot and pays 16 per reply, so a read of
+four words takes 64, and the credit is back only 64 slots later. A store
+kept across an empty hub, and set to the cap at a core reset, protects the
+first reads of a flood as well.
+
+The cap must cover the largest run of demand above the gains, and the share
+requirement limits it to 255 (Section 8.1). The cases below run the protected
+traffic of every protected domain alone for 40,000 frames and then again
+with the flood of domain 0, which starts in the first frame of the measured
+run, when every credit, the flooder's included, is at the cap. The flood
+keeps eight block reads of 16 words outstanding on ports 0 to 3, and the
+protected reads go to the other ports. The chance of a read in a frame is
+0.1 times the weight of the protected domain over the sum of the weights of
+the domains with traffic, which is half the share at 2.5 words a read. The
+rise of the 99th-percentile latency of the protected reads, from the request
+at the parent to the last word at the parent, must be at most 8 frames, and
+the deepest fall of a protected domain's credit below the cap is recorded.
+
+========  =========================  =====================  ===============
+Case      Flooder                    Protected domains      Other domains
+========  =========================  =====================  ===============
+heavy     Weight 15                  All others, weight 1   None
+light     Weight 1                   All others, weight 15  None
+idle      Weight 15                  Domain 1, weight 1     Idle, weight 15
+========  =========================  =====================  ===============
+
+The results on the small build, seed 1, at ``RATE_CAP`` 255, are given
+below (``dv/unit/sc/run.sh``, cases ``rate_heavy``, ``rate_light`` and
+``rate_idle``). The lowest credit is that of any protected domain during
+the run with the flood. The large build was not measured.
+
+========  ==============  ============  ==========  ==============  ======
+Case      p99 alone       p99, flood    Rise        Lowest credit   Reads
+========  ==============  ============  ==========  ==============  ======
+heavy     27 frames       54 frames     27 frames   -14             659
+light     44 frames       42 frames     -2 frames   -33             3,888
+idle      26 frames       26 frames     0 frames    -6              257
+========  ==============  ============  ==========  ==============  ======
+
+Seeds 2 and 3 were run on the same design as well. The rises were 4 and 2
+frames in the heavy case, 376 and 2 frames in the idle case and -2 and 4
+frames in the light case, so the idle case also misses the limit on seed 2.
+The light case meets the limit on all three seeds. The heavy case, with three
+protected domains of weight 1, misses it on seed 1. Each of its protected domains
+spent its whole store (the lowest credits fell from 255 to between -14 and
+35), so some of their reads were served by deficit round robin behind the
+flooder's quantum. A domain that holds replies gains only up to H - 1, so a
+protected domain whose store is spent recovers only once its list empties.
+The cap of 255 is the largest that the share requirement allows, so the
+measurement gives no cap that meets both requirements against a flooder of
+weight 15.
+
+A domain that offers more than its share has no latency bound under a
+flood, under this or any rule that keeps the weights. While the flooder is
+backlogged the domain is served at most at its share, so its list grows for
+as long as it offers more, and any rule that served it faster would take
+the difference from the flooder's share. Its share is still checked.
 
 When a flood starts, its ports deliver replies faster than the staging drain
 takes them. Nine ports at line rate deliver 2.25 replies per cycle, and the
@@ -862,8 +1008,8 @@ entry, and the ack never comes (Section 10).
 ---------
 
 Both units are reset by ``rst_core_n`` alone. The reset empties the pool, the
-domain FIFOs, the staging and the lists, and clears every count, timer,
-deficit and generation. The reset identifier of every port is set to 1, so
+domain FIFOs, the staging and the lists, clears every count, timer, deficit
+and generation, and sets every rate credit to ``RATE_CAP`` (Section 8.1). The reset identifier of every port is set to 1, so
 that its next reset uses 0 (Section 6). Requests in flight are lost and are
 completed by the parent's own timer. While the reset is
 asserted no frame is offered downstream or upstream and no in-band access is
@@ -918,7 +1064,7 @@ credit count is given below.
    * - Replies of one domain
      - Sent upstream in the order written.
    * - Replies of different domains
-     - Order set by deficit round robin only.
+     - Order set by the rate credit, then deficit round robin (Section 8.1).
    * - Reservation and release for one domain in one cycle
      - Both apply. The reservation is checked against the counts before the release.
    * - Completion by the hub and a staged reply in one cycle
@@ -1017,13 +1163,15 @@ message model ran past five minutes. With a far end that uses every credit it fo
 error (2,430,800 states in 98 s).
 
 The results of the last ``make model`` run are given below (load average
-about 18, with other jobs on the same two cores).
+about 45, with other jobs on the same cores). The pipeline model's reader now
+picks any domain that holds replies, so every order of Section 8.1 is
+covered.
 
 =====================  ==========  ==========  ==========
 Model                  States      Run time    Result
 =====================  ==========  ==========  ==========
-Message model          1,816,806   52 s        No error
-Pipeline model         314,598     20 s        No error
+Message model          1,816,806   192 s       No error
+Pipeline model         313,756     98 s        No error
 =====================  ==========  ==========  ==========
 
 The models found the faults below, and each was fixed in this chapter before
@@ -1179,8 +1327,8 @@ lists never empty and the rise has no bound. With one request in 20 frames
 that holds two replies sends the second only after the flooding domain's
 quantum of 15 replies. The top-level test at 15 to 1
 (``top_sc_flood_weighted``), with one victim reading single words, gives 4
-frames. The bound of Section 8.3 therefore holds at unequal weights only
-while a light domain never holds two replies at once. The flood rise at 100 m
+frames. These three figures were measured on the former reader, without the
+rate credit of Section 8.1. The flood rise at 100 m
 with the parent's staging at its longest of 19 frames is the worst of five
 seeds of ``top_sc_flood_staging`` (``make flood_staging``).
 
@@ -1202,6 +1350,44 @@ Flood rise of domain 1 p99, 15 to 1              194 frames (fails)      not mea
 The fairness and flood tests use a parent that returns credits at once, so the
 credit loop of a long uplink is not covered by them. The flood test at uplink
 lengths below covers it.
+
+The reader of Section 8.1 was measured with the unit testbench on the small
+build, seed 1. The results are given below.
+
+==================  ==========================================================
+Test                Result
+==================  ==========================================================
+line_one            1,000 reply heads in 2,000 frames, line rate
+line_two            1,000
+line_uneven         1,000
+line_all            1,000
+fairness            Shares 0.0625, 0.1875, 0.3125 and 0.4375 for weights 1,
+                    3, 5 and 7, exactly the weighted shares
+flood               p99 19 frames alone, 20 with the flood
+flood_weighted      Shares 0.810 for the flooder (want 0.833) and 0.062 to
+                    0.065 for the others (want 0.056), so the share check
+                    fails. The p99 rises from 19 to 201 frames, which no
+                    limit covers (Section 8.3)
+flood_weighted_     p99 19 frames alone, 20 with the flood (81 frames on the
+light               former reader)
+rate_heavy          Rise 27 frames, fails (Section 8.3)
+rate_light          Rise -2 frames
+rate_idle           Rise 0 frames
+==================  ==========================================================
+
+The top-level tests below were run on the same design, small build, seed 1.
+
+================================  ============================================
+Command                           Result
+================================  ============================================
+``dv/tb/run.sh top_sc 1``         1,036 checks passed
+``dv/tb/run.sh top_fair 1``       752 checks passed, replies 1,000, 2,000,
+                                  3,000 and 4,000 for weights 1 to 4
+``dv/tb/run.sh                    761 checks passed, rise 2 frames at 15 to
+top_sc_flood_weighted 1``         1 and 1 frame at equal weights, 100 m
+``dv/tb/run.sh                    754 checks passed, rise 2 frames
+top_sc_uplink_long 1``
+================================  ============================================
 
 The tests below are new with this revision. The endpoint and parent models
 follow the grant count of Section 5.2, and the parent model counts its link
@@ -1246,8 +1432,25 @@ loss_expiry        The same read loses the head of word 8 under group load.
                    generation steps once over the wait. At least 8 of the
                    16 losses must wait.
 flood_weighted     The flood test with the flooder at weight 15 and the
-                   victim at weight 1, and again at equal weights. The
-                   victim's p99 rises by at most 8 frames.
+                   others at weight 1, which offer more than their share
+                   (Section 8.3). Every domain's replies during the flood
+                   are within 3 % of its share, taken with every domain
+                   backlogged, and the rise of the p99 is printed. The
+                   latency limit does not apply.
+rate_heavy         Protected traffic (Section 8.3) on every domain but 0,
+                   at weight 1, against a flood of domain 0 at weight 15.
+                   The p99 of the protected domains rises by at most 8
+                   frames, with ``RATE_CAP`` as built.
+rate_light         The same with the flooder at weight 1 and the protected
+                   domains at 15.
+rate_idle          A flooder of weight 15, one protected domain of weight
+                   1, and the other domains idle at weight 15.
+line_one           One domain of weight 1 backlogged by block reads with
+                   the parent granting freely. Reply heads over 2,000
+                   frames are at least 999, against 1,000 at line rate.
+line_two           The same with two domains of weight 1.
+line_uneven        The same with two domains of weights 15 and 1.
+line_all           The same with every domain at weight 1.
 flood_start        The flood starts on nine ports at once inside the
                    measurement window, with the victim on a port of another
                    staging group. The victim's p99 rises by at most 8 frames.
