@@ -60,19 +60,19 @@ module nsk_rx_cross
   localparam int OFFSET_W = CAP_OFFSET_W + 2;
 
   // verilog_format: off
-  localparam logic [SUBCYCLE_W-1:0]   CODE_1_8      = SUBCYCLE_W'(32);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_2_8      = SUBCYCLE_W'(64);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_3_8      = SUBCYCLE_W'(96);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_4_8      = SUBCYCLE_W'(128);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_5_8      = SUBCYCLE_W'(160);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_6_8      = SUBCYCLE_W'(192);
-  localparam logic [SUBCYCLE_W-1:0]   CODE_7_8      = SUBCYCLE_W'(224);
-  localparam logic signed [OFFSET_W-1:0] OFFSET_JUMP  = OFFSET_W'(64);
-  localparam logic signed [OFFSET_W-1:0] OFFSET_FALL  = OFFSET_W'(192);
-  localparam logic signed [OFFSET_W-1:0] OFFSET_HOLD  = OFFSET_W'(320);
-  localparam logic signed [OFFSET_W-1:0] OFFSET_UPPER = OFFSET_W'(448);
-  localparam logic signed [OFFSET_W-1:0] OFFSET_LIMIT = OFFSET_W'(608);
-  localparam logic        [PHASE_W-1:0]  CODE_UNITS   = PHASE_W'(DDMTD_N);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_1_8     = SUBCYCLE_W'(32);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_2_8     = SUBCYCLE_W'(64);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_3_8     = SUBCYCLE_W'(96);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_4_8     = SUBCYCLE_W'(128);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_5_8     = SUBCYCLE_W'(160);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_6_8     = SUBCYCLE_W'(192);
+  localparam logic        [SUBCYCLE_W-1:0] CODE_7_8     = SUBCYCLE_W'(224);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_JUMP  = OFFSET_W'(64);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_FALL  = OFFSET_W'(192);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_HOLD  = OFFSET_W'(320);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_UPPER = OFFSET_W'(448);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_LIMIT = OFFSET_W'(608);
+  localparam logic        [   PHASE_W-1:0] CODE_UNITS   = PHASE_W'(DDMTD_N);
 
   // Selections in order of capture offset, as {hold, fall}
   localparam logic [1:0] SEL_DIRECT      = 2'b00;
