@@ -113,17 +113,21 @@ module nsk_rx_lock
 
   // Word-0 CRC part registered alongside the held word 0. A word repeated
   // at a capture jump is passed over, so the frame pairs the words around it.
+  // The repeated word carries the live bit of its original, so live0_q
+  // follows every word.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       word0_q <= '0;
       crc0_q  <= '0;
       hdr0_q  <= 1'b0;
       live0_q <= 1'b0;
-    end else if (!cap_skip) begin
-      word0_q <= cap_word;
-      crc0_q  <= crc16_word0(cap_word);
-      hdr0_q  <= hdr_hit;
+    end else begin
       live0_q <= cap_live;
+      if (!cap_skip) begin
+        word0_q <= cap_word;
+        crc0_q  <= crc16_word0(cap_word);
+        hdr0_q  <= hdr_hit;
+      end
     end
   end
 
