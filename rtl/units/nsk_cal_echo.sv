@@ -51,7 +51,7 @@ module nsk_cal_echo
   // ===========================================================================
 
   logic     [ ECHO_TURN_W-1:0] reply_turn;
-  logic     [             8:0] reply_offset;
+  logic     [CAP_OFFSET_W-1:0] reply_offset;
   logic     [     CYCLE_W-1:0] reply_cycle;
   logic     [     PHASE_W-1:0] port_phase;
   up_kind_e                    port_kind;
@@ -78,7 +78,7 @@ module nsk_cal_echo
     end else begin
       reply_hit    <= port_good && port_reply;
       reply_turn   <= port_payload[ECHO_TURN_W-1:0];
-      reply_offset <= dn_rx.cap_offset[port][8:0];
+      reply_offset <= dn_rx.cap_offset[port];
       reply_cycle  <= cycle;
       port_phase   <= phase.phase[port];
     end
@@ -88,36 +88,42 @@ module nsk_cal_echo
   // Round trip of one echo
   // ===========================================================================
 
-  logic        [    CYCLE_W-1:0] launch_cycle;
-  logic        [     FINE_W-1:0] launch_fine;
-  logic        [    CYCLE_W-1:0] capture_cycle;
-  logic        [    CYCLE_W-1:0] gap;
-  logic        [ECHO_TURN_W-1:0] far_turn;
-  logic        [            8:0] hub_offset;
+  logic        [     CYCLE_W-1:0] launch_cycle;
+  logic        [      FINE_W-1:0] launch_fine;
+  logic        [     CYCLE_W-1:0] capture_cycle;
+  logic        [     CYCLE_W-1:0] gap;
+  logic        [ ECHO_TURN_W-1:0] far_turn;
+  logic        [CAP_OFFSET_W-1:0] hub_offset;
   // Low product bits are the rounding remainder of the constant multiply
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  PRODUCT_W-1:0] product;
+  logic        [   PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ PHASE_FX_W-1:0] phase_fx;
-  logic        [            8:0] phase_whole;
-  logic                          late;
-  logic signed [      ACC_W-1:0] hub_fx;
-  logic signed [      ACC_W-1:0] coarse;
+  logic        [  PHASE_FX_W-1:0] phase_fx;
+  logic        [             8:0] phase_whole;
+  // Only the whole cycles of the gap are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [CAP_OFFSET_W-1:0] whole_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [             1:0] whole_cycles;
+  logic signed [       ACC_W-1:0] hub_fx;
+  logic signed [       ACC_W-1:0] coarse;
 
   // Taken modulo the counter width before it is widened
   assign gap = capture_cycle - launch_cycle;
 
-  // The lane's whole-step offset tells a late capture by 256 extra steps. It
-  // is compared with the fine phase instead of read from bit 8, so a phase
-  // just either side of the 0/239 wrap gives the same capture time.
+  // The lane's whole-step offset tells a late capture and the held cycle by
+  // 256 extra steps each. It is compared with the fine phase instead of read
+  // from its upper bits, so a phase just either side of the 0/239 wrap gives
+  // the same capture time.
   always_comb begin
-    product     = PRODUCT_W'(port_phase) * PRODUCT_W'(SCALE) + PRODUCT_W'(ROUND_HALF);
-    coarse      = $signed(ACC_W'(gap) << FINE_W) - $signed(ACC_W'(launch_fine));
-    coarse      = coarse - $signed(ACC_W'(far_turn));
-    phase_whole = phase_fx[FRAC_W+:9];
-    late        = hub_offset - phase_whole + 9'd128 >= 9'd256;
-    hub_fx      = $signed(ACC_W'(phase_fx)) + (late ? $signed(ACC_W'(LATE_FX)) : '0);
-    round_trip  = (coarse <<< FRAC_W) - hub_fx;
+    product      = PRODUCT_W'(port_phase) * PRODUCT_W'(SCALE) + PRODUCT_W'(ROUND_HALF);
+    coarse       = $signed(ACC_W'(gap) << FINE_W) - $signed(ACC_W'(launch_fine));
+    coarse       = coarse - $signed(ACC_W'(far_turn));
+    phase_whole  = phase_fx[FRAC_W+:9];
+    whole_gap    = hub_offset - CAP_OFFSET_W'(phase_whole) + CAP_OFFSET_W'(128);
+    whole_cycles = whole_gap[CAP_OFFSET_W-1-:2];
+    hub_fx       = $signed(ACC_W'(phase_fx)) + $signed(ACC_W'(whole_cycles) * ACC_W'(LATE_FX));
+    round_trip   = (coarse <<< FRAC_W) - hub_fx;
   end
 
   // ===========================================================================
