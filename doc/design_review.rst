@@ -871,9 +871,10 @@ replaced by the fix of RS-5 to RS-7.
      - The cap is sized from a measurement of the protected traffic, with
        the figure in the specification (slow control 8.3)
      - ``sc_unit`` ``rate_heavy`` (rise 27 frames, fails, listed),
-       ``rate_light`` (-2) and ``rate_idle`` (0), small build, seed 1. The
-       share requirement caps the store at 255, which is too small for three
-       protected domains of weight 1
+       ``rate_light`` (-2) and ``rate_idle`` (0), small build, seed 1, and
+       on the large build 0, -6 and 26 (``rate_idle`` fails, listed). The
+       share requirement caps the store at 255, which does not cover the
+       protected traffic against a flooder of 15 on every run. Open
    * - RS-2
      - A credit that grows with time fills every domain to the cap while
        the parent withholds its credits, so the replies after it go in

@@ -144,6 +144,12 @@ The tests in ``dv/known_failures.txt`` are listed below.
        by 376 frames on seed 2, so the limit at 15 to 1 is not met in
        general. The case with the flooder at weight 1 (``rate_light``)
        passes on seeds 1 to 3.
+   * - ``sc_unit_rate_idle_large``
+     - ``rate_idle`` of the slow-control unit bench on the large build: one
+       protected domain of weight 1 against a flooder of 15, the other six
+       domains idle at 15. The p99 rises by 26 frames on seed 1 (limit 8),
+       and its lowest credit falls to -27, for the reason given for
+       ``sc_unit_rate_heavy``. The small build passes on seed 1.
    * - ``top_sc_reserve_weights``
      - Four domains of weights 1, 3, 5 and 7 on one port with a quota of 6.
        The test passed on the forwarder before its quota became a registered

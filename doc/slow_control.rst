@@ -898,31 +898,32 @@ light     Weight 1                   All others, weight 15  None
 idle      Weight 15                  Domain 1, weight 1     Idle, weight 15
 ========  =========================  =====================  ===============
 
-The results on the small build, seed 1, at ``RATE_CAP`` 255, are given
-below (``dv/unit/sc/run.sh``, cases ``rate_heavy``, ``rate_light`` and
-``rate_idle``). The lowest credit is that of any protected domain during
-the run with the flood. The large build was not measured.
+The results on seed 1 at ``RATE_CAP`` 255 are given below
+(``dv/unit/sc/run.sh``, cases ``rate_heavy``, ``rate_light`` and
+``rate_idle``). The lowest credit is that of any protected domain during the
+run with the flood.
 
-========  ==============  ============  ==========  ==============  ======
-Case      p99 alone       p99, flood    Rise        Lowest credit   Reads
-========  ==============  ============  ==========  ==============  ======
-heavy     27 frames       54 frames     27 frames   -14             659
-light     44 frames       42 frames     -2 frames   -33             3,888
-idle      26 frames       26 frames     0 frames    -6              257
-========  ==============  ============  ==========  ==============  ======
+==============  ==========  ==========  =========  =============  ======
+Case            p99 alone   p99, flood  Rise       Lowest credit  Reads
+==============  ==========  ==========  =========  =============  ======
+heavy, small    27 frames   54 frames   27 frames  -14            659
+light, small    44 frames   42 frames   -2 frames  -33            3,888
+idle, small     26 frames   26 frames   0 frames   -6             257
+heavy, large    30 frames   30 frames   0 frames   39             1,234
+light, large    44 frames   38 frames   -6 frames  -2             3,565
+idle, large     23 frames   49 frames   26 frames  -27            252
+==============  ==========  ==========  =========  =============  ======
 
-Seeds 2 and 3 were run on the same design as well. The rises were 4 and 2
+Seeds 2 and 3 were run on the small build as well. The rises were 4 and 2
 frames in the heavy case, 376 and 2 frames in the idle case and -2 and 4
-frames in the light case, so the idle case also misses the limit on seed 2.
-The light case meets the limit on all three seeds. The heavy case, with three
-protected domains of weight 1, misses it on seed 1. Each of its protected domains
-spent its whole store (the lowest credits fell from 255 to between -14 and
-35), so some of their reads were served by deficit round robin behind the
-flooder's quantum. A domain that holds replies gains only up to H - 1, so a
-protected domain whose store is spent recovers only once its list empties.
-The cap of 255 is the largest that the share requirement allows, so the
-measurement gives no cap that meets both requirements against a flooder of
-weight 15.
+frames in the light case. The light case meets the limit on every run. The
+heavy and idle cases, with a flooder of weight 15, miss it on some runs. In
+the failing runs the protected domains spent their whole store, so some of
+their reads were served by deficit round robin behind the flooder's quantum.
+A domain that holds replies gains only up to H - 1, so a protected domain
+whose store is spent recovers only once its list empties. The cap of 255 is
+the largest that the share requirement allows, so the measurement gives no
+cap that meets both requirements against a flooder of weight 15.
 
 A domain that offers more than its share has no latency bound under a
 flood, under this or any rule that keeps the weights. While the flooder is
@@ -1343,7 +1344,9 @@ credit loop of a long uplink is not covered by them. The flood test at uplink
 lengths below covers it.
 
 The reader of Section 8.1 was measured with the unit testbench on the small
-build, seed 1. The results are given below.
+build, seed 1, and the large build where stated. Both builds give 1,000 reply
+heads in every line test and the exact weighted shares in ``fairness``. The
+results are given below.
 
 ==================  ==========================================================
 Test                Result
@@ -1361,9 +1364,9 @@ flood_weighted      Shares 0.810 for the flooder (want 0.833) and 0.062 to
                     limit covers (Section 8.3)
 flood_weighted_     p99 19 frames alone, 20 with the flood (81 frames on the
 light               former reader)
-rate_heavy          Rise 27 frames, fails (Section 8.3)
-rate_light          Rise -2 frames
-rate_idle           Rise 0 frames
+rate_heavy          Rise 27 frames, fails (Section 8.3). Large build 0
+rate_light          Rise -2 frames. Large build -6
+rate_idle           Rise 0 frames. Large build 26, fails
 ==================  ==========================================================
 
 The top-level tests below were run on the same design, small build, seed 1.

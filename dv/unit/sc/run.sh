@@ -82,6 +82,7 @@ tests=(
   "small line_all 1"
   "small rate_light 1"
   "small rate_idle 1"
+  "small flood_weighted_light 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -100,16 +101,15 @@ tests=(
   "large line_two 1"
   "large line_uneven 1"
   "large line_all 1"
+  "large rate_heavy 1"
   "large rate_light 1"
-  "large rate_idle 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
 failing=(
   "small flood_weighted 1"
-  "small flood_weighted_light 1"
   "small rate_heavy 1"
-  "large rate_heavy 1"
+  "large rate_idle 1"
 )
 
 passed=0
