@@ -576,16 +576,30 @@ all ones, for example). Because the header position fixes both the word
 boundary and the phase of the recovered clock relative to the serial stream,
 every relock restores the same recovered-clock phase.
 
-In ``CHECK`` the choice of word 0 after a failed frame depends on the word 1
-of that frame. When it shows the header pattern, the other word may be word
-0, so the word 0 of the next frame at the failed parity is passed over once
-and the next choice falls on the other word. When it does not, the next
-choice stays at the same parity and falls on the word 0 of the very next
-frame, so every frame of a run of bad frames is checked. Six frames in a row
-with bit errors, none of them in bits [39:36] of either word, are therefore
-each checked and fail, and with ``LOSS_BAD`` 4 the fourth of them returns the
-lane to ``ALIGN``. A bit error in the header bits of a word 0 takes that frame
-out of the count without ending the run.
+In ``CHECK`` every frame at the chosen parity falls in one of three classes.
+A frame whose word 0 shows the header pattern and whose CRC passes is good.
+A frame whose word 0 shows the header pattern and whose CRC fails is bad. A
+frame whose word 0 does not show the header pattern (a bit error in bits
+[39:36] of word 0, for example) is neither. It does not restart the count of
+good frames and does not end a run of bad frames, and the next choice falls
+on the word 0 of the next frame at the same parity.
+
+The choice of word 0 after a bad frame depends on the word 1 of that frame.
+When it shows the header pattern, the other word may be word 0, so the word
+0 of the next frame at the failed parity is passed over once and the next
+choice falls on the word after it, at the other parity. When it does not,
+the next choice stays at the same parity and falls on the word 0 of the
+very next frame, so every frame of a run of bad frames is checked.
+
+The lane returns to ``ALIGN`` at the ``LOSS_BAD``-th bad frame of a run,
+and frames that are neither good nor bad are passed over in the run. Every
+single bit error fails the CRC. Twelve words in a row with one bit error
+each touch six or seven frames. When none of their word 1s shows the header
+pattern, the lane at ``LOSS_BAD`` 4 returns to ``ALIGN`` exactly when at
+least four of those frames keep the header pattern in word 0 and are bad.
+When the errors hit the header bits of so many word 0s that at most three
+frames are bad, the lane stays in ``CHECK`` and goes ``UP`` only after
+``LOCK_GOOD`` good frames that follow the last bad one.
 
 5.2 Capture Rule
 ----------------

@@ -78,6 +78,10 @@ class nsk_ref_hub;
   longint         last_step_cycle[];
   longint         eq_end_frame[];
   bit             eq_stopped[];
+  bit             eq_range[];
+  int             capture_offset[];
+  int             depth_at_a[];
+  int             series_walk[];
   ref_step_t      steps_due[][$];
   longint         lost_frames[][$];
   int             eq_done;
@@ -86,6 +90,7 @@ class nsk_ref_hub;
   int             carries_down;
   int             carry_waits;
   int             replace_races;
+  int             range_refused;
 
   // Selector cycles and numbers of the latest frames
   longint         decided_sel[$];
@@ -159,6 +164,10 @@ class nsk_ref_hub;
     last_step_cycle  = new[num_ports];
     eq_end_frame     = new[num_ports];
     eq_stopped       = new[num_ports];
+    eq_range         = new[num_ports];
+    capture_offset   = new[num_ports];
+    depth_at_a       = new[num_ports];
+    series_walk      = new[num_ports];
     steps_due        = new[num_ports];
     lost_frames      = new[num_ports];
     last_cmd_frame   = new[num_ports];
@@ -233,6 +242,7 @@ class nsk_ref_hub;
     carries_down     = 0;
     carry_waits      = 0;
     replace_races    = 0;
+    range_refused    = 0;
     decided_sel.delete();
     decided_frame.delete();
     for (int d = 0; d < MAX_DOMAINS; d++) begin
@@ -254,6 +264,8 @@ class nsk_ref_hub;
       last_step_cycle[p] = -1;
       eq_end_frame[p]    = 0;
       eq_stopped[p]      = 1'b0;
+      eq_range[p]        = 1'b0;
+      capture_offset[p]  = CAPTURE_OFFSET_UNSET;
       steps_due[p].delete();
       lost_frames[p].delete();
       status_cycle[p].delete();
@@ -758,9 +770,18 @@ class nsk_ref_hub;
   function void request_series(int port, longint at_frame, ref_eq_t setting, longint lead,
                                longint write_cycle);
     longint request_cycle;
+    int     depth;
+    int     walk;
     if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD)) begin
       eq_cancelled++;
       eq_refused++;
+      return;
+    end
+    if (!choose_depth(port, setting, depth, walk)) begin
+      eq_range[port] = 1'b1;
+      eq_cancelled++;
+      eq_refused++;
+      range_refused++;
       return;
     end
     request_cycle = write_cycle >= 0 ? write_cycle + longint'(EQ_REQUEST_DELAY)
@@ -769,9 +790,55 @@ class nsk_ref_hub;
     series_on[port]       = 1'b0;
     carry_wait_from[port] = -1;
     eq_stopped[port]      = 1'b0;
+    eq_range[port]        = 1'b0;
     eq_pending[port]      = '{valid: 1'b1, at_frame: at_frame, setting: setting};
     pending_size[port]    = step_size;
     pending_spacing[port] = step_spacing;
+    depth_at_a[port]      = depth;
+    series_walk[port]     = walk;
+  endfunction
+
+  // Depth in force from A (interface Section 9.2, rules 1 to 3). The walk
+  // starts from the setting in force, which already holds every step of an
+  // assembled frame, and a walk of W codes raises the predicted offset by
+  // -W at most. The jump at 64 only lowers it, so a walk to a later arrival
+  // never passes 576.
+  function bit choose_depth(int port, ref_eq_t setting, output int depth, output int walk);
+    int remaining;
+    int candidate;
+    int length;
+    bit found;
+    remaining = 256 * (setting.parity - eq[port].parity) + setting.fine - eq[port].fine;
+    found     = 1'b0;
+    depth     = setting.depth;
+    walk      = remaining;
+    for (int choice = -1; choice <= 1; choice++) begin
+      if (setting.depth + choice < 0 || setting.depth + choice > 63) continue;
+      candidate = remaining - 512 * choice;
+      if (candidate < 0 && capture_offset[port] != CAPTURE_OFFSET_UNSET &&
+          capture_offset[port] - candidate > CAPTURE_OFFSET_MAX)
+        continue;
+      length = candidate < 0 ? -candidate : candidate;
+      if (!found || length < (walk < 0 ? -walk : walk) || (length == (walk < 0 ? -walk : walk) && candidate > walk)) begin
+        depth = setting.depth + choice;
+        walk  = candidate;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Offset of a port's capture at selection, from the testbench's placement
+  function void set_capture_offset(int port, int offset);
+    capture_offset[port] = offset;
+  endfunction
+
+  // A step of s codes lowers the predicted offset by s. Below 64 the lane
+  // takes the word one cycle later on the falling-edge path.
+  function void move_capture_offset(int port, int codes);
+    if (capture_offset[port] == CAPTURE_OFFSET_UNSET) return;
+    capture_offset[port] -= codes;
+    if (capture_offset[port] < CAPTURE_OFFSET_JUMP) capture_offset[port] += 256;
   endfunction
 
   function void stop_series(int port);
@@ -809,29 +876,23 @@ class nsk_ref_hub;
   function void start_series(int port);
     ref_eq_t target;
     int      remaining;
-    int      depth_at_a;
+    int      depth_at;
     int      drop;
     longint  first;
     target = eq_pending[port].setting;
     eq_pending[port].valid = 1'b0;
-    remaining  = 256 * (target.parity - eq[port].parity) + target.fine - eq[port].fine;
-    depth_at_a = target.depth;
-    if (remaining > 256 && target.depth < 63) begin
-      depth_at_a = target.depth + 1;
-      remaining -= 512;
-    end else if (remaining < -256 && target.depth > 0) begin
-      depth_at_a = target.depth - 1;
-      remaining += 512;
-    end
+    remaining = series_walk[port];
+    depth_at  = depth_at_a[port];
 
     // Drop window of a decrease
-    drop = eq[port].depth > depth_at_a ? eq[port].depth - depth_at_a : 0;
+    drop = eq[port].depth > depth_at ? eq[port].depth - depth_at : 0;
     if (drop > 0 && last_cmd_frame[port] >= count - longint'(drop)) begin
+      eq_stopped[port] = 1'b1;
       eq_cancelled++;
       return;
     end
     if (drop > 0) drop_time_window(port, count - longint'(drop));
-    eq[port].depth = depth_at_a;
+    eq[port].depth = depth_at;
     eq_applied++;
     if (remaining == 0) begin
       eq_end_frame[port] = count;
@@ -870,7 +931,7 @@ class nsk_ref_hub;
         carry_wait_from[port] = series_next[port];
         carry_waits++;
       end
-      if (count - carry_wait_from[port] >= longint'(EQ_CARRY_WAIT - 1)) begin
+      if (count - carry_wait_from[port] >= longint'(EQ_CARRY_WAIT)) begin
         stop_series(port);
         return;
       end
@@ -906,6 +967,7 @@ class nsk_ref_hub;
     step.carry   = carry;
     step.setting = eq[port];
     steps_due[port].push_back(step);
+    move_capture_offset(port, codes);
     last_step_frame[port] = count;
     last_step_cycle[port] = step.cycle;
     carry_wait_from[port] = -1;
@@ -923,7 +985,7 @@ class nsk_ref_hub;
 
   // Steps left as PORT_EQ_STEPS shows them, with CARRY_WAIT and STOPPED
   function logic [31:0] steps_register(int port);
-    return {14'b0, eq_stopped[port], carry_wait_from[port] >= 0, 7'b0, 9'(series_on[port] ? series_left[port] : 0)};
+    return {13'b0, eq_range[port], eq_stopped[port], carry_wait_from[port] >= 0, 7'b0, 9'(series_on[port] ? series_left[port] : 0)};
   endfunction
 
 endclass

@@ -40,6 +40,12 @@ package nsk_ref_pkg;
   localparam int EQ_STEP_SPACING_MIN   = 128;
   localparam int EQ_CARRY_WAIT         = 64;
 
+  // Predicted capture offset in T/256: the jump on the direct path, the
+  // bound of the depth choice, and a port not placed by its test
+  localparam int CAPTURE_OFFSET_JUMP  = 64;
+  localparam int CAPTURE_OFFSET_MAX   = 576;
+  localparam int CAPTURE_OFFSET_UNSET = -1000;
+
   // Command codes
   localparam logic [7:0] CODE_NONE         = 8'h00;
   localparam logic [7:0] CODE_THROTTLE_ON  = 8'h01;

@@ -127,6 +127,7 @@ class nsk_tb_endpoint;
   int             window_seen;
   int             most_in_flight;
   longint         credit_waits;
+  longint         no_credit_frames;
 
   // Grants more than a window ahead, which a conforming hub never sends
   longint         grant_overruns;
@@ -203,6 +204,7 @@ class nsk_tb_endpoint;
     window_seen      = 0;
     most_in_flight   = 0;
     credit_waits     = 0;
+    no_credit_frames = 0;
     grant_overruns   = 0;
     hold_replies     = 0;
     drop_acks        = 0;
@@ -493,7 +495,10 @@ class nsk_tb_endpoint;
     if (!reset_taken) return 0;
     held = credits_held(grant, replies_sent);
     in_flight = window_seen - held;
-    if (held == 0) return 0;
+    if (held == 0) begin
+      no_credit_frames++;
+      return 0;
+    end
     if (credit_limit > 0 && in_flight >= credit_limit) begin
       credit_waits++;
       return 0;

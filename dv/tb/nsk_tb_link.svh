@@ -19,6 +19,9 @@ class nsk_tb_fiber;
   realtime             delay;
   real                 ber;
   int                  flips_pending;
+  bit                  recording;
+  logic [39:0]         sent_clean[$];
+  logic [39:0]         sent_data[$];
   longint              words;
   longint              flips;
   mailbox #(tb_word_t) words_in_flight;
@@ -28,6 +31,7 @@ class nsk_tb_fiber;
     words_in_flight = new();
     ber             = 0.0;
     flips_pending   = 0;
+    recording       = 0;
     words           = 0;
     flips           = 0;
     set_length(1.0, 0.0);
@@ -45,9 +49,11 @@ class nsk_tb_fiber;
   endfunction
 
   function void send(logic [39:0] data, realtime t_launch);
-    tb_word_t word;
-    bit       flip;
-    flip = 0;
+    tb_word_t    word;
+    bit          flip;
+    logic [39:0] clean;
+    clean = data;
+    flip  = 0;
     if (flips_pending > 0) begin
       flips_pending--;
       flip = 1;
@@ -57,6 +63,10 @@ class nsk_tb_fiber;
     if (flip) begin
       data[$urandom_range(39, 0)] ^= 1'b1;
       flips++;
+    end
+    if (recording) begin
+      sent_clean.push_back(clean);
+      sent_data.push_back(data);
     end
     word.data    = data;
     word.t_start = t_launch + delay;

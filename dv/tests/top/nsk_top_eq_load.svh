@@ -41,6 +41,8 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     logic [63:0] ports;
     longint      at_frame;
     int          most;
+    longint      waits;
+    longint      tag_frames_sent;
     series_bring_up(ok);
     if (!ok) return;
     ports = 64'hF;
@@ -49,6 +51,8 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     // A command to every domain in every frame, and the load
     env.parent.tag_mask   = 8'hFF;
     env.parent.tag_frames = 1;
+    foreach (env.endpoints[p]) env.endpoints[p].no_credit_frames = 0;
+    tag_frames_sent = env.parent.tag;
     traffic_on = 1;
     fork
       load(ports);
@@ -72,6 +76,9 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     check_port_eq(CARRY_PORT, "carry stopped under commands");
     check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the stopped carry");
 
+    waits  = 0;
+    for (int p = 0; p < 4; p++) waits += env.endpoints[p].no_credit_frames;
+    tag_frames_sent = env.parent.tag - tag_frames_sent;
     traffic_on = 0;
     env.parent.tag_frames = 0;
     env.wait_cycles(20000);
@@ -80,6 +87,8 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     note($sformatf("%s: %0d block reads and %0d single reads sent, %0d credit waits at port 0, at most %0d replies in flight",
                    name, blocks_sent, singles_sent, env.endpoints[0].credit_waits, most));
     void'(check(blocks_sent > 0 && singles_sent > 0, "block and single reads sent during the series"));
+    void'(check(waits > 0, $sformatf("replies of the ports in a series waited %0d frames for credit", waits)));
+    void'(check(tag_frames_sent > 0, $sformatf("%0d frames of the parent tagged with a command to every domain", tag_frames_sent)));
     finish_series();
   endtask
 

@@ -23,6 +23,9 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
   longint      reads_compared;
   longint      reads_near;
   longint      changes_seen;
+  longint      jumps_seen;
+  bit          crossed[string];
+  int          walk_ends[$];
 
   function new(nsk_tb_env environment);
     super.new(environment, "top_eq_scan");
@@ -33,23 +36,12 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     reads_compared = 0;
     reads_near     = 0;
     changes_seen   = 0;
+    jumps_seen     = 0;
   endfunction
 
   // ===========================================================================
   // Placement, as nsk_cal_base places a port's phase by its fiber length
   // ===========================================================================
-
-  function realtime wrap_time(realtime t);
-    realtime result;
-    result = t - T_CORE * $floor(t / T_CORE);
-    if (result >= T_CORE) result -= T_CORE;
-    return result;
-  endfunction
-
-  function realtime port_phase(int port);
-    return wrap_time(-(2.0 * D_SER + 2.0 * D_DES + env.endpoints[port].tx_phase + tx_fiber[port].delay +
-                       rx_fiber[port].delay));
-  endfunction
 
   // An offset of 256 and more is a late capture on the falling-edge path
   function void place(int port, int target);
@@ -91,6 +83,7 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
       else if (selection[port] == SEL_DIRECT && offset[port] < 64) begin
         selection[port] = SEL_FALL;
         offset[port] += 256;
+        jumps_seen++;
       end
     end else if (codes < 0) begin
       if (selection[port] == SEL_DIRECT && offset[port] >= 192) selection[port] = SEL_FALL;
@@ -102,7 +95,10 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
         offset[port] -= 256;
       end
     end
-    if (selection[port] != previous) changes_seen++;
+    if (selection[port] != previous) begin
+      changes_seen++;
+      crossed[$sformatf("%s %0d to %0d", codes > 0 ? "later" : "earlier", previous, selection[port])] = 1;
+    end
     near_change[port] |= close_to_change(offset[port] + codes) || close_to_change(offset[port]);
   endfunction
 
@@ -153,7 +149,34 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
       wakes++;
     end
     follow_series(env.all_ports(), what);
+    for (int p = 0; p < env.num_ports; p++) begin
+      follow(p);
+      walk_ends.push_back(offset[p]);
+    end
   endtask
+
+  // Every change of Section 5.4 in both directions, the jump at 64, and a
+  // series ending on either side of 192, 320 and 448
+  function void check_coverage();
+    string changes[7] = '{"earlier 0 to 1", "earlier 1 to 2", "earlier 2 to 3", "later 3 to 2", "later 2 to 1",
+                          "later 1 to 0", "later 0 to 1"};
+    int    boundaries[3] = '{192, 320, 448};
+    bit    below;
+    bit    above;
+    foreach (changes[i])
+      void'(check(crossed.exists(changes[i]), $sformatf("selection change %s predicted", changes[i])));
+    void'(check(jumps_seen > 0, $sformatf("%0d jumps at offset 64 predicted", jumps_seen)));
+    foreach (boundaries[i]) begin
+      below = 0;
+      above = 0;
+      foreach (walk_ends[j]) begin
+        below |= walk_ends[j] < boundaries[i] && walk_ends[j] >= boundaries[i] - 8;
+        above |= walk_ends[j] >= boundaries[i] && walk_ends[j] < boundaries[i] + 8;
+      end
+      void'(check(below && above, $sformatf("series ended within 8 codes below and above offset %0d",
+                                            boundaries[i])));
+    end
+  endfunction
 
   virtual task run();
     bit  ok;
@@ -162,19 +185,26 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     real phase_ps;
     bit  valid;
     logic [31:0] status;
+    int          read_offset;
     foreach (env.endpoints[p]) place(p, targets[p % 11] + (p / 11) * 7);
     series_bring_up(ok);
     if (!ok) return;
 
-    // Offsets at selection, from the lane registers
+    // Offsets at selection from the placement, and the lane registers
+    // against them
     for (int p = 0; p < env.num_ports; p++) begin
       env.read_lane(p, path, state, phase_ps, valid);
       read_reg(port_addr(p, TOP_PORT_STATUS), status);
-      offset[p]     = int'(phase_ps / T_CORE * 256.0 + 0.5) + (status[5] ? 256 : 0);
-      selection[p]  = path == PATH_FALL ? SEL_FALL : SEL_DIRECT;
+      offset[p]     = placed_offset(p);
+      selection[p]  = offset[p] < 192 ? SEL_DIRECT : SEL_FALL;
       last_total[p] = 0;
-      note($sformatf("%s: port %0d placed for offset %0d, reads offset %0d on the %s path", name, p,
-                     targets[p % 11] + (p / 11) * 7, offset[p], path == PATH_FALL ? "falling-edge" : "direct"));
+      read_offset   = int'(phase_ps / T_CORE * 256.0 + 0.5) + (status[5] ? 256 : 0);
+      note($sformatf("%s: port %0d placed for offset %0d, offset %0d from the fibers, reads %0d on the %s path",
+                     name, p, targets[p % 11] + (p / 11) * 7, offset[p], read_offset,
+                     path == PATH_FALL ? "falling-edge" : "direct"));
+      void'(check(read_offset - offset[p] <= OFFSET_ERROR && offset[p] - read_offset <= OFFSET_ERROR &&
+                  (path == PATH_FALL) == (selection[p] == SEL_FALL),
+                  $sformatf("port %0d selected at offset %0d, %0d from the fibers", p, read_offset, offset[p])));
     end
 
     eq_step(3, 128);
@@ -186,6 +216,7 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     note($sformatf("%s: %0d reads compared, %0d within %0d codes of a change, %0d predicted changes", name,
                    reads_compared, reads_near, OFFSET_ERROR, changes_seen));
     void'(check(changes_seen > 0 && reads_compared > 0, "selection changes predicted and compared"));
+    check_coverage();
     finish_series();
   endtask
 

@@ -4,12 +4,17 @@
 
 localparam logic [11:0] TOP_EQ_STEP         = 12'h0B4;
 localparam int          TOP_PORT_STATUS     = 'h0C;
+localparam int          TOP_PORT_CRC_ERRS   = 'h20;
+localparam int          TOP_PORT_HDR_ERRS   = 'h24;
+localparam int          TOP_PORT_RELOCKS    = 'h28;
+localparam int          TOP_PORT_LOSTS      = 'h2C;
 localparam int          TOP_PORT_EQ_END     = 'h30;
 localparam int          TOP_PORT_EQ_STEPS   = 'h34;
 localparam int          TOP_STATUS_PENDING  = 9;
 localparam int          TOP_STATUS_CAP_HOLD = 6;
 localparam int          TOP_STEPS_WAIT      = 16;
 localparam int          TOP_STEPS_STOPPED   = 17;
+localparam int          TOP_STEPS_RANGE     = 18;
 localparam int          TOP_IRQ_EQ_DONE     = 12;
 
 // Frame at a transmit pin with the arrival its far end must see
@@ -191,10 +196,61 @@ class nsk_top_eq_series extends nsk_top_base;
     if (!ok) return;
     bench.check_endpoint_time = 0;
     bench.hub.series_rules    = 1;
+    foreach (env.endpoints[p]) bench.hub.set_capture_offset(p, placed_offset(p));
+    clear_lane_counters();
     monitor.add(far_end);
     for (int lane = 0; lane <= env.num_ports; lane++) nsk_tb_interpolator::clear(lane);
     far_end.start();
     write_reg(TOP_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // ===========================================================================
+  // Capture offset at selection, from the fibers and the endpoint's phase
+  // ===========================================================================
+
+  function realtime wrap_time(realtime t);
+    realtime result;
+    result = t - T_CORE * $floor(t / T_CORE);
+    if (result >= T_CORE) result -= T_CORE;
+    return result;
+  endfunction
+
+  function realtime port_phase(int port);
+    return wrap_time(-(2.0 * D_SER + 2.0 * D_DES + env.endpoints[port].tx_phase + tx_fiber[port].delay +
+                       rx_fiber[port].delay));
+  endfunction
+
+  // Below T/4 the falling-edge path takes the word one cycle late
+  function int placed_offset(int port);
+    int codes;
+    codes = int'(port_phase(port) / T_CORE * 256.0 + 0.5) % 256;
+    return codes < 64 ? codes + 256 : codes;
+  endfunction
+
+  // ===========================================================================
+  // Receive lanes of the ports: no upstream frame lost
+  // ===========================================================================
+
+  task clear_lane_counters();
+    int counters[4] = '{TOP_PORT_CRC_ERRS, TOP_PORT_HDR_ERRS, TOP_PORT_RELOCKS, TOP_PORT_LOSTS};
+    for (int p = 0; p < env.num_ports; p++)
+      foreach (counters[i]) write_reg(port_addr(p, counters[i]), 32'h0);
+  endtask
+
+  task check_lane_counters();
+    logic [31:0] crc;
+    logic [31:0] header;
+    logic [31:0] relocks;
+    logic [31:0] losts;
+    for (int p = 0; p < env.num_ports; p++) begin
+      read_reg(port_addr(p, TOP_PORT_CRC_ERRS), crc);
+      read_reg(port_addr(p, TOP_PORT_HDR_ERRS), header);
+      read_reg(port_addr(p, TOP_PORT_RELOCKS), relocks);
+      read_reg(port_addr(p, TOP_PORT_LOSTS), losts);
+      void'(check(crc[7:0] == 0 && header[7:0] == 0 && relocks[7:0] == 0 && losts[7:0] == 0,
+                  $sformatf("port %0d receive lane: %0d CRC errors, %0d header errors, %0d relocks, %0d losses",
+                            p, crc[7:0], header[7:0], relocks[7:0], losts[7:0])));
+    end
   endtask
 
   // ===========================================================================
@@ -365,6 +421,7 @@ class nsk_top_eq_series extends nsk_top_base;
     void'(check(env.parent.cdr.slips == 0 && env.parent.crc_errors == far_end.parent_crc_start,
                 $sformatf("parent: %0d CDR slips, %0d frames failed", env.parent.cdr.slips,
                           env.parent.crc_errors - far_end.parent_crc_start)));
+    check_lane_counters();
     void'(check(bench.hub.replace_races == 0,
                 $sformatf("%0d requests replaced a series inside the model's step horizon",
                           bench.hub.replace_races)));

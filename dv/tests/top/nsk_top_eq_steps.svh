@@ -50,6 +50,7 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     longint      at_frame;
     int          ports[];
     int          codes[];
+    int          range_port;
     nsk_ref_pkg::ref_eq_t start_setting;
     series_bring_up(ok);
     if (!ok) return;
@@ -75,6 +76,54 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     ports = '{7, 8};
     codes = '{3, 40};
     group(2, 128, ports, codes, "SIZE 2");
+
+    // Walks of 256 codes either way tie, and the later arrival is taken:
+    // depth D' for +256, depth D' - 1 and a walk of +256 for -256. The
+    // depth decreases need their drop windows free of commands.
+    eq_step(3, 128);
+    quiet_domains = 8'((1 << (4 % env.num_domains)) | (1 << (5 % env.num_domains)));
+    at_frame = bench.hub.count + 100;
+    eq_request(4, at_frame, 1, 0, 0);
+    eq_request(5, at_frame, 1, 1, 0);
+    follow_series(64'h30, "depth 1 and a tie from 0");
+    void'(check(bench.hub.depth_at_a[5] == 1 && bench.hub.series_walk[5] == 256,
+                $sformatf("tie of +256 walks %0d codes from depth %0d", bench.hub.series_walk[5],
+                          bench.hub.depth_at_a[5])));
+    at_frame = bench.hub.count + 100;
+    eq_request(4, at_frame, 1, 1, 0);
+    eq_request(5, at_frame, 1, 0, 0);
+    follow_series(64'h30, "ties of +256 and -256");
+    void'(check(bench.hub.depth_at_a[5] == 0 && bench.hub.series_walk[5] == 256 && bench.hub.eq[5] == '{1, 0, 0},
+                $sformatf("tie of -256 walks %0d codes from depth %0d", bench.hub.series_walk[5],
+                          bench.hub.depth_at_a[5])));
+    at_frame = bench.hub.count + 100;
+    eq_request(4, at_frame, 0, 0, 0);
+    eq_request(5, at_frame, 0, 0, 0);
+    follow_series(64'h30, "back to 0 after the ties");
+    quiet_domains = '0;
+
+    // A walk that would take the predicted offset above 576 is refused with
+    // RANGE, and the next request clears it
+    range_port = -1;
+    for (int p = env.num_ports - 1; p >= 0 && range_port < 0; p--)
+      if (p != 9 && p != 10 % env.num_ports && bench.hub.capture_offset[p] >= 72 &&
+          bench.hub.capture_offset[p] <= 300)
+        range_port = p;
+    if (check(range_port >= 0, "a port placed between offsets 72 and 300 for the RANGE check")) begin
+      at_frame = bench.hub.count + 100;
+      eq_request(range_port, at_frame, 0, 1, 255);
+      follow_series(64'(1) << range_port, "511 codes by a walk of -1");
+      write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+      eq_request(range_port, bench.hub.count + 100, 0, 0, 0);
+      void'(check(bench.hub.eq_range[range_port], $sformatf("model refuses a walk of -511 from offset %0d",
+                                                            bench.hub.capture_offset[range_port])));
+      env.wait_cycles(20);
+      check_port_eq(range_port, "RANGE refusal");
+      check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL for a refused walk");
+      at_frame = bench.hub.count + 100;
+      eq_request(range_port, at_frame, 0, 1, 250);
+      follow_series(64'(1) << range_port, "a walk of -5 after the refusal");
+    end
 
     // SPACING 1024 with EQ_DONE at the last step only
     eq_step(2, 1024);

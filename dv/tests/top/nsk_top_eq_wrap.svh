@@ -90,6 +90,27 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     follow_series(64'(1) << WRAP_PORT, "series after a postponed carry");
     move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "upward carry into depth again");
 
+    // Commands in the carry's frame and the 63 after it: the step is
+    // postponed by the full 64 frames and taken in the last of them
+    carry_under_commands('{depth: 0, parity: 1, fine: 249}, 64, domain, frame);
+    wait_frame(frame + 70);
+    void'(check(!bench.hub.eq_stopped[WRAP_PORT] && bench.hub.lost_frames[WRAP_PORT][$] == frame + 64,
+                $sformatf("downward carry taken in frame %0h, 64 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
+                          frame)));
+    check_port_eq(WRAP_PORT, "carry taken after 64 frames");
+    follow_series(64'(1) << WRAP_PORT, "series after a carry postponed 64 frames");
+    move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "upward carry into depth, third time");
+
+    // Commands in 65 frames in a row, the last of them the final chance
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+    carry_under_commands('{depth: 0, parity: 1, fine: 249}, 65, domain, frame);
+    wait_frame(frame + 70);
+    void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
+                "model stopped the series after 65 frames with commands"));
+    check_port_eq(WRAP_PORT, "series stopped at the end of its carry wait");
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the carry wait ran out");
+    move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "back to depth 1 after the stop");
+
     // Commands in 64 frames in a row stop the series at its carry
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 70, domain, frame);
@@ -104,8 +125,8 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 249}, "up to the wrap");
     move(WRAP_PORT, '{depth: 0, parity: 1, fine: 5}, "upward carry into parity");
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 250}, "downward carry out of parity");
-    void'(check(bench.hub.carries_up == 3 && bench.hub.carries_down == 3 &&
-                bench.hub.lost_frames[WRAP_PORT].size() == 3,
+    void'(check(bench.hub.carries_up == 4 && bench.hub.carries_down == 4 &&
+                bench.hub.lost_frames[WRAP_PORT].size() == 4,
                 $sformatf("%0d upward and %0d downward carries, %0d frames lost in all", bench.hub.carries_up,
                           bench.hub.carries_down, bench.hub.lost_frames[WRAP_PORT].size())));
 

@@ -68,17 +68,98 @@ class nsk_top_lane_states extends nsk_top_base;
     end
   endtask
 
-  // A run of bad words in CHECK gives LOSS_BAD or more failed frames at
-  // either choice of word 0, so the lane must go back to ALIGN.
+  // Outcome of the recorded words in CHECK (interface Section 5.1). Frames
+  // are taken at the clean stream's word 0 parity. A word 0 without the
+  // header counts neither way, a frame that fails counts towards LOSS_BAD,
+  // and a failed frame whose word 1 shows the header passes over the next
+  // word 0 and moves the choice to the word after it.
+  function void predict_run(output bit to_align, output bit known, output int bad_frames,
+                            output int header_hits);
+    logic [39:0] clean[$];
+    logic [39:0] data[$];
+    int          first;
+    int          last_flip;
+    int          index;
+    int          run;
+    clean       = rx_fiber[port].sent_clean;
+    data        = rx_fiber[port].sent_data;
+    to_align    = 0;
+    known       = 0;
+    bad_frames  = 0;
+    header_hits = 0;
+
+    // Word 0 of the clean stream, three frames in a row
+    first = -1;
+    for (int i = 0; i + 5 < clean.size() && first < 0; i++)
+      if (frame_ok({clean[i], clean[i+1]}) && frame_ok({clean[i+2], clean[i+3]}) &&
+          frame_ok({clean[i+4], clean[i+5]}))
+        first = i;
+    last_flip = -1;
+    foreach (data[i]) if (data[i] != clean[i]) last_flip = i;
+    if (first < 0 || last_flip < 0) return;
+
+    // Frames at the chosen parity until a good frame after the last flip
+    index = first;
+    run   = 0;
+    while (index + 1 < data.size()) begin
+      if (data[index][39:36] != TB_HEADER) begin
+        if (index <= last_flip) header_hits++;
+        index += 2;
+      end else if (frame_ok({data[index], data[index+1]})) begin
+        run = 0;
+        if (index > last_flip) begin
+          known = 1;
+          return;
+        end
+        index += 2;
+      end else begin
+        run++;
+        bad_frames++;
+        if (run >= LOSS_BAD) begin
+          to_align = 1;
+          known    = 1;
+          return;
+        end
+        index += data[index+1][39:36] == TB_HEADER ? 3 : 2;
+      end
+    end
+  endfunction
+
+  // A run of bad words in CHECK, with the outcome predicted from the flips
+  // made: back to ALIGN at LOSS_BAD failed frames, otherwise UP once
+  // LOCK_GOOD good frames follow the last error
   task bad_run_in_check(int frames, string what);
     bit     realigned;
+    bit     to_align;
+    bit     known;
+    int     bad_frames;
+    int     header_hits;
+    string  outcome;
     longint up_at;
     longint start;
+    rx_fiber[port].sent_clean.delete();
+    rx_fiber[port].sent_data.delete();
+    rx_fiber[port].recording = 1;
+    env.wait_cycles(8);
     start = core_cycle;
     rx_fiber[port].inject(2 * frames);
     watch(1, realigned, up_at);
-    void'(check(realigned, $sformatf("port %0d back to ALIGN after %s in CHECK (LOSS_BAD %0d), read UP %0d cycles later",
-                                     port, what, LOSS_BAD, up_at < 0 ? -1 : up_at - start)));
+    rx_fiber[port].recording = 0;
+    predict_run(to_align, known, bad_frames, header_hits);
+    outcome = !known ? "nothing" : to_align ? "ALIGN" : "UP";
+    note($sformatf("port %0d, %s in CHECK: %0d failed frames, %0d word 0 headers hit, predicted %s", port, what,
+                   bad_frames, header_hits, outcome));
+    if (!check(known, $sformatf("port %0d: outcome of %s predicted from the recorded words", port, what))) begin
+      if (up_at >= 0) lock_loss(30);
+      return;
+    end
+    if (to_align)
+      void'(check(realigned, $sformatf("port %0d back to ALIGN after %s in CHECK (LOSS_BAD %0d), read UP %0d cycles later",
+                                       port, what, LOSS_BAD, up_at < 0 ? -1 : up_at - start)));
+    else
+      void'(check(!realigned && up_at >= start + 2 * (frames + SLOW_LOCK) - STATUS_SLACK,
+                  $sformatf("port %0d stayed in CHECK after %s and was read UP %0d cycles after the first error, %0d good frames needed",
+                            port, what, up_at < 0 ? -1 : up_at - start, SLOW_LOCK)));
 
     // Back to CHECK for the next step
     if (up_at >= 0) lock_loss(30);
@@ -136,8 +217,7 @@ class nsk_top_lane_states extends nsk_top_base;
     // Bad frames during CHECK
     wait_state(LANE_CHECK_STATE, "after a lock loss in UP", ok);
     if (!ok) return;
-    // The check on six bad frames runs with +check_runs, because the lane
-    // stays in CHECK and that test is listed as a known failure
+    // The check on six bad frames runs with +check_runs (top_lane_check_runs)
     if ($test$plusargs("check_runs")) begin
       bad_run_in_check(6, "six bad frames");
     end else begin
