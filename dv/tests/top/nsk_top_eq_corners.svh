@@ -38,10 +38,11 @@ class nsk_top_eq_corners extends nsk_top_base;
     applied(port, bench.hub.count - 20, what);
   endtask
 
-  // Update written in a chosen cycle, one before a decision. The lead is
-  // counted from the frame being assembled two cycles after the write
-  // executes (register map Section 4.3), the frame after the next decision.
-  task near_update(int port, int lead, int depth, int parity, int fine, string what);
+  // Update written in a chosen cycle, one before a decision or, with
+  // at_decision, in the decision cycle. The lead is counted from the frame
+  // being assembled two cycles after the write executes (register map
+  // Section 4.3), which is the frame after that decision in both cases.
+  task near_update(int port, int lead, int depth, int parity, int fine, string what, bit at_decision = 0);
     logic [31:0] irq_status;
     logic [31:0] unused;
     bit          slave_error;
@@ -56,10 +57,10 @@ class nsk_top_eq_corners extends nsk_top_base;
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
     write_reg(TOP_EQ_PORT, 32'(port));
 
-    // Request cycle one before a decision
+    // Request cycle one before a decision, or in it
     next_sel = bench.next_base - longint'(nsk_ref_pkg::SEL_TO_WORD0);
     request  = core_cycle + PLAN_CYCLES;
-    if ((request + 1 - next_sel) % 2 != 0) request++;
+    if ((request + (at_decision ? 0 : 1) - next_sel) % 2 != 0) request++;
     assembled = bench.hub.assembled_frame(request + longint'(nsk_ref_pkg::EQ_REQUEST_DELAY));
     at_frame  = assembled + longint'(lead);
     write_reg(TOP_EQ_FRAME_LO, at_frame[31:0]);
@@ -139,6 +140,11 @@ class nsk_top_eq_corners extends nsk_top_base;
     near_update(NEAR_PORT, 68, 2, 0, 20, "an increase");
     near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD - 1, 3, 0, 21, "an increase");
     if (lead_edges) near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD, 3, 0, 21, "an increase");
+
+    // The same least lead written in the decision cycle, where a request
+    // taken one cycle late would count from the frame after and cancel
+    if (lead_edges) near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD, 3, 0, 22, "an increase written at a decision", 1);
+    if (lead_edges) near_update(NEAR_PORT, nsk_ref_pkg::EQ_MIN_LEAD - 1, 3, 0, 23, "an increase written at a decision", 1);
 
     // Lower fine code with a drop of 40 frames, k + 30 to k + 36 ahead
     near_update(NEAR_PORT, 100, 50, 0, 100, "a deep increase");
