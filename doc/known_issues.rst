@@ -390,12 +390,9 @@ The gaps in the verification are listed below.
        other top-level test has run on a netlist, and the run is outside
        continuous integration.
    * - Equalization series tests
-     - ``top_eq_steps`` (both builds), ``top_eq_wrap``, ``top_eq_scan``,
-       ``top_eq_load``, ``top_eq_parent`` and ``top_eq_jump``, the CDR and
-       PLL models they need, and the covergroups ``cg_tx_lane_series`` and
-       ``cg_rx_lane_hold`` are specified in ``doc/verification.rst`` and not
-       written, because the series is not built. The same holds for the
-       tests of the review of equalization in steps, ``eq_ladder``,
+     - The covergroups ``cg_tx_lane_series`` and ``cg_rx_lane_hold`` are
+       specified in ``doc/verification.rst`` and not written. The same holds
+       for the tests of the review of equalization in steps, ``eq_ladder``,
        ``eq_carry_hold``, ``cal_replace``, ``top_eq_tree``,
        ``top_eq_tree_steps``, ``eq_predict`` and ``eq_carry_busy``, and
        ``top_eq_tree`` also needs a bench with a child hub. They are not in
@@ -437,9 +434,13 @@ The gaps in the verification are listed below.
        ``rst_core_n`` ``top_reset_first`` accepts the loss of every
        background request sent before its first focused read.
    * - Bad runs in ``CHECK``
-     - ``top_lane_check_runs`` flips random bits, so on a seed whose flips
-       hit the header bits of three or more of the six word 0s the lane
-       stays in ``CHECK`` as specified and the check fails. Seed 1 is used.
+     - ``top_lane_check_runs`` predicts the outcome of its flips from the
+       recorded words, so every seed checks the lane. On seeds 1 to 10 the
+       flips hit at most two word 0 headers before the fourth bad frame, so
+       every run predicted ``ALIGN``, and the stay in ``CHECK`` after three
+       or more hits was not seen. Seed 9 fails the register block's
+       ``a_no_ready_in_reset`` assertion at reset under its random initial
+       state, before the lane checks, which all pass.
    * - Slow control on the large build
      - ``top_sc`` (2557 checks, ``make top_sc_large``) and ``top_fair``
        with ``+flood=1`` pass on the large build but took 122 s to 155 s of

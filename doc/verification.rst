@@ -412,10 +412,14 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        ``CHECK``, after which the lane must not be read in ``ALIGN`` or
        ``PHASE`` and must not be read ``UP`` until 255 frames (less 4
        frames of slack) after the errors were sent. Then bit errors in 6
-       and then in 64 frames in a row during ``CHECK``. Any choice of word 0
-       meets at least 4 failed frames in such a run, so the lane must be
-       read in ``ALIGN`` or ``PHASE`` before it is read ``UP``. The check
-       after the run of 6 is made only with ``+check_runs=1``
+       and then in 64 frames in a row during ``CHECK``. The fiber records
+       the words sent with and without their flips, and the test applies
+       the rule of Section 5.1 to them from the clean stream's word 0. When
+       that gives 4 bad frames in a run, the lane must be read in ``ALIGN``
+       or ``PHASE`` before it is read ``UP``. Otherwise it must stay out of
+       ``ALIGN`` and ``PHASE`` and must not be read ``UP`` until 255 frames
+       (less 4 frames of slack) after the last error. The check after the
+       run of 6 is made only with ``+check_runs=1``
        (``top_lane_check_runs``). A capture
        reselect during ``CHECK`` follows. The lane must come back up, and
        ``PORT_RELOCKS`` and ``PORT_LOSTS`` must count. Then 8 bad frames
@@ -446,7 +450,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        and ``PORT_EQ`` must match the model 84 frames after frame A. The
        leads 60, 68, 70 and 76 hold under either reading of the request
        cycle and any other one-frame offset. The requests 64 and 73 frames
-       ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``)
+       ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``),
+       which also writes the least lead, and one frame less, in the
+       decision cycle itself. There a request taken one cycle late would
+       count from the frame after and cancel at 64 frames
    * - ``top_eq_steps``
      - Sections 9.2 and 9.3, both builds
      - Under random commands and slow-control reads to every port. Writes
@@ -463,7 +470,15 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        request 10 frames ahead 5 steps into a series must raise
        ``EQ_CANCEL`` and leave the series running, and a reload of the
        frame counter 8 steps into a series must stop it at the setting in
-       force with ``STOPPED`` and ``EQ_CANCEL``. The cross of every move
+       force with ``STOPPED`` and ``EQ_CANCEL``. Two ports are walked to
+       depth 1 and then 256 codes either way, where the walks of two depths
+       tie and the later arrival must be taken (depth D' for +256, depth
+       D' - 1 and a walk of +256 for -256). A port placed between offsets 72
+       and 300 is moved to (0, 1, 255) by a walk of -1, and a request for
+       (0, 0, 0) from there, a walk of -511 that would take the predicted
+       offset above 576, must be refused with ``RANGE`` and ``EQ_CANCEL``
+       and leave the setting alone. A walk of -5 then clears ``RANGE``. The
+       cross of every move
        with every ``SIZE`` and ``SPACING`` is not run, to keep the run
        short. Run on the large build as ``top_eq_steps_large`` with
        ``+steps_short=1``, which moves 128 codes instead of 255 at ``SIZE``
@@ -477,7 +492,13 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        and code), every command and frame marker at its endpoint at the
        arrival time predicted from its cycle and code within 1 ps, exactly
        one failed frame at the endpoint per downward carry and no realign,
-       and no slip of any CDR
+       and no slip of any CDR. The model places every port's capture
+       offset at selection from its fibers and the endpoint's transmit
+       phase, and moves it by every step (with the jump at 64), so that the
+       depth choice of interface Section 9.2 is predicted. ``PORT_CRC_ERRS``,
+       ``PORT_HDR_ERRS``, ``PORT_RELOCKS`` and ``PORT_LOSTS`` of every port
+       are cleared at the start and must read zero at the end, so no
+       upstream frame is lost at a step
    * - ``top_eq_wrap``
      - Sections 9.3 and 9.4
      - Port 1 at ``SIZE`` 3 and ``SPACING`` 128, its domain kept free of
@@ -486,9 +507,11 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        once, then an upward carry into depth to (1, 0, 5). Back down with
        upstream commands for the port's domain in the carry's frame and the
        next 10, which must postpone the carry by 11 frames with
-       ``CARRY_WAIT`` set, and up again. Down once more with commands in 70
-       frames in a row, which must stop the series at its carry with
-       ``EQ_CANCEL`` and ``STOPPED``. Then a depth decrease at A with a walk
+       ``CARRY_WAIT`` set, and up again. Commands in the carry's frame S and
+       the 63 after it must postpone the carry to S + 64, and commands in S
+       to S + 64 must stop the series in S + 64 with ``EQ_CANCEL``. Down
+       once more with commands in 70 frames in a row, which must stop the
+       series at its carry with ``EQ_CANCEL`` and ``STOPPED``. Then a depth decrease at A with a walk
        to (0, 0, 249), an upward carry into parity and a downward carry out
        of parity
    * - ``top_eq_scan``
@@ -497,11 +520,18 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        selection of 62, 66, 100, 130, 190, 194, 250, 262, 300, 318 or 322
        (plus 7 codes for each further group of 11 ports), then every port
        walked 255 codes up, down and up again at ``SIZE`` 3 and
-       ``SPACING`` 128 under commands and reads. The test predicts the
-       selection from the offset read at bring-up and the rules of Section
-       5.4, and after every step compares ``CAP_FALL``, ``CAP_HOLD`` and
-       the lane state, except within 3 codes of a change, which is within
-       the DDMTD error of the lane's own prediction. The round trip after
+       ``SPACING`` 128 under commands and reads. Targets 62 and 318, and 66
+       and 322, give the same placement, because an offset at selection
+       lies between 64 and 320. The offset at bring-up is computed from the
+       fibers, and the averaged phase and late flag read from the lane must
+       agree within 3 codes. The test predicts the selection from that
+       offset and the rules of Section 5.4, and after every step compares
+       ``CAP_FALL``, ``CAP_HOLD`` and the lane state, except within 3 codes
+       of a change, which is within the DDMTD error of the lane's own
+       prediction. Every change of Section 5.4 must be predicted in both
+       directions (192, 320 and 448) together with the jump at 64, and for
+       each of 192, 320 and 448 a walk must end within 8 codes below it and
+       one within 8 codes above it. The round trip after
        each series is not measured, because a calibration by series takes
        246,504 frames on the small build
    * - ``top_eq_load``
@@ -509,7 +539,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - A command to every domain in every frame, block reads of 16 words to
        ports 0 to 3 and single reads to every port as fast as the parent has
        tags. Ports 0 to 3 walk 64 to 184 codes up and back. Every request
-       must complete as the model predicts. Then port 4 is sent to (0, 1,
+       must complete as the model predicts, the replies of ports 0 to 3
+       must have waited for credit in at least one frame, and the parent
+       must have sent its command to every domain in the frames it had
+       free. Then port 4 is sent to (0, 1,
        249), whose first step is a downward carry, which under the commands
        must stop after 64 frames with ``EQ_CANCEL``
    * - ``top_eq_parent``

@@ -303,6 +303,7 @@ class nsk_cal_base extends nsk_tb_test;
     logic [31:0] irq_status;
     logic [63:0] ports;
     longint      waited;
+    longint      limit;
     ports = env.all_ports();
     write_reg(CAL_REG_IRQ_STATUS, 32'hFFFF_FFFF);
     write_reg(CAL_REG_PORTS_LO, ports[31:0]);
@@ -311,11 +312,14 @@ class nsk_cal_base extends nsk_tb_test;
     void'(check(status == 32'(CAL_TARGET_RESET), $sformatf("CAL_TARGET reads %0d", status)));
     write_reg(CAL_REG_CAL_CTRL, 32'h1);
 
-    // Busy until every port is measured
+    // Busy until every port is measured. The bound is the calibration time
+    // at reset values (interface Section 9.6) with the longest final walk
+    // and the move down from a code above 240 added, in core cycles.
+    limit  = 2 * (16 * (104 + 5760 + 128 * longint'(env.num_ports)) + 104 + 127 * 1024 + 128 * 1024 + 7 * 1024);
     waited = 0;
     read_reg(CAL_REG_CAL_STATUS, status);
     void'(check(status[0], "CAL_STATUS busy after the start"));
-    while (status[0] && waited < 400000) begin
+    while (status[0] && waited < limit) begin
       env.wait_cycles(1000);
       waited += 1000;
       read_reg(CAL_REG_CAL_STATUS, status);
