@@ -442,6 +442,13 @@ The gaps in the verification are listed below.
        or more hits was not seen. Seed 9 fails the register block's
        ``a_no_ready_in_reset`` assertion at reset under its random initial
        state, before the lane checks, which all pass.
+   * - Seeds of the listed tests
+     - The listed tests that run on a seed other than 1 (``top_cal_jitter``
+       on seed 3, ``top_fair_flood``, ``top_upset_double``,
+       ``top_reaction_odd`` and ``top_isolation_sc`` on seed 2) were run
+       once on seed 1 on the design before the series and pass there, so
+       none of them keeps a seed because it passes. The tests listed on
+       seed 1 have not been run on other seeds.
    * - Slow control on the large build
      - ``top_sc`` (2557 checks, ``make top_sc_large``) and ``top_fair``
        with ``+flood=1`` pass on the large build but took 122 s to 155 s of

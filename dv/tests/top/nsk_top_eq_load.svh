@@ -6,6 +6,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
 
   localparam int BLOCK_WORDS = 16;
   localparam int CARRY_PORT  = 4;
+  localparam int LOAD_FREE_DELAY = 150;
 
   longint blocks_sent;
   longint singles_sent;
@@ -42,6 +43,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     longint      at_frame;
     int          most;
     longint      waits;
+    int          free_delay;
     longint      tag_frames_sent;
     series_bring_up(ok);
     if (!ok) return;
@@ -51,6 +53,11 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     // A command to every domain in every frame, and the load
     env.parent.tag_mask   = 8'hFF;
     env.parent.tag_frames = 1;
+    free_delay = env.parent.free_delay;
+
+    // The parent frees its reply staging late, so that the hub's pool fills
+    // and the ports' replies wait for credit
+    env.parent.free_delay = LOAD_FREE_DELAY;
     foreach (env.endpoints[p]) env.endpoints[p].no_credit_frames = 0;
     tag_frames_sent = env.parent.tag;
     traffic_on = 1;
@@ -81,6 +88,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     tag_frames_sent = env.parent.tag - tag_frames_sent;
     traffic_on = 0;
     env.parent.tag_frames = 0;
+    env.parent.free_delay = free_delay;
     env.wait_cycles(20000);
     most = 0;
     foreach (env.endpoints[p]) if (env.endpoints[p].most_in_flight > most) most = env.endpoints[p].most_in_flight;

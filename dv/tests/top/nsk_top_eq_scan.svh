@@ -77,9 +77,9 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     previous = selection[port];
     offset[port] -= codes;
     if (codes > 0) begin
-      if (selection[port] == SEL_FALL_HELD && offset[port] <= 448) selection[port] = SEL_DIRECT_HELD;
-      else if (selection[port] == SEL_DIRECT_HELD && offset[port] <= 320) selection[port] = SEL_FALL;
-      else if (selection[port] == SEL_FALL && offset[port] <= 192) selection[port] = SEL_DIRECT;
+      if (selection[port] == SEL_FALL_HELD && offset[port] < 448) selection[port] = SEL_DIRECT_HELD;
+      else if (selection[port] == SEL_DIRECT_HELD && offset[port] < 320) selection[port] = SEL_FALL;
+      else if (selection[port] == SEL_FALL && offset[port] < 192) selection[port] = SEL_DIRECT;
       else if (selection[port] == SEL_DIRECT && offset[port] < 64) begin
         selection[port] = SEL_FALL;
         offset[port] += 256;

@@ -40,8 +40,9 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
 
   // The next step of the port waits for an empty frame: commands for its
   // domain in that frame and the given number after it. The random commands
-  // stay away from the domain and are paused until the parent's queue has
-  // been sent, because a queued raw frame would push the commands later.
+  // stay away from the domain and stay paused until resume_commands, because
+  // a queued raw frame would push the commands later. The task returns once
+  // the commands are queued, so that the wait can be read while it lasts.
   task carry_under_commands(nsk_ref_pkg::ref_eq_t target, int frames, int domain, output longint frame);
     longint at_frame;
     at_frame = bench.hub.count + 100;
@@ -51,6 +52,9 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     commands_paused = 1;
     while (env.parent.raw_queue.size() > 0) env.wait_cycles(2);
     commands_in_frames(frame, frames, domain);
+  endtask
+
+  task resume_commands();
     while (env.parent.fc_queue.size() > 0) env.wait_cycles(2);
     commands_paused = 0;
   endtask
@@ -83,6 +87,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     void'(check(steps[TOP_STEPS_WAIT] && bench.hub.carry_wait_from[WRAP_PORT] == frame,
                 $sformatf("CARRY_WAIT during the commands: PORT_EQ_STEPS %08h", steps)));
     check_port_eq(WRAP_PORT, "carry waiting");
+    resume_commands();
     wait_frame(frame + 14);
     void'(check(bench.hub.carries_down == 2 && bench.hub.lost_frames[WRAP_PORT][$] == frame + 11,
                 $sformatf("downward carry taken in frame %0h, 11 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
@@ -93,6 +98,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     // Commands in the carry's frame and the 63 after it: the step is
     // postponed by the full 64 frames and taken in the last of them
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 64, domain, frame);
+    resume_commands();
     wait_frame(frame + 70);
     void'(check(!bench.hub.eq_stopped[WRAP_PORT] && bench.hub.lost_frames[WRAP_PORT][$] == frame + 64,
                 $sformatf("downward carry taken in frame %0h, 64 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
@@ -104,6 +110,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     // Commands in 65 frames in a row, the last of them the final chance
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 65, domain, frame);
+    resume_commands();
     wait_frame(frame + 70);
     void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
                 "model stopped the series after 65 frames with commands"));
@@ -114,6 +121,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     // Commands in 64 frames in a row stop the series at its carry
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 70, domain, frame);
+    resume_commands();
     wait_frame(frame + 70);
     void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
                 "model stopped the series after 64 frames with commands"));
