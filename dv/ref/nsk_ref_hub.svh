@@ -846,7 +846,7 @@ class nsk_ref_hub;
     series_left[port]     = 0;
     carry_wait_from[port] = -1;
     eq_stopped[port]      = 1'b1;
-    eq_end_frame[port]    = last_step_frame[port] >= 0 ? last_step_frame[port] : 0;
+    eq_end_frame[port]    = last_step_frame[port] >= 0 ? last_step_frame[port] : eq_end_frame[port];
     eq_cancelled++;
     series_stopped++;
   endfunction
