@@ -214,17 +214,8 @@ module nsk_top
   logic [WORD_W-1:0] up_tx_word_lane;
   logic [FINE_W-1:0] up_tx_fine_lane;
 
-  // The upstream lane takes no step, its interface is tied off
+  // The upstream lane takes no step, and its transmit lane holds take low
   nsk_step_if up_step ();
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic up_step_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign up_step.take    = 1'b0;
-  assign up_step.codes   = '0;
-  assign up_step.busy    = 1'b0;
-  assign up_step_unused  = ^{up_step.busy, up_step.offset};
 
   nsk_rx_lane #(
     .LANE     (UP_LANE),
@@ -253,7 +244,8 @@ module nsk_top
     .tx_word   (up_tx_word_lane),
     .tx_fine   (up_tx_fine_lane),
     .ftime     (lane_time[UP_LANE]),
-    .tx        (up_tx)
+    .tx        (up_tx),
+    .step      (up_step)
   );
 
   assign up_rx.tx_fine = '0;
@@ -312,18 +304,9 @@ module nsk_top
       .tx_word   (tx_word_lane),
       .tx_fine   (tx_fine_lane),
       .ftime     (lane_time[p]),
-      .tx        (tx)
+      .tx        (tx),
+      .step      (step)
     );
-
-    // Steps of the transmit lane, none until it takes its changes in steps
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic step_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign step.take   = 1'b0;
-    assign step.codes  = '0;
-    assign step.busy   = 1'b0;
-    assign step_unused = ^{step.busy, step.offset};
 
     assign dn_tx_word[p] = out_enable[p] ? tx_word_lane : '0;
     assign dn_tx_fine[p] = out_enable[p] ? tx_fine_lane : '0;
@@ -373,6 +356,8 @@ module nsk_top
     assign tx.eq_depth  = eq.depth;
     assign tx.eq_parity = eq.parity;
     assign tx.eq_fine   = eq.fine;
+    assign tx.eq_size   = cfg.glb.eq_size;
+    assign tx.eq_spacing = cfg.glb.eq_spacing;
 
     // Lane status
     assign slot.drop_window[p]   = tx.drop_window;
@@ -383,10 +368,16 @@ module nsk_top
     assign eq.applied_fine[p]    = tx.applied_fine;
     assign eq.done[p]            = tx.eq_done;
     assign eq.cancel[p]          = tx.eq_cancel;
+    assign eq.step[p]            = step.take;
     assign stat.eq_done[p]         = tx.eq_done;
     assign stat.eq_cancel[p]       = tx.eq_cancel;
     assign stat.eq_pending[p]      = tx.eq_pending;
     assign stat.eq_parity_error[p] = tx.parity_error;
+    assign stat.eq_steps[p]        = tx.eq_steps;
+    assign stat.eq_end[p]          = tx.eq_end;
+    assign stat.eq_stopped[p]      = tx.eq_stopped;
+    assign stat.eq_range[p]        = tx.eq_range;
+    assign stat.eq_carry_wait[p]   = tx.eq_carry_wait;
 
   end
 
