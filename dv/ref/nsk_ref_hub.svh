@@ -60,8 +60,8 @@ class nsk_ref_hub;
   int             eq_refused;
 
   // Series of steps (interface Sections 9.2 to 9.4). With series_rules
-  // clear the model follows the built lane, which applies the whole setting
-  // at frame A.
+  // clear the model applies the whole setting at frame A, as the lane did
+  // before the series.
   bit             series_rules;
   int             step_size;
   int             step_spacing;
@@ -201,7 +201,7 @@ class nsk_ref_hub;
     end
     controller_enabled = 1'b1;
     fill_slack         = 2 * FRAME_CYCLES;
-    series_rules       = 1'b0;
+    series_rules       = 1'b1;
     reset();
   endfunction
 
@@ -772,6 +772,10 @@ class nsk_ref_hub;
     longint request_cycle;
     int     depth;
     int     walk;
+
+    // Every request clears STOPPED and RANGE, a refused one included
+    eq_stopped[port] = 1'b0;
+    eq_range[port]   = 1'b0;
     if (lead < longint'(EQ_MIN_LEAD) || lead >= longint'(EQ_MAX_LEAD)) begin
       eq_cancelled++;
       eq_refused++;

@@ -295,8 +295,10 @@ module nsk_ref_selftest;
   endtask
 
   // Equalization: exit cycle and fine code, scheduled update, cancel
+  // Rules of the lane before the series, which the model keeps
   task automatic case_eq();
     fresh();
+    hub.series_rules = 1'b0;
     hub.force_eq(3, '{depth: 2, parity: 1, fine: 77});
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
@@ -310,6 +312,7 @@ module nsk_ref_selftest;
 
     // Decrease with a command in the drop window is cancelled
     fresh();
+    hub.series_rules = 1'b0;
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
@@ -323,6 +326,7 @@ module nsk_ref_selftest;
 
     // Same update without the command applies
     fresh();
+    hub.series_rules = 1'b0;
     hub.force_eq(3, '{depth: 4, parity: 0, fine: 0});
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
@@ -335,6 +339,7 @@ module nsk_ref_selftest;
 
     // Frame being assembled: decided in the cycle, else the next one
     fresh();
+    hub.series_rules = 1'b0;
     hub.arm_sync();
     void'(run_frame(116, 1'b1, time_frame(100, 48'h2000)));
     expect_value("assembled at its decision", hub.assembled_frame(113), 48'h2000);
@@ -472,17 +477,18 @@ module nsk_ref_selftest;
     run_to(a + 139 + 2 * 128);
     expect_value("ends at (0, 1, 249) again", hub.eq[3].parity * 256 + hub.eq[3].fine, 256 + 249);
 
-    // Commands in 64 frames in a row stop the series at its carry
+    // Commands in the step's frame S and the 64 after it stop the series in
+    // S + 64, the last frame the step may wait for
     a = hub.count + 200;
     hub.schedule_eq(3, a, '{depth: 1, parity: 0, fine: 5}, -1);
     run_to(a + 384);
     a = hub.count + 200;
     hub.schedule_eq(3, a, '{depth: 0, parity: 1, fine: 249}, -1);
     run_to(a + 127);
-    commands_to(a + 128 + 62);
-    expect_value("not stopped after 63 frames", hub.series_on[3], 1);
     commands_to(a + 128 + 63);
-    expect_value("stopped after 64 frames", hub.eq_stopped[3], 1);
+    expect_value("not stopped after 64 frames", hub.series_on[3], 1);
+    commands_to(a + 128 + 64);
+    expect_value("stopped after 65 frames", hub.eq_stopped[3], 1);
     expect_value("stopped at fine 2", hub.eq[3].fine, 2);
     expect_value("PORT_EQ_STEPS when stopped", hub.steps_register(3), 32'h0002_0000);
     expect_value("end at the last step taken", hub.eq_end_frame[3], a);
