@@ -7,6 +7,8 @@ class nsk_top_eq_load extends nsk_top_eq_series;
   localparam int BLOCK_WORDS = 16;
   localparam int CARRY_PORT  = 4;
   localparam int LOAD_FREE_DELAY = 150;
+  localparam int LOAD_POOL_CELLS = 4;
+  localparam logic [11:0] TOP_POOL_CELLS = 12'h094;
 
   longint blocks_sent;
   longint singles_sent;
@@ -44,6 +46,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     int          most;
     longint      waits;
     int          free_delay;
+    logic [31:0] cells;
     longint      tag_frames_sent;
     series_bring_up(ok);
     if (!ok) return;
@@ -55,8 +58,10 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     env.parent.tag_frames = 1;
     free_delay = env.parent.free_delay;
 
-    // The parent frees its reply staging late, so that the hub's pool fills
-    // and the ports' replies wait for credit
+    // A pool of four shared cells and a parent that frees its reply staging
+    // late, so that the ports' replies wait for credit
+    read_reg(TOP_POOL_CELLS, cells);
+    write_reg(TOP_POOL_CELLS, 32'(LOAD_POOL_CELLS));
     env.parent.free_delay = LOAD_FREE_DELAY;
     foreach (env.endpoints[p]) env.endpoints[p].no_credit_frames = 0;
     tag_frames_sent = env.parent.tag;
@@ -90,6 +95,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     env.parent.tag_frames = 0;
     env.parent.free_delay = free_delay;
     env.wait_cycles(20000);
+    write_reg(TOP_POOL_CELLS, cells);
     most = 0;
     foreach (env.endpoints[p]) if (env.endpoints[p].most_in_flight > most) most = env.endpoints[p].most_in_flight;
     note($sformatf("%s: %0d block reads and %0d single reads sent, %0d credit waits at port 0, at most %0d replies in flight",

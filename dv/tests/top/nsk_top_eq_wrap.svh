@@ -64,6 +64,8 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     int          domain;
     longint      frame;
     logic [31:0] steps;
+    logic [31:0] setting;
+    nsk_ref_pkg::ref_eq_t waiting;
     series_bring_up(ok);
     if (!ok) return;
     domain = WRAP_PORT % env.num_domains;
@@ -82,11 +84,19 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     // Commands for the port's domain in the carry's frame and the next 10
     // postpone it by 11 frames
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 11, domain, frame);
+    // The setting before the carry holds for the whole wait. A full
+    // check_port_eq here could straddle the model's step, which the model
+    // counts at assembly and the lane only once its code takes effect.
     wait_frame(frame + 5);
+    waiting = bench.hub.eq[WRAP_PORT];
+    read_reg(port_addr(WRAP_PORT, TOP_PORT_EQ), setting);
     read_reg(port_addr(WRAP_PORT, TOP_PORT_EQ_STEPS), steps);
     void'(check(steps[TOP_STEPS_WAIT] && bench.hub.carry_wait_from[WRAP_PORT] == frame,
                 $sformatf("CARRY_WAIT during the commands: PORT_EQ_STEPS %08h", steps)));
-    check_port_eq(WRAP_PORT, "carry waiting");
+    void'(check(setting[5:0] == 6'(waiting.depth) && setting[8] == 1'(waiting.parity) &&
+                setting[23:16] == 8'(waiting.fine),
+                $sformatf("carry waiting: PORT_EQ %08h, model depth %0d parity %0d fine %0d", setting,
+                          waiting.depth, waiting.parity, waiting.fine)));
     resume_commands();
     wait_frame(frame + 14);
     void'(check(bench.hub.carries_down == 2 && bench.hub.lost_frames[WRAP_PORT][$] == frame + 11,
