@@ -9,9 +9,11 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
   localparam int SEL_DIRECT_HELD = 2;
   localparam int SEL_FALL_HELD   = 3;
 
-  // An offset this close to a change is within the DDMTD error of the
-  // lane's own prediction, so either selection is accepted there
+  // The lane's predicted offset runs ahead of the true one by up to 27
+  // codes at SIZE 3 and SPACING 128 (interface Section 5.4), on top of the
+  // DDMTD error, so either selection is accepted this close to a change
   localparam int OFFSET_ERROR    = 3;
+  localparam int OVERSHOOT       = 27;
 
   // Capture offsets at which the ports are placed, both sides of 64, 192
   // and 320 and near the ends of the first range
@@ -67,7 +69,8 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
 
   function bit close_to_change(int value);
     int changes[4] = '{64, 192, 320, 448};
-    foreach (changes[i]) if (value - changes[i] <= OFFSET_ERROR && changes[i] - value <= OFFSET_ERROR) return 1;
+    foreach (changes[i])
+      if (value - changes[i] <= OFFSET_ERROR + OVERSHOOT && changes[i] - value <= OFFSET_ERROR + OVERSHOOT) return 1;
     return 0;
   endfunction
 
@@ -125,7 +128,7 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     read_reg(port_addr(port, TOP_PORT_STATUS), status);
     fall = selection[port] == SEL_FALL || selection[port] == SEL_FALL_HELD;
     hold = selection[port] >= SEL_DIRECT_HELD;
-    if (near_change[port]) begin
+    if (near_change[port] || close_to_change(offset[port])) begin
       reads_near++;
       return;
     end
@@ -214,7 +217,7 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     walk(255, "255 codes up again");
     stop_traffic();
     note($sformatf("%s: %0d reads compared, %0d within %0d codes of a change, %0d predicted changes", name,
-                   reads_compared, reads_near, OFFSET_ERROR, changes_seen));
+                   reads_compared, reads_near, OFFSET_ERROR + OVERSHOOT, changes_seen));
     void'(check(changes_seen > 0 && reads_compared > 0, "selection changes predicted and compared"));
     check_coverage();
     finish_series();
