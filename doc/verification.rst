@@ -446,8 +446,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        these is placed so that it executes in the cycle before a selector
        decision, so the frame being assembled is the same whether the
        request is taken in that cycle or in the next. ``EQ_CANCEL`` must be
-       raised exactly when the model cancels (at 60, 63, 70 and 72 frames),
-       and ``PORT_EQ`` must match the model 84 frames after frame A. The
+       raised exactly when the model cancels, and ``PORT_EQ`` must match the
+       model 84 frames after frame A. Under the series rules the model
+       cancels at 60 and 63 frames only, because the quiet frames ahead of
+       a lower fine code are gone (interface Section 9.2). The
        leads 60, 68, 70 and 76 hold under either reading of the request
        cycle and any other one-frame offset. The requests 64 and 73 frames
        ahead are made only with ``+lead_edges=1`` (``top_eq_lead_edges``),
@@ -526,9 +528,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        fibers, and the averaged phase and late flag read from the lane must
        agree within 3 codes. The test predicts the selection from that
        offset and the rules of Section 5.4, and after every step compares
-       ``CAP_FALL``, ``CAP_HOLD`` and the lane state, except within 3 codes
-       of a change, which is within the DDMTD error of the lane's own
-       prediction. Every change of Section 5.4 must be predicted in both
+       ``CAP_FALL``, ``CAP_HOLD`` and the lane state, except within 30 codes
+       of a change. That is the overshoot of the lane's prediction at
+       ``SIZE`` 3 and ``SPACING`` 128 (27 codes, interface Section 5.4) and
+       3 codes of DDMTD error. Every change of Section 5.4 must be predicted in both
        directions (192, 320 and 448) together with the jump at 64, and for
        each of 192, 320 and 448 a walk must end within 8 codes below it and
        one within 8 codes above it. The round trip after

@@ -71,10 +71,10 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     join_none
 
     // Series up and down on four ports, with no carry
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(4);
     for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], 64 + 40 * p);
     follow_series(ports, "series under load up");
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(4);
     for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], -(64 + 40 * p));
     follow_series(ports, "series under load down");
 

@@ -142,8 +142,11 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
   task walk(int codes, string what);
     longint at_frame;
     int     wakes;
-    at_frame = bench.hub.count + 100;
+    int     refused;
+    at_frame = group_frame(env.num_ports);
+    refused  = bench.hub.eq_refused;
     for (int p = 0; p < env.num_ports; p++) eq_move(p, at_frame, bench.hub.eq[p], codes);
+    void'(check(bench.hub.eq_refused == refused, $sformatf("%s: model accepted every request", what)));
     wakes = 0;
     while (wakes < 200 && (bench.hub.series_on[0] || bench.hub.eq_pending[0].valid)) begin
       wait_frame((bench.hub.series_on[0] ? bench.hub.series_next[0] : at_frame) + 24);

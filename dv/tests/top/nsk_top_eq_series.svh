@@ -282,6 +282,13 @@ class nsk_top_eq_series extends nsk_top_base;
     return '{depth: total / 512, parity: (total / 256) % 2, fine: total % 256};
   endfunction
 
+  // Frame A of requests to several ports made one after another. Each
+  // request takes four register writes, about 10 frames, and the last of
+  // them must still lead by 64 frames.
+  function longint group_frame(int ports);
+    return bench.hub.count + 100 + 16 * longint'(ports);
+  endfunction
+
   task eq_move(int port, longint at_frame, nsk_ref_pkg::ref_eq_t from, int codes);
     nsk_ref_pkg::ref_eq_t target;
     target = moved(from, codes);

@@ -12,14 +12,17 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
   task group(int size, int spacing, int ports[], int codes[], string what);
     logic [63:0] mask;
     longint      at_frame;
+    int          refused;
     mask = '0;
     eq_step(size, spacing);
     for (int direction = 0; direction < 2; direction++) begin
-      at_frame = bench.hub.count + 100;
+      at_frame = group_frame(ports.size());
+      refused  = bench.hub.eq_refused;
       foreach (ports[i]) begin
         mask[ports[i]] = 1'b1;
         eq_move(ports[i], at_frame, bench.hub.eq[ports[i]], direction == 0 ? codes[i] : -codes[i]);
       end
+      void'(check(bench.hub.eq_refused == refused, $sformatf("%s: model accepted every request", what)));
       follow_series(mask, $sformatf("%s %s", what, direction == 0 ? "up" : "down"));
       check_irq_bit(TOP_IRQ_EQ_DONE, 1, $sformatf("EQ_DONE after %s", what));
       check_irq_bit(TOP_IRQ_EQ_CANCEL, 0, $sformatf("no EQ_CANCEL after %s", what));
@@ -82,21 +85,21 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     // depth decreases need their drop windows free of commands.
     eq_step(3, 128);
     quiet_domains = 8'((1 << (4 % env.num_domains)) | (1 << (5 % env.num_domains)));
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(2);
     eq_request(4, at_frame, 1, 0, 0);
     eq_request(5, at_frame, 1, 1, 0);
     follow_series(64'h30, "depth 1 and a tie from 0");
     void'(check(bench.hub.depth_at_a[5] == 1 && bench.hub.series_walk[5] == 256,
                 $sformatf("tie of +256 walks %0d codes from depth %0d", bench.hub.series_walk[5],
                           bench.hub.depth_at_a[5])));
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(2);
     eq_request(4, at_frame, 1, 1, 0);
     eq_request(5, at_frame, 1, 0, 0);
     follow_series(64'h30, "ties of +256 and -256");
     void'(check(bench.hub.depth_at_a[5] == 0 && bench.hub.series_walk[5] == 256 && bench.hub.eq[5] == '{1, 0, 0},
                 $sformatf("tie of -256 walks %0d codes from depth %0d", bench.hub.series_walk[5],
                           bench.hub.depth_at_a[5])));
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(2);
     eq_request(4, at_frame, 0, 0, 0);
     eq_request(5, at_frame, 0, 0, 0);
     follow_series(64'h30, "back to 0 after the ties");
