@@ -477,7 +477,7 @@ class nsk_top_eq_series extends nsk_top_base;
     while (traffic_on) begin
       env.wait_cycles(8);
       port = $urandom_range(env.num_ports - 1, 0);
-      if (!ports[port]) continue;
+      if (!ports[port] || commands_paused) continue;
       void'(sc_request(port, 63, port % env.num_domains, OP_READ, 32'($urandom), 32'h0));
     end
   endtask

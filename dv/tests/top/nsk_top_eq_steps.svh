@@ -168,15 +168,24 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     finish_series();
   endtask
 
-  // Sync to a count one message period ahead, as top_timed does
+  // Sync to a count one message period ahead, as top_timed does. The
+  // random commands are paused first, because a frame of the parent with
+  // queued commands carries no time message and the sync would wait a
+  // whole period for the next one.
   task reload_counter();
     longint jump;
-    jump = (((bench.hub.count + 8192) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
+    int     loads;
+    commands_paused = 1;
+    while (env.parent.cmds_queue.size() > 0 || env.parent.raw_queue.size() > 0) env.wait_cycles(2);
+    jump  = (((bench.hub.count + 8192) >> TIME_LOW_BITS) + 1) << TIME_LOW_BITS;
+    loads = bench.hub.loads;
     write_reg(TOP_TIME_CTRL, 32'h3);
     bench.hub.arm_sync();
     env.parent.frame_count = jump - 24;
     wait_frame(jump + 4);
-    void'(check(bench.hub.count >= jump, "model reloaded from the time message"));
+    commands_paused = 0;
+    void'(check(bench.hub.loads == loads + 1 && bench.hub.count - jump < 64,
+                $sformatf("model reloaded from the time message of frame %0h, count %0h", jump, bench.hub.count)));
   endtask
 
 endclass
