@@ -134,19 +134,35 @@ The tests in ``dv/known_failures.txt`` are listed below.
        per-port value and the weight rule a shared module. After that change
        the shared tags of port 1 go 29.6 % off domain 2's weight share
        (limit 3 %) on seed 1. The cause has not been found.
-   * - ``top_eq_steps``, ``top_eq_steps_large``, ``top_eq_wrap``,
-       ``top_eq_scan``, ``top_eq_load``
-     - Equalization steps not built. The lane applies the whole setting at
-       frame A, so the code at the serializers, ``PORT_EQ`` and the exit
-       cycles differ from the model's series, ``EQ_STEP``,
-       ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` are not mapped, and the far
-       ends' CDR slips on the jumps, which fails replies to the port. The
-       receive lane has the predicted capture selection and ``CAP_HOLD``
-       that ``top_eq_scan`` checks, but no transmit lane drives its step
-       interface yet.
-       ``top_eq_steps_large`` has not been run yet, because its build did
-       not finish on the loaded machine, so its failure is expected but not
-       seen
+   * - ``top_eq_steps``
+     - Seed 1 on the merged series (transmit and receive branches together)
+       had not finished when this list was written. On the transmit side
+       alone its group of 255 codes lost its last request to a lead under
+       64 frames and its reload was never made, both on the test side and
+       corrected since.
+   * - ``top_eq_steps_large``
+     - Not run with the series, because the large testbench was not built
+       again in time.
+   * - ``top_eq_scan``
+     - The lane's predicted offset may run 27 codes ahead of the true one
+       (interface Section 5.4), so a port whose walk ends between 64 and
+       91 codes can take the jump at 64 although its true offset never
+       reaches 64. Its capture is then legitimately one cycle later than
+       the test's prediction, which reads ``CAP_HOLD`` on the next walk
+       where the test expects the direct path. No upstream frame was lost
+       and the walk up passed. The test does not yet follow that branch.
+   * - ``top_eq_load``
+     - With a pool of four shared cells and the parent holding its staging
+       for 150 frames, no reply of ports 0 to 3 waited for credit (at most
+       18 replies in flight), so the check that the block reads wait for
+       credit fails. Every other check passed on the merged series. A
+       stimulus that exhausts the ports' reply credit has not been found.
+   * - ``top_eq_update``, ``top_eq_traffic``
+     - Both passed on the lane that applied the whole setting at frame A.
+       They read ``PORT_EQ`` 40 frames after A against the final setting,
+       and ``top_eq_traffic`` also expects ``EQ_DONE`` there, while the
+       series takes 1,024 frames per step at reset values. They must follow
+       the model's setting in force instead.
 
 1.3 Proofs
 ----------
@@ -440,9 +456,9 @@ The gaps in the verification are listed below.
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.
    * - Equalization series tests
-     - The series tests run the reference model's series rules, which the
-       default model leaves off so that the tests of the built lane keep
-       their rules. ``top_eq_scan`` does not measure the round trip after
+     - The reference model follows the series rules by default, as the
+       lane now takes its changes in steps. Its rules for the lane before
+       the series are kept for the model's self-test only. ``top_eq_scan`` does not measure the round trip after
        each series, because a calibration by series takes 246,504 frames on
        the small build. ``top_eq_steps`` runs a subset of the moves, sizes
        and spacings of the plan, and on the large build it leaves out the

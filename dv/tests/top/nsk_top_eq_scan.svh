@@ -26,6 +26,10 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
   longint      reads_near;
   longint      changes_seen;
   longint      jumps_seen;
+  longint      early_jumps;
+  bit          alt_on[];
+  int          alt_offset[];
+  int          alt_selection[];
   bit          crossed[string];
   int          walk_ends[$];
 
@@ -39,6 +43,10 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     reads_near     = 0;
     changes_seen   = 0;
     jumps_seen     = 0;
+    early_jumps    = 0;
+    alt_on         = new[environment.num_ports];
+    alt_offset     = new[environment.num_ports];
+    alt_selection  = new[environment.num_ports];
   endfunction
 
   // ===========================================================================
@@ -74,35 +82,63 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     return 0;
   endfunction
 
-  // One step of s codes lowers the offset by s
-  function void step(int port, int codes);
-    int previous;
-    previous = selection[port];
-    offset[port] -= codes;
+  // Selection rules for one step of s codes, which lowers the offset by s
+  function void apply_step(inout int value, inout int choice, input int codes, output bit jumped,
+                           output bit beyond);
+    jumped = 0;
+    beyond = 0;
+    value -= codes;
     if (codes > 0) begin
-      if (selection[port] == SEL_FALL_HELD && offset[port] < 448) selection[port] = SEL_DIRECT_HELD;
-      else if (selection[port] == SEL_DIRECT_HELD && offset[port] < 320) selection[port] = SEL_FALL;
-      else if (selection[port] == SEL_FALL && offset[port] < 192) selection[port] = SEL_DIRECT;
-      else if (selection[port] == SEL_DIRECT && offset[port] < 64) begin
-        selection[port] = SEL_FALL;
-        offset[port] += 256;
-        jumps_seen++;
+      if (choice == SEL_FALL_HELD && value < 448) choice = SEL_DIRECT_HELD;
+      else if (choice == SEL_DIRECT_HELD && value < 320) choice = SEL_FALL;
+      else if (choice == SEL_FALL && value < 192) choice = SEL_DIRECT;
+      else if (choice == SEL_DIRECT && value < 64) begin
+        choice = SEL_FALL;
+        value += 256;
+        jumped = 1;
       end
     end else if (codes < 0) begin
-      if (selection[port] == SEL_DIRECT && offset[port] >= 192) selection[port] = SEL_FALL;
-      else if (selection[port] == SEL_FALL && offset[port] >= 320) selection[port] = SEL_DIRECT_HELD;
-      else if (selection[port] == SEL_DIRECT_HELD && offset[port] >= 448) selection[port] = SEL_FALL_HELD;
-      else if (selection[port] == SEL_FALL_HELD && offset[port] > 608) begin
-        void'(check(0, $sformatf("port %0d: predicted offset %0d beyond the held falling-edge range", port,
-                                 offset[port])));
-        offset[port] -= 256;
+      if (choice == SEL_DIRECT && value >= 192) choice = SEL_FALL;
+      else if (choice == SEL_FALL && value >= 320) choice = SEL_DIRECT_HELD;
+      else if (choice == SEL_DIRECT_HELD && value >= 448) choice = SEL_FALL_HELD;
+      else if (choice == SEL_FALL_HELD && value > 608) begin
+        value -= 256;
+        beyond = 1;
       end
+    end
+  endfunction
+
+  // The lane may take the jump at 64 while the true offset still lies
+  // within the overshoot above it, so a second prediction with the jump
+  // taken is kept until a read tells the two apart
+  function void step(int port, int codes);
+    int previous;
+    bit jumped;
+    bit beyond;
+    previous = selection[port];
+    if (alt_on[port]) begin
+      apply_step(alt_offset[port], alt_selection[port], codes, jumped, beyond);
+      if (beyond) alt_on[port] = 0;
+    end
+    apply_step(offset[port], selection[port], codes, jumped, beyond);
+    void'(check(!beyond, $sformatf("port %0d: predicted offset %0d beyond the held falling-edge range", port,
+                                   offset[port] + 256)));
+    if (jumped) begin
+      jumps_seen++;
+      alt_on[port] = 0;
+    end
+    if (!alt_on[port] && codes > 0 && selection[port] == SEL_DIRECT &&
+        offset[port] < 64 + OVERSHOOT + OFFSET_ERROR) begin
+      alt_on[port]        = 1;
+      alt_offset[port]    = offset[port] + 256;
+      alt_selection[port] = SEL_FALL;
     end
     if (selection[port] != previous) begin
       changes_seen++;
       crossed[$sformatf("%s %0d to %0d", codes > 0 ? "later" : "earlier", previous, selection[port])] = 1;
     end
-    near_change[port] |= close_to_change(offset[port] + codes) || close_to_change(offset[port]);
+    near_change[port] |= close_to_change(offset[port] + codes) || close_to_change(offset[port]) ||
+                         (alt_on[port] && close_to_change(alt_offset[port]));
   endfunction
 
   // Walks the prediction up to the setting in force, in steps of SIZE 3
@@ -124,15 +160,32 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     logic [31:0] status;
     bit          fall;
     bit          hold;
+    bit          alt_fall;
+    bit          alt_hold;
     follow(port);
     read_reg(port_addr(port, TOP_PORT_STATUS), status);
     fall = selection[port] == SEL_FALL || selection[port] == SEL_FALL_HELD;
     hold = selection[port] >= SEL_DIRECT_HELD;
-    if (near_change[port] || close_to_change(offset[port])) begin
+    if (near_change[port] || close_to_change(offset[port]) || (alt_on[port] && close_to_change(alt_offset[port]))) begin
       reads_near++;
       return;
     end
     reads_compared++;
+
+    // A read that fits only the prediction with the early jump adopts it
+    if (alt_on[port]) begin
+      alt_fall = alt_selection[port] == SEL_FALL || alt_selection[port] == SEL_FALL_HELD;
+      alt_hold = alt_selection[port] >= SEL_DIRECT_HELD;
+      if ((status[STATUS_CAP_FALL] != fall || status[TOP_STATUS_CAP_HOLD] != hold) &&
+          status[STATUS_CAP_FALL] == alt_fall && status[TOP_STATUS_CAP_HOLD] == alt_hold) begin
+        offset[port]    = alt_offset[port];
+        selection[port] = alt_selection[port];
+        fall            = alt_fall;
+        hold            = alt_hold;
+        early_jumps++;
+      end
+      alt_on[port] = 0;
+    end
     void'(check(status[2:0] == 3'(LANE_UP_STATE) && status[STATUS_CAP_FALL] == fall &&
                 status[TOP_STATUS_CAP_HOLD] == hold,
                 $sformatf("%s: port %0d PORT_STATUS %08h, predicted offset %0d on the %s path%s", what, port,
@@ -219,8 +272,8 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     walk(-255, "255 codes down");
     walk(255, "255 codes up again");
     stop_traffic();
-    note($sformatf("%s: %0d reads compared, %0d within %0d codes of a change, %0d predicted changes", name,
-                   reads_compared, reads_near, OFFSET_ERROR + OVERSHOOT, changes_seen));
+    note($sformatf("%s: %0d reads compared, %0d within %0d codes of a change, %0d predicted changes, %0d early jumps at 64",
+                   name, reads_compared, reads_near, OFFSET_ERROR + OVERSHOOT, changes_seen, early_jumps));
     void'(check(changes_seen > 0 && reads_compared > 0, "selection changes predicted and compared"));
     check_coverage();
     finish_series();

@@ -8,6 +8,11 @@ class nsk_top_eq_update extends nsk_top_base;
     super.new(environment, "top_eq_update");
   endfunction
 
+  function logic [31:0] in_force(int port);
+    return {8'h00, 8'(bench.hub.eq[port].fine), 7'b0, 1'(bench.hub.eq[port].parity), 2'b0,
+            6'(bench.hub.eq[port].depth)};
+  endfunction
+
   virtual task run();
     bit          ok;
     longint      at_frame;
@@ -28,9 +33,11 @@ class nsk_top_eq_update extends nsk_top_base;
     at_frame = bench.hub.count + 100;
     eq_update(0, at_frame, 3, 0, 40);
     eq_update(1, at_frame + 7, 6, 0, 200);
+    // The setting in force is read against the model, because the fine
+    // code moves in a series of steps
     wait_frame(at_frame + 40);
     read_reg(port_addr(0, TOP_PORT_EQ), setting);
-    void'(check(setting == {8'h00, 8'd40, 7'b0, 1'b0, 2'b0, 6'd3}, $sformatf("port 0 PORT_EQ %08h", setting)));
+    void'(check(setting == in_force(0), $sformatf("port 0 PORT_EQ %08h, model %08h", setting, in_force(0))));
 
     // Decrease with commands in the drop window is cancelled
     at_frame = bench.hub.count + 100;
@@ -52,8 +59,9 @@ class nsk_top_eq_update extends nsk_top_base;
     wait_frame(at_frame + 40);
     void'(check(bench.hub.eq[quiet_port].depth == 1, "model applied the decrease on the quiet port"));
     read_reg(port_addr(quiet_port, TOP_PORT_EQ), setting);
-    void'(check(setting[5:0] == 6'd1 && setting[23:16] == 8'd90,
-                $sformatf("port %0d PORT_EQ %08h after the decrease", quiet_port, setting)));
+    void'(check(setting == in_force(quiet_port),
+                $sformatf("port %0d PORT_EQ %08h after the decrease, model %08h", quiet_port, setting,
+                          in_force(quiet_port))));
 
     env.parent.tag_frames = 0;
     finish_checks();
