@@ -134,12 +134,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        per-port value and the weight rule a shared module. After that change
        the shared tags of port 1 go 29.6 % off domain 2's weight share
        (limit 3 %) on seed 1. The cause has not been found.
-   * - ``top_eq_steps``
-     - Seed 1 on the merged series (transmit and receive branches together)
-       had not finished when this list was written. On the transmit side
-       alone its group of 255 codes lost its last request to a lead under
-       64 frames and its reload was never made, both on the test side and
-       corrected since.
    * - ``top_eq_steps_large``
      - Not run with the series, because the large testbench was not built
        again in time.

@@ -531,7 +531,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        ``CAP_FALL``, ``CAP_HOLD`` and the lane state, except within 30 codes
        of a change. That is the overshoot of the lane's prediction at
        ``SIZE`` 3 and ``SPACING`` 128 (27 codes, interface Section 5.4) and
-       3 codes of DDMTD error. Every change of Section 5.4 must be predicted in both
+       3 codes of DDMTD error. Because of that overshoot a port whose
+       walk ends less than 30 codes above 64 may have taken the jump at 64,
+       so the test keeps a second prediction with the jump taken and
+       adopts it when a later read fits only that one. Every change of Section 5.4 must be predicted in both
        directions (192, 320 and 448) together with the jump at 64, and for
        each of 192, 320 and 448 a walk must end within 8 codes below it and
        one within 8 codes above it. The round trip after
