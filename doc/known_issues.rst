@@ -151,12 +151,12 @@ The tests in ``dv/known_failures.txt`` are listed below.
        18 replies in flight), so the check that the block reads wait for
        credit fails. Every other check passed on the merged series. A
        stimulus that exhausts the ports' reply credit has not been found.
-   * - ``top_eq_update``, ``top_eq_traffic``
-     - Both passed on the lane that applied the whole setting at frame A.
-       They read ``PORT_EQ`` 40 frames after A against the final setting,
-       and ``top_eq_traffic`` also expects ``EQ_DONE`` there, while the
-       series takes 1,024 frames per step at reset values. They must follow
-       the model's setting in force instead.
+   * - ``top_eq_traffic``
+     - Passed on the lane that applied the whole setting at frame A. It
+       reads ``PORT_EQ`` after A against the final setting and expects
+       ``EQ_DONE`` there, while the series takes 1,024 frames per step at
+       reset values. It must follow the model's setting in force, as
+       ``top_eq_update`` now does.
 
 1.3 Proofs
 ----------
@@ -390,8 +390,10 @@ The gaps in the verification are listed below.
        ``eq_carry_hold``, ``cal_replace``, ``top_eq_tree``,
        ``top_eq_tree_steps``, ``eq_predict`` and ``eq_carry_busy``, and
        ``top_eq_tree`` also needs a bench with a child hub. They are not in
-       ``dv/tests.list``. ``top_cal_spread`` has not been run with
-       calibration by series.
+       ``dv/tests.list``. ``top_cal_spread`` passes with calibration by
+       series on seed 1 (arrival spread 37.2 ps, 199 s of CPU). ``top_cal``,
+       ``top_cal_jitter``, ``top_cal_wrap``, ``top_eq_parent`` and the
+       calibration-reset tests have not been run on the series.
    * - Ordered lost-reply failure
      - ``sc_loss_order`` and ``sc_loss_expiry`` (``sc_unit``, both builds)
        are specified in ``doc/verification.rst`` and not written.
