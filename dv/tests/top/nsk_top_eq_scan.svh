@@ -112,9 +112,10 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
   // within the overshoot above it, so a second prediction with the jump
   // taken is kept until a read tells the two apart
   function void step(int port, int codes);
-    int previous;
-    bit jumped;
-    bit beyond;
+    int    previous;
+    bit    jumped;
+    bit    beyond;
+    string direction;
     previous = selection[port];
     if (alt_on[port]) begin
       apply_step(alt_offset[port], alt_selection[port], codes, jumped, beyond);
@@ -135,7 +136,9 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     end
     if (selection[port] != previous) begin
       changes_seen++;
-      crossed[$sformatf("%s %0d to %0d", codes > 0 ? "later" : "earlier", previous, selection[port])] = 1;
+      direction = "earlier";
+      if (codes > 0) direction = "later";
+      crossed[$sformatf("%s %0d to %0d", direction, previous, selection[port])] = 1;
     end
     near_change[port] |= close_to_change(offset[port] + codes) || close_to_change(offset[port]) ||
                          (alt_on[port] && close_to_change(alt_offset[port]));
