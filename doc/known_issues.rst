@@ -138,13 +138,14 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Not run with the series, because the large testbench was not built
        again in time.
    * - ``top_eq_scan``
-     - The lane's predicted offset may run 27 codes ahead of the true one
-       (interface Section 5.4), so a port whose walk ends between 64 and
-       91 codes can take the jump at 64 although its true offset never
-       reaches 64. Its capture is then legitimately one cycle later than
-       the test's prediction, which reads ``CAP_HOLD`` on the next walk
-       where the test expects the direct path. No upstream frame was lost
-       and the walk up passed. The test does not yet follow that branch.
+     - On the merged series every selection read matches the prediction,
+       with four early jumps at 64 taken inside the overshoot of the
+       lane's prediction and followed. The coverage checks fail: with the
+       placements from the fibers (offsets 67, 191, 195, 319 and so on) no
+       walk ends less than 8 codes below 192, and the check on 320 fails
+       as well, so the target list needs an offset of about 186 in place of
+       62, which duplicates 318. The check on the other changes was run
+       with direction labels padded by the simulator and is being rerun.
    * - ``top_eq_load``
      - With a pool of four shared cells and the parent holding its staging
        for 150 frames, no reply of ports 0 to 3 waited for credit (at most

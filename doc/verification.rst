@@ -545,8 +545,10 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - A command to every domain in every frame, block reads of 16 words to
        ports 0 to 3 and single reads to every port as fast as the parent has
        tags. Ports 0 to 3 walk 64 to 184 codes up and back. Every request
-       must complete as the model predicts, the replies of ports 0 to 3
-       must have waited for credit in at least one frame, and the parent
+       must complete as the model predicts. ``POOL_CELLS`` is set to 4 and
+       the parent holds its reply staging for 150 frames during the load,
+       and the replies of ports 0 to 3 must have waited for credit in at
+       least one frame, and the parent
        must have sent its command to every domain in the frames it had
        free. Then port 4 is sent to (0, 1,
        249), whose first step is a downward carry, which under the commands
