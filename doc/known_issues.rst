@@ -138,14 +138,16 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Not run with the series, because the large testbench was not built
        again in time.
    * - ``top_eq_scan``
-     - On the merged series every selection read matches the prediction,
-       with four early jumps at 64 taken inside the overshoot of the
-       lane's prediction and followed. The coverage checks fail: with the
-       placements from the fibers (offsets 67, 191, 195, 319 and so on) no
-       walk ends less than 8 codes below 192, and the check on 320 fails
-       as well, so the target list needs an offset of about 186 in place of
-       62, which duplicates 318. The check on the other changes was run
-       with direction labels padded by the simulator and is being rerun.
+     - On the merged series all 1,509 selection reads away from a change
+       match the prediction, with four early jumps at 64 inside the
+       overshoot of the lane's prediction followed, and every change of
+       Section 5.4 and the jump are predicted. Two coverage checks fail.
+       No walk ends less than 8 codes below 192, because the placements
+       give offsets 191 and 195 rather than 190 and 194, and none ends
+       less than 8 codes above 320, because the ports placed at 67 took
+       the jump early. The target list needs an offset of about 186 in
+       place of 62, which duplicates 318, and one near 70 that ends its
+       first walk further from 64.
    * - ``top_eq_load``
      - With a pool of four shared cells and the parent holding its staging
        for 150 frames, no reply of ports 0 to 3 waited for credit (at most
