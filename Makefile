@@ -42,7 +42,7 @@ init_seeds:
 # Flood sweep: reply latency rise per uplink length, outside CI
 # =============================================================================
 
-.PHONY: flood_sweep flood_staging top_sc_large
+.PHONY: flood_sweep flood_staging top_sc_large fair_large
 
 flood_sweep:
 	dv/tests/top_sc/flood_sweep.sh
@@ -50,6 +50,11 @@ flood_sweep:
 # The same at 100 m with the parent's staging at its longest, small build
 flood_staging:
 	dv/tests/top_sc/flood_staging.sh
+
+# Reply shares of the large build over the whole 20,000-frame window. CI runs
+# the same test over 5,000 frames.
+fair_large:
+	dv/tb/run.sh --large top_fair 1
 
 # Slow-control top-level test on the large build
 top_sc_large:

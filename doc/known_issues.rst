@@ -150,37 +150,36 @@ The tests in ``dv/known_failures.txt`` are listed below.
        domains idle at 15. The p99 rises by 26 frames on seed 1 (limit 8),
        and its lowest credit falls to -27, for the reason given for
        ``sc_unit_rate_heavy``. The small build passes on seed 1.
-   * - ``top_eq_steps``, ``top_eq_steps_large``
-     - The series, the carries and the registers of ``top_eq_steps`` match
-       the model on the small build (every step at its cycle and code,
-       ``PORT_EQ``, ``PORT_EQ_STEPS`` and ``PORT_EQ_END`` at every read, no
-       CDR slip and no lost frame), but ``EQ_CANCEL`` is raised once in each
-       direction of the ``SIZE`` 3 group. The cause has not been found.
-       ``top_eq_steps_large`` has not been run on the series design,
-       because the large testbench was not built
-   * - ``top_eq_wrap``
-     - One read of ``PORT_EQ_STEPS`` during a postponed downward carry shows
-       the wait and 3 steps left where the model has already counted the
-       carry (2 steps, no wait). Every step, including that carry, is seen
-       at the model's cycle and code. The lane counts a step when its frame
-       is presented (interface Section 9.8) and the model when the frame is
-       selected, so a read in the frames between the two differs
-   * - ``top_eq_load``
-     - ``PORT_EQ_END`` of a series stopped by a carry under commands in
-       every frame is one frame above the model. The lane takes the carry
-       in the first empty frame of S to S + 64 (interface Section 9.4),
-       and the model of this state of the testbench ends the wait at S + 63
+   * - ``top_eq_steps_large``
+     - Not run with the series, because the large testbench was not built
+       again in time.
    * - ``top_eq_scan``
-     - The capture selection read during the 255-code walks differs from
-       the test's prediction near offset 192 on ports 0 to 2. The steps of
-       the transmit lanes are not in question in the lines printed
-   * - ``top_eq_update``, ``top_eq_corners``, ``top_eq_lead_edges``,
-       ``top_eq_traffic``
-     - These tests passed on the lane that applied the whole setting at
-       frame A and kept the k + 33 rule. Interface Section 9.2 replaces both
-       with the series of steps, so the first read after A shows the first
-       step (2 codes at ``SIZE`` 2) and not the setting. The tests check
-       the removed behaviour and are left as they are
+     - On the merged series all 1,509 selection reads away from a change
+       match the prediction, with four early jumps at 64 inside the
+       overshoot of the lane's prediction followed, and every change of
+       Section 5.4 and the jump are predicted. Two coverage checks fail.
+       No walk ends less than 8 codes below 192, because the placements
+       give offsets 191 and 195 rather than 190 and 194, and none ends
+       less than 8 codes above 320, because the ports placed at 67 took
+       the jump early. The target list needs an offset of about 186 in
+       place of 62, which duplicates 318, and one near 70 that ends its
+       first walk further from 64.
+   * - ``top_eq_load``
+     - With a pool of four shared cells and the parent holding its staging
+       for 150 frames, no reply of ports 0 to 3 waited for credit (at most
+       18 replies in flight), so the check that the block reads wait for
+       credit fails. Every other check passed on the merged series. A
+       stimulus that exhausts the ports' reply credit has not been found.
+   * - ``top_eq_traffic``
+     - Passed on the lane that applied the whole setting at frame A. It
+       reads ``PORT_EQ`` after A against the final setting and expects
+       ``EQ_DONE`` there, while the series takes 1,024 frames per step at
+       reset values. It must follow the model's setting in force, as
+       ``top_eq_update`` now does.
+   * - ``top_eq_corners``
+     - Passed on the lane that applied the whole setting at frame A and
+       kept the k + 33 rule. Interface Section 9.2 replaces both with the
+       series of steps. Not yet rerun with the series rules of the model
    * - ``top_cal``, ``top_cal_spread``, ``top_cal_jitter2``
      - The tests wait at most 400,000 core cycles for ``CAL_STATUS.BUSY``
        to clear. Calibration by series at reset values is worked out at
@@ -411,17 +410,16 @@ The gaps in the verification are listed below.
        other top-level test has run on a netlist, and the run is outside
        continuous integration.
    * - Equalization series tests
-     - ``top_eq_steps`` (both builds), ``top_eq_wrap``, ``top_eq_scan``,
-       ``top_eq_load``, ``top_eq_parent`` and ``top_eq_jump``, the CDR and
-       PLL models they need, and the covergroups ``cg_tx_lane_series`` and
-       ``cg_rx_lane_hold`` are specified in ``doc/verification.rst`` and not
-       written, because the series is not built. The same holds for the
-       tests of the review of equalization in steps, ``eq_ladder``,
+     - The covergroups ``cg_tx_lane_series`` and ``cg_rx_lane_hold`` are
+       specified in ``doc/verification.rst`` and not written. The same holds
+       for the tests of the review of equalization in steps, ``eq_ladder``,
        ``eq_carry_hold``, ``cal_replace``, ``top_eq_tree``,
        ``top_eq_tree_steps``, ``eq_predict`` and ``eq_carry_busy``, and
        ``top_eq_tree`` also needs a bench with a child hub. They are not in
-       ``dv/tests.list``. ``top_cal_spread`` has not been run with
-       calibration by series.
+       ``dv/tests.list``. ``top_cal_spread`` passes with calibration by
+       series on seed 1 (arrival spread 37.2 ps, 199 s of CPU). ``top_cal``,
+       ``top_cal_jitter``, ``top_cal_wrap``, ``top_eq_parent`` and the
+       calibration-reset tests have not been run on the series.
    * - Ordered lost-reply failure
      - ``sc_loss_order`` and ``sc_loss_expiry`` (``sc_unit``, both builds)
        are specified in ``doc/verification.rst`` and not written.
@@ -458,9 +456,20 @@ The gaps in the verification are listed below.
        ``rst_core_n`` ``top_reset_first`` accepts the loss of every
        background request sent before its first focused read.
    * - Bad runs in ``CHECK``
-     - ``top_lane_check_runs`` flips random bits, so on a seed whose flips
-       hit the header bits of three or more of the six word 0s the lane
-       stays in ``CHECK`` as specified and the check fails. Seed 1 is used.
+     - ``top_lane_check_runs`` predicts the outcome of its flips from the
+       recorded words, so every seed checks the lane. On seeds 1 to 10 the
+       flips hit at most two word 0 headers before the fourth bad frame, so
+       every run predicted ``ALIGN``, and the stay in ``CHECK`` after three
+       or more hits was not seen. Seed 9 fails the register block's
+       ``a_no_ready_in_reset`` assertion at reset under its random initial
+       state, before the lane checks, which all pass.
+   * - Seeds of the listed tests
+     - The listed tests that run on a seed other than 1 (``top_cal_jitter``
+       on seed 3, ``top_fair_flood``, ``top_upset_double``,
+       ``top_reaction_odd`` and ``top_isolation_sc`` on seed 2) were run
+       once on seed 1 on the design before the series and pass there, so
+       none of them keeps a seed because it passes. The tests listed on
+       seed 1 have not been run on other seeds.
    * - Slow control on the large build
      - ``top_sc`` (2557 checks, ``make top_sc_large``) and ``top_fair``
        with ``+flood=1`` pass on the large build but took 122 s to 155 s of
@@ -469,9 +478,9 @@ The gaps in the verification are listed below.
        are not in continuous integration. ``top_fair`` on the large build
        was stopped before its 20,000-frame window.
    * - Equalization series tests
-     - The series tests run the reference model's series rules, which the
-       default model leaves off so that the tests of the built lane keep
-       their rules. ``top_eq_scan`` does not measure the round trip after
+     - The reference model follows the series rules by default, as the
+       lane now takes its changes in steps. Its rules for the lane before
+       the series are kept for the model's self-test only. ``top_eq_scan`` does not measure the round trip after
        each series, because a calibration by series takes 246,504 frames on
        the small build. ``top_eq_steps`` runs a subset of the moves, sizes
        and spacings of the plan, and on the large build it leaves out the

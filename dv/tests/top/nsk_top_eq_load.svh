@@ -6,6 +6,9 @@ class nsk_top_eq_load extends nsk_top_eq_series;
 
   localparam int BLOCK_WORDS = 16;
   localparam int CARRY_PORT  = 4;
+  localparam int LOAD_FREE_DELAY = 150;
+  localparam int LOAD_POOL_CELLS = 4;
+  localparam logic [11:0] TOP_POOL_CELLS = 12'h094;
 
   longint blocks_sent;
   longint singles_sent;
@@ -41,6 +44,10 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     logic [63:0] ports;
     longint      at_frame;
     int          most;
+    longint      waits;
+    int          free_delay;
+    logic [31:0] cells;
+    longint      tag_frames_sent;
     series_bring_up(ok);
     if (!ok) return;
     ports = 64'hF;
@@ -49,16 +56,25 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     // A command to every domain in every frame, and the load
     env.parent.tag_mask   = 8'hFF;
     env.parent.tag_frames = 1;
+    free_delay = env.parent.free_delay;
+
+    // A pool of four shared cells and a parent that frees its reply staging
+    // late, so that the ports' replies wait for credit
+    read_reg(TOP_POOL_CELLS, cells);
+    write_reg(TOP_POOL_CELLS, 32'(LOAD_POOL_CELLS));
+    env.parent.free_delay = LOAD_FREE_DELAY;
+    foreach (env.endpoints[p]) env.endpoints[p].no_credit_frames = 0;
+    tag_frames_sent = env.parent.tag;
     traffic_on = 1;
     fork
       load(ports);
     join_none
 
     // Series up and down on four ports, with no carry
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(4);
     for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], 64 + 40 * p);
     follow_series(ports, "series under load up");
-    at_frame = bench.hub.count + 100;
+    at_frame = group_frame(4);
     for (int p = 0; p < 4; p++) eq_move(p, at_frame, bench.hub.eq[p], -(64 + 40 * p));
     follow_series(ports, "series under load down");
 
@@ -72,14 +88,21 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     check_port_eq(CARRY_PORT, "carry stopped under commands");
     check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the stopped carry");
 
+    waits  = 0;
+    for (int p = 0; p < 4; p++) waits += env.endpoints[p].no_credit_frames;
+    tag_frames_sent = env.parent.tag - tag_frames_sent;
     traffic_on = 0;
     env.parent.tag_frames = 0;
+    env.parent.free_delay = free_delay;
     env.wait_cycles(20000);
+    write_reg(TOP_POOL_CELLS, cells);
     most = 0;
     foreach (env.endpoints[p]) if (env.endpoints[p].most_in_flight > most) most = env.endpoints[p].most_in_flight;
     note($sformatf("%s: %0d block reads and %0d single reads sent, %0d credit waits at port 0, at most %0d replies in flight",
                    name, blocks_sent, singles_sent, env.endpoints[0].credit_waits, most));
     void'(check(blocks_sent > 0 && singles_sent > 0, "block and single reads sent during the series"));
+    void'(check(waits > 0, $sformatf("replies of the ports in a series waited %0d frames for credit", waits)));
+    void'(check(tag_frames_sent > 0, $sformatf("%0d frames of the parent tagged with a command to every domain", tag_frames_sent)));
     finish_series();
   endtask
 

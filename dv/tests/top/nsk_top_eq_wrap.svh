@@ -40,8 +40,9 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
 
   // The next step of the port waits for an empty frame: commands for its
   // domain in that frame and the given number after it. The random commands
-  // stay away from the domain and are paused until the parent's queue has
-  // been sent, because a queued raw frame would push the commands later.
+  // stay away from the domain and stay paused until resume_commands, because
+  // a queued raw frame would push the commands later. The task returns once
+  // the commands are queued, so that the wait can be read while it lasts.
   task carry_under_commands(nsk_ref_pkg::ref_eq_t target, int frames, int domain, output longint frame);
     longint at_frame;
     at_frame = bench.hub.count + 100;
@@ -51,6 +52,9 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     commands_paused = 1;
     while (env.parent.raw_queue.size() > 0) env.wait_cycles(2);
     commands_in_frames(frame, frames, domain);
+  endtask
+
+  task resume_commands();
     while (env.parent.fc_queue.size() > 0) env.wait_cycles(2);
     commands_paused = 0;
   endtask
@@ -60,6 +64,8 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     int          domain;
     longint      frame;
     logic [31:0] steps;
+    logic [31:0] setting;
+    nsk_ref_pkg::ref_eq_t waiting;
     series_bring_up(ok);
     if (!ok) return;
     domain = WRAP_PORT % env.num_domains;
@@ -78,11 +84,20 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     // Commands for the port's domain in the carry's frame and the next 10
     // postpone it by 11 frames
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 11, domain, frame);
+    // The setting before the carry holds for the whole wait. A full
+    // check_port_eq here could straddle the model's step, which the model
+    // counts at assembly and the lane only once its code takes effect.
     wait_frame(frame + 5);
+    waiting = bench.hub.eq[WRAP_PORT];
+    read_reg(port_addr(WRAP_PORT, TOP_PORT_EQ), setting);
     read_reg(port_addr(WRAP_PORT, TOP_PORT_EQ_STEPS), steps);
     void'(check(steps[TOP_STEPS_WAIT] && bench.hub.carry_wait_from[WRAP_PORT] == frame,
                 $sformatf("CARRY_WAIT during the commands: PORT_EQ_STEPS %08h", steps)));
-    check_port_eq(WRAP_PORT, "carry waiting");
+    void'(check(setting[5:0] == 6'(waiting.depth) && setting[8] == 1'(waiting.parity) &&
+                setting[23:16] == 8'(waiting.fine),
+                $sformatf("carry waiting: PORT_EQ %08h, model depth %0d parity %0d fine %0d", setting,
+                          waiting.depth, waiting.parity, waiting.fine)));
+    resume_commands();
     wait_frame(frame + 14);
     void'(check(bench.hub.carries_down == 2 && bench.hub.lost_frames[WRAP_PORT][$] == frame + 11,
                 $sformatf("downward carry taken in frame %0h, 11 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
@@ -90,9 +105,33 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     follow_series(64'(1) << WRAP_PORT, "series after a postponed carry");
     move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "upward carry into depth again");
 
+    // Commands in the carry's frame and the 63 after it: the step is
+    // postponed by the full 64 frames and taken in the last of them
+    carry_under_commands('{depth: 0, parity: 1, fine: 249}, 64, domain, frame);
+    resume_commands();
+    wait_frame(frame + 70);
+    void'(check(!bench.hub.eq_stopped[WRAP_PORT] && bench.hub.lost_frames[WRAP_PORT][$] == frame + 64,
+                $sformatf("downward carry taken in frame %0h, 64 after %0h", bench.hub.lost_frames[WRAP_PORT][$],
+                          frame)));
+    check_port_eq(WRAP_PORT, "carry taken after 64 frames");
+    follow_series(64'(1) << WRAP_PORT, "series after a carry postponed 64 frames");
+    move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "upward carry into depth, third time");
+
+    // Commands in 65 frames in a row, the last of them the final chance
+    write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
+    carry_under_commands('{depth: 0, parity: 1, fine: 249}, 65, domain, frame);
+    resume_commands();
+    wait_frame(frame + 70);
+    void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
+                "model stopped the series after 65 frames with commands"));
+    check_port_eq(WRAP_PORT, "series stopped at the end of its carry wait");
+    check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the carry wait ran out");
+    move(WRAP_PORT, '{depth: 1, parity: 0, fine: 5}, "back to depth 1 after the stop");
+
     // Commands in 64 frames in a row stop the series at its carry
     write_reg(TOP_IRQ_STATUS, 32'(1) << TOP_IRQ_EQ_CANCEL);
     carry_under_commands('{depth: 0, parity: 1, fine: 249}, 70, domain, frame);
+    resume_commands();
     wait_frame(frame + 70);
     void'(check(bench.hub.eq_stopped[WRAP_PORT] && !bench.hub.series_on[WRAP_PORT],
                 "model stopped the series after 64 frames with commands"));
@@ -104,8 +143,8 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 249}, "up to the wrap");
     move(WRAP_PORT, '{depth: 0, parity: 1, fine: 5}, "upward carry into parity");
     move(WRAP_PORT, '{depth: 0, parity: 0, fine: 250}, "downward carry out of parity");
-    void'(check(bench.hub.carries_up == 3 && bench.hub.carries_down == 3 &&
-                bench.hub.lost_frames[WRAP_PORT].size() == 3,
+    void'(check(bench.hub.carries_up == 4 && bench.hub.carries_down == 4 &&
+                bench.hub.lost_frames[WRAP_PORT].size() == 4,
                 $sformatf("%0d upward and %0d downward carries, %0d frames lost in all", bench.hub.carries_up,
                           bench.hub.carries_down, bench.hub.lost_frames[WRAP_PORT].size())));
 
