@@ -568,7 +568,7 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        of which must make it slip by the rounded bits, fail frames and
        realign. Then the hub's upstream serializer is forced 7 codes up,
        which must make the parent's CDR slip and realign, and released
-
+   * - ``top_fc_rules``
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a
        time sync to every domain 24 frames ahead of the moved message, once
