@@ -1371,7 +1371,7 @@ flood_weighted      Shares 0.810 for the flooder (want 0.833) and 0.062 to
                     0.065 for the others (want 0.056), so the share check
                     fails. The p99 rises from 19 to 201 frames, which no
                     limit covers (Section 8.3)
-flood_weighted_     p99 19 frames alone, 20 with the flood (81 frames on the
+flood_weighted      p99 19 frames alone, 20 with the flood (81 frames on the
 light               former reader)
 rate_heavy          Rise 27 frames, fails (Section 8.3). Large build 0
 rate_light          Rise -2 frames. Large build -6
@@ -1381,15 +1381,14 @@ rate_idle           Rise 0 frames. Large build 26, fails
 The top-level tests below were run on the same design, small build, seed 1.
 
 ================================  ============================================
-Command                           Result
+Test and seed (``dv/tb/run.sh``)  Result
 ================================  ============================================
-``dv/tb/run.sh top_sc 1``         1,036 checks passed
-``dv/tb/run.sh top_fair 1``       752 checks passed, replies 1,000, 2,000,
+``top_sc 1``                      1,036 checks passed
+``top_fair 1``                    752 checks passed, replies 1,000, 2,000,
                                   3,000 and 4,000 for weights 1 to 4
-``dv/tb/run.sh                    761 checks passed, rise 2 frames at 15 to
-top_sc_flood_weighted 1``         1 and 1 frame at equal weights, 100 m
-``dv/tb/run.sh                    754 checks passed, rise 2 frames
-top_sc_uplink_long 1``
+``top_sc_flood_weighted 1``       761 checks passed, rise 2 frames at 15 to
+                                  1 and 1 frame at equal weights, 100 m
+``top_sc_uplink_long 1``          754 checks passed, rise 2 frames
 ================================  ============================================
 
 The tests below are new with this revision. The endpoint and parent models
