@@ -296,11 +296,12 @@ by rejecting it.
 
 The review of the follow window at a fine-code change (``doc/interface.rst``
 Sections 5.4 and 9.2) gave the findings below. The lane now stays up through
-the change in ``top_eq_traffic``. The findings marked "Specified, not built"
-are fixed in the specification by the series of equalization steps
-(interface Sections 5.2, 5.4 and 9), which the RTL does not have yet, so they
-stay open in the design and are listed in ``doc/known_issues.rst``. Their
-tests are written and listed as failing until the steps are built.
+the change in ``top_eq_traffic``. The findings marked "Built with the
+series" are fixed by the series of equalization steps (interface Sections
+5.2, 5.4 and 9), which the transmit and receive lanes now have. The test
+states in the table are those of the small build on seed 1. The tests listed
+as failing in ``doc/known_issues.rst`` fail on checks of their stimulus, not
+on a lost frame.
 
 .. list-table:: Review of the follow window
    :header-rows: 1
@@ -317,37 +318,37 @@ tests are written and listed as failing until the steps are built.
        child hub) sends a reply in the frame lost at a decrease, and the port
        fails with ``ST_LINK_DOWN``
      - High
-     - Specified, not built. A change is a series of steps of at most 3
+     - Built with the series. A change is a series of steps of at most 3
        codes, and the receive lane takes each arrival move with a predicted
        selection and a holding register, so no upstream frame is lost and
        the 30-frame reply bound and the quiet frames are removed
        (interface 5.4, 9.2)
-     - ``top_eq_load`` (listed as failing until the steps are built)
+     - ``top_eq_load`` (listed as failing: no reply of its stimulus waits for credit, every other check passes)
    * - W2
      - A move that leaves the capture margin below T/8 is followed, about
        100 us later, by a path switch from the falling-edge to the direct
        path, which skips a word and loses a frame outside the quiet frames
      - High
-     - Specified, not built. The lane changes selection only where both
+     - Built with the series. The lane changes selection only where both
        selections deliver at the same edge, at predicted offsets 192, 320
        and 448 (interface 5.2, 5.4)
-     - ``top_eq_scan`` (listed as failing until the steps are built)
+     - ``top_eq_scan`` (listed as failing on two coverage checks, every selection read matches)
    * - W3
      - A move that ends on the capture edge leaves the capture without margin
        until the third averaged phase, so frames can fail at random and the
        lane can fall to ``ALIGN``
      - High
-     - Specified, not built. The selection follows the predicted phase,
+     - Built with the series. The selection follows the predicted phase,
        the averaged phase plus every commanded step, ahead of the measured
        one (interface 5.4)
-     - ``top_eq_scan`` (listed as failing until the steps are built)
+     - ``top_eq_scan`` (listed as failing on two coverage checks, every selection read matches)
    * - W4
      - The quiet frames and the drop window together can reach 95 frames,
        more than the minimum lead of 64 frames
      - High
      - An update with a lower fine code is cancelled when frame A is fewer
        than k + 33 frames ahead at its request. Calibration schedules its
-       updates 104 frames ahead. Specified, not built: the rule goes with
+       updates 104 frames ahead. Built with the series: the rule goes with
        the quiet frames and the 104-frame lead stays (interface 9.2)
      - ``tx_lane_unit`` ``fine_down_lead`` with assertion
        ``a_quiet_frames_held``, ``cal_unit`` (lead of every push)
@@ -362,7 +363,7 @@ tests are written and listed as failing until the steps are built.
      - A child hub's upstream lane opens no window, so a move on its upstream
        link can skip a parent word and a command in it
      - High
-     - Specified, not built. The parent's steps are at most 3 codes with at
+     - Built with the series. The parent's steps are at most 3 codes with at
        least 128 frames between them, and the child's core clock follows
        through its board PLL, so the upstream capture keeps more than T/8
        of margin and needs no window (interface 3.1, 9.2)
@@ -371,10 +372,10 @@ tests are written and listed as failing until the steps are built.
      - An echo measured in the window uses a capture offset that lags the
        move, so calibration steps can be off by up to 183 ps
      - High
-     - Specified, not built. No echo is measured before the third averaged
+     - Built with the series. No echo is measured before the third averaged
        phase after the port's latest step, and an echo overtaken by a step
        is measured again (interface 9.5)
-     - ``top_eq_steps`` (listed as failing until the steps are built), ``top_cal_spread``
+     - ``top_eq_steps`` (passes), ``top_cal_spread``
    * - W8
      - A lost or failed frame drops the port from one frame of aggregation,
        so an almost-full in it reaches the domain late or throttle toggles
@@ -388,33 +389,32 @@ tests are written and listed as failing until the steps are built.
      - A fine code that crosses the wrap needs a parity change, which stays
        disruptive
      - High
-     - Specified, not built. A step across the wrap changes F and P, or P
+     - Built with the series. A step across the wrap changes F and P, or P
        and D, in one frame. A downward carry loses one frame and is taken
        only in an empty frame, postponed for up to 64 frames, after which
        the series stops (interface 9.4)
-     - ``top_eq_wrap`` (listed as failing until the steps are built)
+     - ``top_eq_wrap`` (passes)
    * - W10
      - Requests held in the forwarder during quiet frames keep ageing
      - Medium
-     - Specified, not built. With the quiet frames removed, requests wait
+     - Built with the series. With the quiet frames removed, requests wait
        only at a downward carry, so ``glb.sc_timeout`` must exceed the
-       longest round trip by 192 frames (interface 9.4, EQ-2). The built lane
-       keeps the 97-frame rule
-     - ``top_eq_load`` (listed as failing until the steps are built)
+       longest round trip by 192 frames (interface 9.4, EQ-2)
+     - ``top_eq_load`` (listed as failing: no reply of its stimulus waits for credit, every other check passes)
    * - W11
      - The 32-frame limit had no margin and no end point
      - Medium
-     - Specified, not built. The bound is removed with the quiet frames
+     - Built with the series. The bound is removed with the quiet frames
        (interface 9.2)
-     - ``top_eq_load`` (listed as failing until the steps are built)
+     - ``top_eq_load`` (listed as failing: no reply of its stimulus waits for credit, every other check passes)
    * - W12
      - How failures in the window count towards ``LOSS_BAD`` was open
      - Medium
      - Only failures at the lane's parity count and a failed shifted check
-       does not. Specified, not built: ``LOSS_BAD`` is at least 3, so the
+       does not. Built with the series: ``LOSS_BAD`` is at least 3, so the
        frame lost at a downward carry and one random error never take the
        far end out of ``UP`` (registers 4.2)
-     - ``rx_lane_unit`` ``follow_fine_change``, ``top_eq_wrap`` (listed as failing until the steps are built)
+     - ``rx_lane_unit`` ``follow_fine_change``, ``top_eq_wrap`` (passes)
    * - W13
      - The rules referred to an ``UP`` to ``CHECK`` transition that the lock
        table did not define, and the window state at a relock was open
@@ -434,8 +434,8 @@ tests are written and listed as failing until the steps are built.
        defined
      - Medium
      - They leave from the next frame that the update then pending does not
-       hold. The hold is derived from the pending update alone. Specified,
-       not built: the same holds for the bytes kept back at a downward
+       hold. The hold is derived from the pending update alone. Built with
+       the series: the same holds for the bytes kept back at a downward
        carry when its series is replaced or stopped (interface 9.4)
      - ``tx_lane_unit`` ``quiet_hold_release`` with assertions
        ``a_hold_ends_on_cancel`` and ``a_hold_follows_pending`` (the lane's
@@ -443,27 +443,27 @@ tests are written and listed as failing until the steps are built.
    * - W16
      - Whether ``CREDIT_RESET`` is held in the quiet frames was open
      - Medium
-     - Specified, not built. The quiet frames are removed. It is held with
+     - Built with the series. The quiet frames are removed. It is held with
        slow-control bytes and echo requests while a downward carry waits
        (interface 9.4)
-     - ``top_eq_wrap`` (listed as failing until the steps are built)
+     - ``top_eq_wrap`` (passes)
    * - W17
      - The interpolator at a code change was specified only as a static
        delay, so what the far end receives in frame A - 1 on a large
        decrease depends on the model
      - Medium
-     - Specified, not built. The new code applies from the word presented
+     - Built with the series. The new code applies from the word presented
        in the cycle of the change, bits already serialized keep the old
        code, and a step of s codes stretches or shortens one bit period by
        s codes. The carries are modelled as well (interface 9.3)
-     - ``top_eq_steps``, ``top_eq_wrap`` (listed as failing until the steps are built), ``top_eq_jump`` (passes)
+     - ``top_eq_steps``, ``top_eq_wrap`` (passes), ``top_eq_jump`` (passes)
    * - W18
      - The lost frame was named too narrowly
      - Low
-     - Specified, not built. No upstream frame is lost at a step. The only
+     - Built with the series. No upstream frame is lost at a step. The only
        loss is the empty downstream frame of a downward carry
        (interface 9.4)
-     - ``top_eq_steps``, ``top_eq_wrap`` (listed as failing until the steps are built)
+     - ``top_eq_steps``, ``top_eq_wrap`` (passes)
 
 The review of the status hold in aggregation (``doc/interface.rst`` Section
 8), made on the changed specification before the RTL, gave the findings
@@ -565,14 +565,14 @@ before the RTL, gave the findings below.
    * - Q5
      - A child hub as far end cannot answer within 30 frames
      - Low
-     - Specified, not built, as W1
+     - Built with the series, as W1
      - ``top_eq_parent`` (passes with the parent's series on the built lane)
    * - Q6
      - A fine-code wrap also changes parity, which the quiet-frame rule
        ignores
      - Low
-     - Specified, not built, as W9
-     - ``top_eq_wrap`` (listed as failing until the steps are built)
+     - Built with the series, as W9
+     - ``top_eq_wrap`` (passes)
    * - Q7
      - The 95-frame timeout margin left out frame A, a time message and an
        echo sent ahead of the held bytes
@@ -582,9 +582,8 @@ before the RTL, gave the findings below.
 
 The review of the planned reply window of 32, the fine-code steps and the
 selector's decision register, made on the changed plan before any of its
-RTL, gave the findings below. The decision register is built. The reply
-window and the steps are not built yet, so their tests do not exist, and
-``doc/known_issues.rst`` lists the targets they serve as missed.
+RTL, gave the findings below. The decision register, the reply window and
+the steps are built.
 
 .. list-table:: Review of the reply window, steps and decision register
    :header-rows: 1
@@ -639,9 +638,8 @@ window and the steps are not built yet, so their tests do not exist, and
      - High
      - Steps of 1 to 3 codes, ``SPACING`` frames apart for CDR and
        board-PLL settling, and a SerDes model that slips bits on a larger
-       jump (interface 9.2). Specified, not built
-     - ``top_eq_jump`` (passes), ``top_eq_steps`` and the other series
-       tests (listed as failing until the steps are built)
+       jump (interface 9.2). Built
+     - ``top_eq_jump`` and ``top_eq_steps`` (pass)
 
 The review of the slow-control specification for the reply window of 32,
 made on the specification before any of its RTL, gave the findings below.
@@ -744,7 +742,8 @@ the findings below.
        such walk is taken, the later of two equal ones. Otherwise the request
        is refused with ``EQ_CANCEL`` and ``RANGE``. The limit is a bound on
        the net earlier move since the selection (interface 5.4, 9.2)
-     - ``eq_ladder``, not written. Not built
+     - ``tx_lane_unit`` ``depth_choice`` and ``range_refused``,
+       ``top_eq_steps`` (ties at 256 and a ``RANGE`` refusal), pass. Built
    * - EQ-2
      - A downward carry that finds no empty frame stops its series, and the
        hold "until the step is taken" never ends, so the port's slow
@@ -755,7 +754,9 @@ the findings below.
        stops or is replaced, or a reload event arrives. ``SC_TIMEOUT`` must
        exceed the longest round trip by 192 frames, the longest run with a
        replacement during a wait (interface 9.4)
-     - ``eq_carry_hold``, not written. Not built
+     - ``tx_lane_unit`` ``carry_postponed_and_stopped``, ``top_eq_wrap``
+       (carry taken after a 64-frame wait, series stopped after 65), pass.
+       Built
    * - EQ-3
      - A software push during a calibration round replaces the
        calibration's request, so the round never completes and ``BUSY``
@@ -763,7 +764,7 @@ the findings below.
      - Medium
      - A replaced calibration request fails its port with ``CAL_ERROR``
        and ``ERROR_PORT`` (interface 9.6, 11)
-     - ``cal_replace`` (``cal_unit``), not written. Not built
+     - ``cal_replace``, not written. Built
    * - EQ-4
      - Endpoints under different child hubs agree within about 122 ps
        against the 100 ps required, and the budget gave no terms
@@ -771,7 +772,8 @@ the findings below.
      - The trunk residual is passed down through the fraction bits of
        ``PORT_ONEWAY`` (T/4096) and ``CAL_TARGET``, and the budget is a
        table per level, giving 93.8 ps across two levels (interface 9.7)
-     - ``top_eq_tree``, not written. Fraction bits not built
+     - ``top_eq_tree``, not written, because the testbench has no child
+       hub. Fraction bits built
    * - EQ-5
      - A child hub's +3 step that falls in its core clock's ramp after the
        parent's +3 step gives the far end 3.33 codes, above half a UI, so
@@ -780,7 +782,7 @@ the findings below.
      - ``SIZE`` stays 1 to 3 with reset 2, with a far-end phase budget per
        size. A hub whose core clock follows a stepping parent uses
        ``SIZE`` 2 or less (interface 3.1, 9.2)
-     - ``top_eq_tree_steps``, not written. Not built
+     - ``top_eq_tree_steps``, not written. ``SIZE`` reset and range built
    * - EQ-6
      - At ``SIZE`` 3 and ``SPACING`` 128 the predicted offset runs 27 codes
        ahead of the true one, so a selection change leaves 5 codes inside
@@ -788,7 +790,8 @@ the findings below.
      - Low
      - The overshoot is stated as a budget item, 27 codes at ``SIZE`` 3 and
        ``SPACING`` 128 and 5 codes at reset values (interface 5.4)
-     - ``eq_predict`` (``rx_lane_unit``), not written. Not built
+     - ``eq_predict`` (``rx_lane_unit``), passes: 5 codes inside both
+       ranges at ``SIZE`` 3 and ``SPACING`` 128, 28 at reset values. Built
    * - EQ-7
      - Under a command in every frame a downward carry never finds an empty
        frame, so its series stops and calibration fails the port
@@ -796,7 +799,8 @@ the findings below.
      - A software rule: during a series that carries downward the port's
        domains leave one frame in 64 free of commands. Listed as a limit
        (interface 9.4, ``doc/known_issues.rst``)
-     - ``eq_carry_busy``, not written. Not built
+     - ``top_eq_load`` (command in every frame, listed as failing on its
+       credit-wait check). Built
    * - EQ-8
      - Eight rules of the series read two ways: the calibration start code,
        steps of frames already assembled at a request, stop or reload, the
@@ -814,8 +818,8 @@ the findings below.
        and the lane stays ``UP``. ``CAP_FORCE`` holds the path, and
        software must not force a port with a series (interface 5.4, 9.2,
        9.4, 9.6, registers 4.3)
-     - ``top_eq_steps``, ``top_eq_wrap``, ``top_eq_scan``, listed as
-       failing. Not built
+     - ``top_eq_steps``, ``top_eq_wrap`` (pass), ``top_eq_scan`` (listed
+       as failing on two coverage checks). Built
    * - SL-1
      - The count of staged replies loaded at a loss includes a reply that
        the select stage took in the cycle before, so word 6 of a block read
