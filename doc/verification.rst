@@ -63,8 +63,17 @@ of the specification each one comes from.
      - 6.2, 8
    * - Local queue commands
      - Round robin over the domains, positions 0 then 1, at most
-       ``POS_LIMIT``, equal codes merged, waiting throttle-off withdrawn
+       ``POS_LIMIT``, equal codes merged. A throttle-off withdrawn by a
+       throttle-on keeps its entry and is removed unsent at the head
      - 6.2
+   * - Full local queue
+     - A throttle-off or FIFO clear that finds 8 entries waits, in the order
+       issued, and is counted once in ``DOM_DROPS``. Waiting commands are
+       queued in the next frame with room. The domain stays throttling until
+       its throttle-off is queued, and a waiting throttle-off is withdrawn
+       when the release condition ends. ``DOM_CLEARS`` counts and the
+       hold-off starts when a FIFO clear is queued
+     - 8
    * - Timed commands
      - Insert rejected when not later than the last one or the current
        count. Fires on its frame, late when no position is free, removed
@@ -572,6 +581,21 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        32,768 frames ahead (``EQ_CANCEL``, the first still pending) and 100
        frames ahead, which replaces the first without a report and is
        applied at its frame. Small build only
+   * - ``top_fc_full``
+     - Section 8 full local queue, registers ``DOM_DROPS``, ``DOM_CLEARS``
+       and ``THROTTLING``
+     - Upstream commands hold positions 0 and 1, with throttle-on of domain
+       2 in position 2 every third frame, for 160 frames, then position 0
+       alone for 12 frames. Meanwhile the fill of domain 1 (``DOM_HOLDOFF``
+       2, one member fenced) rises to 250, so that FIFO clears fill the
+       local queue and one more waits, and then falls to 100, so that the
+       throttle-off waits too. In the first of two rounds a member reports
+       almost-full while the throttle-off waits and until the queue has
+       drained. ``THROTTLING``, ``DOM_DROPS`` and ``DOM_CLEARS`` must equal
+       the model. Every enabled, unfenced member must receive a throttle-off
+       after its last throttle-on and one FIFO clear per count of
+       ``DOM_CLEARS``, and every port the upstream commands of its domains
+       in their positions. Small build only
    * - ``top_time_status``
      - Section 7, registers Sections 4 and 5
      - ``TIME_CTRL`` reads its reset value and ``AUTO_SYNC`` is cleared

@@ -105,6 +105,7 @@ class nsk_ref_hub;
   // Local fast control
   logic [7:0] local_queue[MAX_DOMAINS][$];
   bit         local_loose[MAX_DOMAINS][$];
+  bit         local_withdrawn[MAX_DOMAINS][$];
   int         round_robin;
   logic [7:0] pending_on;
   bit         pending_on_loose;
@@ -116,6 +117,12 @@ class nsk_ref_hub;
   int         dom_waits[MAX_DOMAINS];
   int         dom_wait_frames[MAX_DOMAINS];
   bit         head_waited[MAX_DOMAINS];
+
+  // Commands that found the local queue full, in the order issued. Each is
+  // counted once in DOM_DROPS however long it waits.
+  logic [7:0] full_waiting[MAX_DOMAINS][$];
+  int         dom_drops[MAX_DOMAINS];
+  int         dom_clears[MAX_DOMAINS];
 
   // Upstream rules, counted for the tests
   int         position2_drops;
@@ -238,6 +245,10 @@ class nsk_ref_hub;
     for (int d = 0; d < MAX_DOMAINS; d++) begin
       local_queue[d].delete();
       local_loose[d].delete();
+      local_withdrawn[d].delete();
+      full_waiting[d].delete();
+      dom_drops[d]       = 0;
+      dom_clears[d]      = 0;
       dom_waits[d]       = 0;
       dom_wait_frames[d] = 0;
       head_waited[d]     = 1'b0;
@@ -351,24 +362,45 @@ class nsk_ref_hub;
       throttle_on(domain, loose);
       return;
     end
-    if (local_queue[domain].size() >= LOCAL_DEPTH) begin
+    if (full_waiting[domain].size() > 0 || local_queue[domain].size() >= LOCAL_DEPTH) begin
+      full_waiting[domain].push_back(code);
+      dom_drops[domain]++;
       local_overflows++;
       return;
     end
-    local_queue[domain].push_back(code);
-    local_loose[domain].push_back(loose);
+    enqueue(domain, code, loose);
   endfunction
 
-  // Throttle-on bypasses the queue and withdraws a waiting throttle-off
+  function void enqueue(int domain, logic [7:0] code, bit loose);
+    local_queue[domain].push_back(code);
+    local_loose[domain].push_back(loose);
+    local_withdrawn[domain].push_back(1'b0);
+    if (code == CODE_THROTTLE_OFF) dom_throttled[domain] = 1'b0;
+    if (code == CODE_FIFO_CLEAR) begin
+      dom_clears[domain]++;
+      clear_ready[domain] = seq + 1 + longint'(clear_holdoff[domain]);
+    end
+  endfunction
+
+  // Waiting commands take the room left by the last selection
+  function void admit_waiting(int domain);
+    while (full_waiting[domain].size() > 0 && local_queue[domain].size() < LOCAL_DEPTH) begin
+      enqueue(domain, full_waiting[domain].pop_front(), 1'b1);
+    end
+  endfunction
+
+  function bit is_waiting(int domain, logic [7:0] code);
+    foreach (full_waiting[domain][i]) if (full_waiting[domain][i] == code) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Throttle-on bypasses the queue. A queued throttle-off it withdraws keeps
+  // its entry, and is removed unsent at the head of the queue.
   function void throttle_on(int domain, bit loose = 1'b0);
     pending_on[domain] = 1'b1;
     pending_on_loose  |= loose;
-    for (int i = local_queue[domain].size() - 1; i >= 0; i--) begin
-      if (local_queue[domain][i] == CODE_THROTTLE_OFF) begin
-        local_queue[domain].delete(i);
-        local_loose[domain].delete(i);
-        if (i == 0) head_waited[domain] = 1'b0;
-      end
+    foreach (local_queue[domain][i]) begin
+      if (local_queue[domain][i] == CODE_THROTTLE_OFF) local_withdrawn[domain][i] = 1'b1;
     end
   endfunction
 
@@ -474,20 +506,30 @@ class nsk_ref_hub;
     logic [15:0] flags;
     int          fill;
     int          clear_fill;
+    bit          released;
     flags = reduce_flags(s - longint'(STATUS_TO_SEL));
     for (int d = 0; d < num_domains; d++) begin
       fill       = max_fill(d, s - longint'(STATUS_TO_SEL));
       clear_fill = max_fill(d, s - longint'(CLEAR_TO_SEL));
+      released = !flags[8+d] && fill < release_threshold[d];
+
+      // A throttle-off still waiting for room is withdrawn when the release
+      // condition ends, and the domain stays throttling
+      if (!released) begin
+        for (int i = full_waiting[d].size() - 1; i >= 0; i--) begin
+          if (full_waiting[d][i] == CODE_THROTTLE_OFF) full_waiting[d].delete(i);
+        end
+      end
+      admit_waiting(d);
+
       if (!dom_throttled[d] && (flags[8+d] || fill >= throttle_threshold[d])) begin
         dom_throttled[d] = 1'b1;
         throttle_on(d, !flags[8+d]);
-      end else if (dom_throttled[d] && !flags[8+d] && fill < release_threshold[d]) begin
-        dom_throttled[d] = 1'b0;
+      end else if (dom_throttled[d] && released && !is_waiting(d, CODE_THROTTLE_OFF)) begin
         local_command(d, CODE_THROTTLE_OFF, 1'b1);
       end
-      if (clear_fill >= clear_threshold[d] && seq >= clear_ready[d]) begin
+      if (clear_fill >= clear_threshold[d] && seq >= clear_ready[d] && !is_waiting(d, CODE_FIFO_CLEAR)) begin
         local_command(d, CODE_FIFO_CLEAR, 1'b1);
-        clear_ready[d] = seq + 1 + longint'(clear_holdoff[d]);
       end
     end
   endfunction
@@ -612,12 +654,19 @@ class nsk_ref_hub;
     start  = round_robin;
     for (int k = 0; k < num_domains; k++) begin
       domain = (start + k) % num_domains;
+      while (local_queue[domain].size() > 0 && local_withdrawn[domain][0]) begin
+        void'(local_queue[domain].pop_front());
+        void'(local_loose[domain].pop_front());
+        void'(local_withdrawn[domain].pop_front());
+        head_waited[domain] = 1'b0;
+      end
       if (local_queue[domain].size() == 0) continue;
       cmd = '{code: local_queue[domain][0], mask: 8'(1 << domain)};
       if (place(cmds, filled, cmd)) begin
         for (int i = 0; i < 2; i++) if (cmds[i].code == cmd.code) loose[i] |= local_loose[domain][0];
         void'(local_queue[domain].pop_front());
         void'(local_loose[domain].pop_front());
+        void'(local_withdrawn[domain].pop_front());
         head_waited[domain] = 1'b0;
         round_robin = (domain + 1) % num_domains;
       end else begin
