@@ -2186,10 +2186,9 @@ holds no RTL and is built as before. The seeds are listed below.
      - Initial-state seed
    * - Top level (``dv/tb/run.sh``)
      - The stimulus seed of the test, or ``INIT_SEED`` when set
-   * - ``ddmtd``, ``pkg``, ``regs``, simulation twins of ``make formal``
+   * - ``cal``, ``ddmtd``, ``pkg``, ``regs``, simulation twins of
+       ``make formal``
      - 1
-   * - ``cal``
-     - 1, with zero initial values (see below)
    * - ``sc_stage``
      - 3
    * - ``cmd``
@@ -2207,11 +2206,11 @@ expected on every seed. The target is outside CI and has not been run whole.
 Of it, ``top_smoke`` was run on initial-state seed 101 and passed (155,106
 checks).
 
-``cal_unit`` is built the same way but still runs from zero initial values
-(``+verilator+rand+reset+0``). From random initial values on seed 1 the
-sample range assertion of ``nsk_ddmtd_chk`` (``a_sample_range``) fails on
-lane 10 at 5.68 ms, and the cause has not been found. The build with zero
-initial values passes (9 of 9).
+The ``cal`` testbench runs ``clk_helper`` only in its DDMTD case, and it
+also runs it while ``rst_helper_n`` is low at the start. The helper reset is
+synchronous (Section 3.2 of ``doc/interface.rst``), so without those edges
+the samplers would keep their random initial values until the DDMTD case
+and pass on a sample out of range.
 
 12.4 Flops Without Reset
 ------------------------

@@ -163,11 +163,14 @@ module nsk_cal_tb;
   logic [NUM_LANES-1:0] rx_clk = '0;
 
   // These clocks run only while the DDMTD unit is in use, to keep the
-  // other cases fast. Helper edges sit on an absolute grid.
+  // other cases fast. Helper edges sit on an absolute grid. The helper clock
+  // also runs while rst_helper_n is low, because the helper reset is
+  // synchronous and the samplers keep their initial values until it has
+  // been low at a rising edge.
   initial begin
     real k;
     forever begin
-      if (!use_ddmtd) wait (use_ddmtd);
+      if (!use_ddmtd && rst_helper_n) wait (use_ddmtd || !rst_helper_n);
       k = $ceil(($realtime - 1234.5) / HELPER_PERIOD);
       if (k * HELPER_PERIOD + 1234.5 <= $realtime) k += 1.0;
       #(k * HELPER_PERIOD + 1234.5 - $realtime) clk_helper = 1'b1;

@@ -44,10 +44,8 @@ if ! verilator --binary --timing --assert --timescale 1ps/1fs -Wno-fatal -j 0 -M
 fi
 
 # Verilator's own closing lines start with "- " and are kept out of the log.
-# Zero initial values: from random ones (+verilator+rand+reset+2, seed 1) the
-# sample range assertion of nsk_ddmtd_chk fails on lane 10 at 5.68 ms.
-echo "initial-state seed: 1, zero initial values" >"$out/run.log"
-"$out/Vnsk_cal_tb" +verilator+rand+reset+0 +verilator+seed+1 >"$out/raw.log" 2>&1
+echo "initial-state seed: 1" >"$out/run.log"
+"$out/Vnsk_cal_tb" +verilator+rand+reset+2 +verilator+seed+1 >"$out/raw.log" 2>&1
 status=$?
 grep -v '^- ' "$out/raw.log" >>"$out/run.log"
 cat "$out/run.log"
