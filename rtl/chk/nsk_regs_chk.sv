@@ -44,9 +44,12 @@ module nsk_regs_chk
 
   default disable iff (!rst_core_n);
 
-  logic in_reset_before;
+  // Reset at the previous edge. The flag starts at zero because the first
+  // edge has no edge before it, and a random start would take that edge for
+  // the second edge of a reset that the block has not yet seen.
+  logic in_reset_before = 1'b0;
 
-  always_ff @(posedge clk_core) in_reset_before <= !rst_core_n;
+  always @(posedge clk_core) in_reset_before <= !rst_core_n;
 
   // ===========================================================================
   // APB4 master rules
