@@ -481,6 +481,7 @@ module nsk_regs_tb;
     end
     stat.lane_cap_fall = '0;
     stat.lane_cap_late = '0;
+    stat.lane_cap_hold = '0;
     stat.lane_crc_err = '0;
     stat.lane_hdr_err = '0;
     stat.lane_relock = '0;
@@ -1424,6 +1425,7 @@ module nsk_regs_tb;
       stat.lane_state[l] = lane_state_e'($urandom % 5);
       stat.lane_cap_fall[l] = 1'($urandom);
       stat.lane_cap_late[l] = 1'($urandom);
+      stat.lane_cap_hold[l] = 1'($urandom);
       phases.phase[l] = 16'($urandom);
       phases.valid[l] = 1'($urandom);
     end
@@ -1465,7 +1467,8 @@ module nsk_regs_tb;
       logic [31:0] status = 32'(stat.lane_state[l]) | (32'(stat.lane_cap_fall[l]) << 4) |
           (32'(stat.lane_cap_late[l]) << 5);
       if (l < NUM_PORTS) begin
-        status |= (32'(stat.port_fenced[l]) << 8) | (32'(stat.eq_pending[l]) << 9);
+        status |= (32'(stat.lane_cap_hold[l]) << 6) | (32'(stat.port_fenced[l]) << 8) |
+            (32'(stat.eq_pending[l]) << 9);
         exp_val[b+P_EQ] = 32'(eq.applied_depth[l]) | (32'(eq.applied_parity[l]) << 8) |
             (32'(eq.applied_fine[l]) << 16);
         exp_val[b+P_RTT] = 32'(stat.cal_rtt[l]);
