@@ -43,46 +43,42 @@ the best figure measured and the command that measured it.
        stopped in clock tree synthesis, global placement and hold repair. No
        routed, DRC or sign-off slack figure exists.
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Three runs, none routed. The third, with the macros in rows, ended
-       the setup repair of clock tree synthesis at -1.10 ns worst slack
-       (-815 ns total, 1,871 endpoints, worst at
-       ``u_sc_merge.u_acct.pool_total[8]``) and was in hold repair when it
-       was stopped
-     - The overflow of the first two runs sat over a column of three
-       transmit-buffer macros that the flow's macro placer had stacked with
-       their Metal2 pin edges facing the next macro across a 40 um channel
-       (``syn/README.rst`` Section 7.6.1). ``syn/macro_place.tcl`` now
-       places the macros in rows with every pin edge toward the cells, and
-       global routing then ends with no overflow (0 at 19.4 % use, against
-       2,288 with the flow's placer, both on diagnosis settings). The worst
-       path after clock tree synthesis runs about 60 cells from a
-       receive-lane lock register to the merger's pool total, and the reset
-       input reaches many synchronous resets through about 21 buffers once
-       the reset exception is removed. Neither has been fixed. No detailed
-       routing, DRC or sign-off slack figure exists.
+     - Five runs, none routed to sign-off. The fifth, on the design before
+       the series of steps and the reader's rate credit, with the helper
+       clock group and middle macro rows that leave two fifths of the core
+       free, ended global routing with no overflow, ended the setup repair
+       after global routing at -0.306 ns on 30 endpoints and was in
+       detailed routing when this was written (``syn/README.rst`` Section
+       7.6.2)
+     - The hold repair at clock tree synthesis now takes under a minute,
+       because the input pins reach only the first registers of the reset
+       tree. The setup paths that remain run from a receive crossing
+       through the word-1 CRC compare into the request assembly and pool
+       entries of ``nsk_sc_fwd`` (about 34 cells). Register stages for them
+       are proposed in ``syn/README.rst`` Section 7.6.2 and are not built.
    * - No negative setup or hold slack at the slow and fast corners, after
-       layout
-     - No figure after layout. Before placement, after gain buffering, the
-       reduced build has +1.83 ns slow and +2.23 ns fast worst setup slack
-       (``syn/time_buffered.sh reduced``)
-     - The free-cell search of ``nsk_sc_merge``, which failed by 4.09 ns, is
-       now a two-level search with a prefetch queue (``nsk_sc_merge_free``),
-       and the port choice of the merger is a tree. The worst path is now a
-       receive crossing under its 2.5 ns maximum delay. The small and large
-       builds have not been timed after buffering.
+       layout, and a quarter of the period (3.1 ns) of setup slack on core
+       paths after gain buffering
+     - Reduced build after gain buffering, on the design before the series
+       of steps: the worst core path group, from a transmit buffer macro to
+       the word-0 CRC register of its lane, keeps +1.627 ns over 24 cells
+       (``syn/time_buffered.sh reduced``, ``syn/README.rst`` Section 7.5.1).
+       The merger's pool total has been pipelined and has left the ten
+       worst groups
+     - A read register on the transmit buffer is proposed and not built.
+       The small and large builds have not been timed on the design of
+       this revision, and the series sequencer of the transmit lane has not
+       been synthesized.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
-     - 31 min 37 s and 8,496 s of CPU on eight cores, four of them shared
-       with a layout run, in a run whose proof stage stopped early on a
-       harness that no longer elaborated (since corrected; the corrected
-       proofs took about 1,900 s of wall time alone on the loaded machine).
-       Earlier: 84 min 38 s on two cores of a loaded machine
-       (``taskset -c 0,1 .ci/run``). Not measured on two idle cores
-     - At 8,496 s of CPU the run cannot finish within 60 minutes on two
-       cores. The test stage takes 6,455 s of CPU, with the new equalization
-       series and slow-control tests, the calibration tests and the
-       large-build runs as the largest parts. Shorter cases of the same
-       checks have not been written.
+     - About 106 minutes on two cores by estimate from the CPU seconds of
+       the stages, not measured (``doc/verification.rst`` Section 12.5).
+       The last measured run on two idle cores took 110 min 53 s
+     - The unit benches now share their builds and compile at -O0, and the
+       large-build fairness run in CI covers 5,000 frames (the whole window
+       is ``make fair_large``). The top-level tests and their two
+       testbench builds still take most of the test stage, and shorter
+       cases of the longest runs have not been written.
    * - Frame count after a whole-word upstream move
      - Not measured. ``top_r1`` makes such moves but does not compare counts
      - A far end that moves its frames by a whole word at the same launch
