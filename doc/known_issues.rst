@@ -365,6 +365,21 @@ The gaps in the verification are listed below.
        (``sc_unit_rate_heavy``, Section 1.2). It does not apply to a domain
        that offers more than its share (``sc_unit_flood_weighted``). The
        rate credit cases were run on the small build and seed 1 only.
+   * - A word 0 without the header in ``CHECK``
+     - Interface Section 5.1 counts a frame at the chosen parity whose word
+       0 lacks the header pattern as neither good nor bad. The receive lock
+       of the lane is reported to count such a frame as bad once a word 0
+       has been chosen, which is how ``UP`` counts it. ``top_lane_check_runs``
+       passes on ten seeds, but on none of them did the flips leave a run at
+       three or fewer bad frames, so the case where the two readings differ
+       has not run. One of the two is to be changed once the case is run
+       (``rx_lane_unit`` ``bad_runs_in_check`` flips CRC bits only).
+   * - Flood sweep and latency on the design of this revision
+     - ``make flood_sweep``, ``make flood_staging``, ``make latency`` and
+       ``make latency_large`` were last run before the reader's rate credit
+       and the series of steps. The shorter cases in ``make test``
+       (``top_sc_flood_*``, ``top_sc_uplink_long``, ``top_latency_phase``,
+       ``top_latency_move``) pass on it.
    * - Cover points not hit
      - ``cg_sc_fwd_pool.cp_accept.dropped``: the parent model now follows
        the reservation rule, so no top-level test drops a request, and a
