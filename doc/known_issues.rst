@@ -370,9 +370,11 @@ The gaps in the verification are listed below.
        0 lacks the header pattern as neither good nor bad. The receive lock
        of the lane is reported to count such a frame as bad once a word 0
        has been chosen, which is how ``UP`` counts it. ``top_lane_check_runs``
-       passes on ten seeds, but on none of them did the flips leave a run at
-       three or fewer bad frames, so the case where the two readings differ
-       has not run. One of the two is to be changed once the case is run
+       passed on seeds 1 to 10 on the design before the series of steps
+       (seed 9 after a fix of the register checker) and passes on seed 1 on
+       this revision, but on none of them did the flips leave a run at three
+       or fewer bad frames, so the case where the two readings differ has
+       not run. One of the two is to be changed once the case is run
        (``rx_lane_unit`` ``bad_runs_in_check`` flips CRC bits only).
    * - Flood sweep and latency on the design of this revision
      - ``make flood_sweep``, ``make flood_staging``, ``make latency`` and
