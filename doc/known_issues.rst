@@ -146,9 +146,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
        domains idle at 15. The p99 rises by 26 frames on seed 1 (limit 8),
        and its lowest credit falls to -27, for the reason given for
        ``sc_unit_rate_heavy``. The small build passes on seed 1.
-   * - ``top_eq_steps_large``
-     - Not run with the series, because the large testbench was not built
-       again in time.
    * - ``top_eq_scan``
      - On the merged series all 1,509 selection reads away from a change
        match the prediction, with four early jumps at 64 inside the
@@ -176,15 +173,13 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Passed on the lane that applied the whole setting at frame A and
        kept the k + 33 rule. Interface Section 9.2 replaces both with the
        series of steps. Not yet rerun with the series rules of the model
-   * - ``top_cal``, ``top_cal_spread``, ``top_cal_jitter2``
-     - The tests wait at most 400,000 core cycles for ``CAL_STATUS.BUSY``
-       to clear. Calibration by series at reset values is worked out at
-       246,504 frames (493,008 cycles) on the small build (interface
-       Section 9.6), and ``BUSY`` is still set when the wait ends, so
-       ``CAL_DONE`` has not been raised. Whether the calibration ends
-       within the worked-out time was not measured. Every other check of
-       the three tests passes. ``top_cal_wrap`` and ``top_cal_jitter``
-       (seed 3) pass
+   * - ``top_sc_errors_relock2``
+     - The relock variant of ``top_sc_errors`` on test seed 2 passes on the
+       plain testbench build and fails on the coverage build that CI uses:
+       a reply head is seen at the pins while the upstream lane is not
+       ``UP``, and one request never completes. Test seed 1
+       (``top_sc_errors_relock``) passes on both. The cause has not been
+       found, so the hub and the checker are both in question
 
 1.3 Proofs
 ----------
@@ -424,15 +419,13 @@ The gaps in the verification are listed below.
        continuous integration.
    * - Equalization series tests
      - The covergroups ``cg_tx_lane_series`` and ``cg_rx_lane_hold`` are
-       specified in ``doc/verification.rst`` and not written. The same holds
-       for the tests of the review of equalization in steps, ``eq_ladder``,
-       ``eq_carry_hold``, ``cal_replace``, ``top_eq_tree``,
-       ``top_eq_tree_steps``, ``eq_predict`` and ``eq_carry_busy``, and
-       ``top_eq_tree`` also needs a bench with a child hub. They are not in
-       ``dv/tests.list``. ``top_cal_spread`` passes with calibration by
-       series on seed 1 (arrival spread 37.2 ps, 199 s of CPU). ``top_cal``,
-       ``top_cal_jitter``, ``top_cal_wrap``, ``top_eq_parent`` and the
-       calibration-reset tests have not been run on the series.
+       specified in ``doc/verification.rst`` and not written. Of the tests
+       named in the review of equalization in steps, ``cal_replace``,
+       ``top_eq_tree`` and ``top_eq_tree_steps`` are not written, and
+       ``top_eq_tree`` also needs a bench with a child hub. The others are
+       covered by the unit cases named in ``doc/design_review.rst``. The
+       series tests send no echo request, so echoes are checked against the
+       model only in the calibration tests.
    * - Ordered lost-reply failure
      - ``sc_loss_order`` and ``sc_loss_expiry`` (``sc_unit``, both builds)
        are specified in ``doc/verification.rst`` and not written.

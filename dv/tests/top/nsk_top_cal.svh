@@ -36,12 +36,17 @@ class nsk_top_cal extends nsk_top_base;
   task calibrate(output bit ok);
     logic [31:0] status;
     logic [31:0] irq_status;
-    int          waited;
+    longint      waited;
+    longint      limit;
     write_reg(TOP_IRQ_STATUS, 32'hFFFF_FFFF);
     write_reg(TOP_CAL_CTRL, 32'h1);
+
+    // Calibration time of interface Section 9.6 at reset values, with the
+    // longer walk and the earlier first move added, in core cycles
+    limit  = 2 * (16 * (104 + 5760 + 128 * longint'(env.num_ports)) + 104 + 127 * 1024 + 128 * 1024 + 7 * 1024);
     waited = 0;
     status = 32'h1;
-    while (status[0] && waited < 400000) begin
+    while (status[0] && waited < limit) begin
       env.wait_cycles(500);
       waited += 500;
       read_reg(TOP_CAL_STATUS, status);
