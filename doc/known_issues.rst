@@ -71,9 +71,9 @@ the best figure measured and the command that measured it.
        been synthesized.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
-     - About 106 minutes on two cores by estimate from the CPU seconds of
-       the stages, not measured (``doc/verification.rst`` Section 12.5).
-       The last measured run on two idle cores took 110 min 53 s
+     - Not measured on two cores. A run on eight cores took 27 min 13 s and
+       8,883 s of CPU, half of which is 74 minutes. The last measured run on
+       two idle cores took 110 min 53 s
      - The unit benches now share their builds and compile at -O0, and the
        large-build fairness run in CI covers 5,000 frames (the whole window
        is ``make fair_large``). The top-level tests and their two
