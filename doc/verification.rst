@@ -2420,3 +2420,37 @@ counted. The aim of 60 minutes on two cores is not met. The measured unit
 tests and the few small ones not yet measured leave about 7,700 s of the
 9,321 s of the test stage to the top-level tests and their two builds, and
 shorter cases of the longest of them are needed.
+
+A later run of ``.ci/run`` from a fresh clone with an empty HOME, on eight
+cores of which a layout run took three, with ``top_fair_large`` cut to
+5,000 frames in CI (the whole window is ``make fair_large``), took 27 min
+13 s. Its stages took the CPU times below.
+
+.. list-table:: CPU time per stage, eight-core run
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stage
+     - Wall (s)
+     - CPU (s)
+   * - ``lint``
+     - 65
+     - 33
+   * - ``elab``
+     - 238
+     - 135
+   * - ``formal``
+     - 1,077
+     - 772
+   * - ``test``
+     - 1,281
+     - 6,302
+   * - ``coverage``
+     - 5
+     - 3
+   * - ``mutants``
+     - 352
+     - 1,638
+
+The 8,883 s of CPU give 74 minutes on two cores before the serial parts,
+which were not measured on two cores for this revision.
