@@ -418,7 +418,8 @@ words.
      - [75:68]
      - Throttled
      - 8
-     - Per domain, throttle state of the sender
+     - Per domain, throttle state of the sender. A hub sends the OR over
+       its enabled, unfenced member ports that are ``UP``
    * - 0
      - [67:60]
      - Fill level
@@ -508,7 +509,7 @@ throttle off and FIFO clear itself from its domain controllers.
      - Meaning
    * - 0x00
      - none
-     - Empty position
+     - Empty position, carried with mask 0
    * - 0x01
      - throttle on
      - Stop sending data. Only this code may use position 2. A command of
@@ -559,10 +560,10 @@ the registers show follows them.
        measured at the new boundary
    * - ``CHECK``
      - ``LOCK_GOOD`` consecutive frames with a good header and CRC at the
-       chosen word parity. A frame that fails restarts the count of good
-       frames, and ``LOSS_BAD`` consecutive failures of chosen frames
-       return the lane to ``ALIGN``. A word without the header pattern in
-       bits [39:36] is never chosen as word 0 and counts neither way
+       chosen word parity. A bad frame restarts the count of good frames,
+       and ``LOSS_BAD`` consecutive bad frames return the lane to
+       ``ALIGN``. A word without the header pattern in bits [39:36] is
+       never chosen as word 0
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
        bad header or CRC error return the lane to ``ALIGN``. A change of the
@@ -576,13 +577,13 @@ all ones, for example). Because the header position fixes both the word
 boundary and the phase of the recovered clock relative to the serial stream,
 every relock restores the same recovered-clock phase.
 
-In ``CHECK`` every frame at the chosen parity falls in one of three classes.
-A frame whose word 0 shows the header pattern and whose CRC passes is good.
-A frame whose word 0 shows the header pattern and whose CRC fails is bad. A
-frame whose word 0 does not show the header pattern (a bit error in bits
-[39:36] of word 0, for example) is neither. It does not restart the count of
-good frames and does not end a run of bad frames, and the next choice falls
-on the word 0 of the next frame at the same parity.
+In ``CHECK``, once a word 0 is chosen, a frame at that parity is good when
+its word 0 shows the header pattern and its CRC passes, and bad otherwise, as
+in ``UP``. A frame whose word 0 lacks the header pattern (a bit error in bits
+[39:36], for example) is therefore bad. It restarts the count of good frames
+and counts towards ``LOSS_BAD``. After a bad frame word 0 is chosen afresh,
+and a word without the header pattern is never chosen, so frames passed over
+while choosing count neither way.
 
 The choice of word 0 after a bad frame depends on the word 1 of that frame.
 When it shows the header pattern, the other word may be word 0, so the word
@@ -592,14 +593,15 @@ the next choice stays at the same parity and falls on the word 0 of the
 very next frame, so every frame of a run of bad frames is checked.
 
 The lane returns to ``ALIGN`` at the ``LOSS_BAD``-th bad frame of a run,
-and frames that are neither good nor bad are passed over in the run. Every
-single bit error fails the CRC. Twelve words in a row with one bit error
-each touch six or seven frames. When none of their word 1s shows the header
-pattern, the lane at ``LOSS_BAD`` 4 returns to ``ALIGN`` exactly when at
-least four of those frames keep the header pattern in word 0 and are bad.
-When the errors hit the header bits of so many word 0s that at most three
-frames are bad, the lane stays in ``CHECK`` and goes ``UP`` only after
-``LOCK_GOOD`` good frames that follow the last bad one.
+and frames passed over while choosing do not end the run. Every single bit
+error fails the CRC. Twelve words in a row with one bit error each touch six
+or seven frames. When none of their word 1s shows the header pattern, the
+first of those frames is bad whatever its header bits, because its word 0 was
+chosen before it, and each later frame is bad when its word 0 keeps the
+header pattern and passed over when it does not. The lane at ``LOSS_BAD`` 4
+returns to ``ALIGN`` exactly when at least four of those frames are bad.
+Otherwise it stays in ``CHECK`` and goes ``UP`` only after ``LOCK_GOOD`` good
+frames that follow the last bad one.
 
 5.2 Capture Rule
 ----------------
@@ -978,7 +980,8 @@ upstream left free, in this order:
 2. Local fast control from the domain queues, then the hub's own timed
    command, fill positions 0 and then 1. The selector looks at one queue head
    per domain per frame, starting at a round-robin pointer that moves past the
-   last domain whose command took a position. At most ``POS_LIMIT``
+   last domain whose command took a position and starts at domain 0 after
+   ``rst_core_n``. At most ``POS_LIMIT``
    (register, default 1) positions are filled by the hub itself, so a child
    hub always finds a free position for its own timed commands.
 3. A local or timed command whose code equals that of a command already in
@@ -1029,9 +1032,10 @@ place frame A by its count, and an update carried across the step would
 switch one frame away from frame A.
 
 The timed-command queue holds 64 entries of a 48-bit fire frame and a
-command. Fire frames must be strictly increasing. An insert whose fire frame
-is not later than the last one queued, or not later than the current count,
-or whose code is zero, is rejected and counted. A command fires in the frame whose count equals its
+command. Fire frames must be strictly increasing. An insert into a full
+queue, or whose fire frame is not later than the last one queued or not later
+than the current count, or whose code is zero, is rejected and counted.
+``TQ_FIRED`` counts every timed command sent, late ones included. A command fires in the frame whose count equals its
 fire frame, at every enabled port of its domain mask. If no command position
 is free in that frame, it leaves in the next frame with a free position and is
 reported late (status, counter and interrupt). The selector takes the head of
@@ -1085,7 +1089,9 @@ reported by ``LANE_LOST`` and ``PORT_LOSTS`` so that software can act on it.
 The local domain controller turns throttle on when a member port reports
 almost-full or the domain's maximum fill reaches the throttle threshold, and
 off when no member reports almost-full and the fill is below the release
-threshold. The clear threshold is tested in every frame as a level. The
+threshold. A ``THROTTLE_ON`` of 0 turns the fill-driven throttle off, and
+throttle then turns off when no member reports almost-full, whatever
+``THROTTLE_OFF``. A ``CLEAR_LEVEL`` of 0 turns FIFO clears off. The clear threshold is tested in every frame as a level. The
 controller issues one FIFO clear when the fill is at or above it and no
 hold-off is running, and then starts the hold-off. A fill still at or above
 the threshold when the hold-off ends gives another clear. ``DOM_HOLDOFF``
@@ -1094,9 +1100,11 @@ endpoint, the endpoint's reaction and back) plus ``LOSS_BAD`` frames, because
 a port can hold a fill from before the clear for ``LOSS_BAD`` - 1 frames.
 
 Throttle off and FIFO clear wait for a position in a local queue of 8 entries
-per domain, in the order they were issued. A throttle off withdrawn by a
+per domain, in the order they were issued. A throttle off and a FIFO clear
+due in one cycle queue the clear first. A throttle off withdrawn by a
 throttle on keeps its entry until it reaches the head of the queue, and is
-then removed without being sent. A full queue drops no command. The rules
+removed without being sent in the cycle after, so the entry behind it can
+take the next decision. A full queue drops no command. The rules
 below apply to a command that finds the queue full, which can happen when
 upstream commands take positions 0 and 1 for many frames.
 
@@ -1146,8 +1154,10 @@ steps from c+3 on take place one cycle later.
      - Whitening, CRC and output register: word 0 of the throttle command
        leaves
 
-The port's fill level reaches the domain controller at c+4, so a fill-driven
-command is one frame later than an almost-full-driven one. So almost-full
+The hold loads at c+1 and the maximum over the ports takes three register
+stages, so a port's fill level reaches the domain controller at c+5. Word 0 of
+a fill-driven command leaves at c+9 or c+10, three cycles after that of an
+almost-full-driven one. Almost-full
 reaches the upstream port within one frame and throttle reaches every enabled
 port of the domain within four frames (c+8), plus each port's equalization
 delay.
@@ -1181,7 +1191,7 @@ A request gives a setting (D', P', F') and a scheduled frame A, given by
 frame count, at least 64 and less than 32,768 frames ahead of the frame
 being assembled when the update is requested. The frame being assembled is
 the frame whose slot the command selector decides in that cycle or, between
-two decisions, the next frame it decides. A request outside that range is
+two decisions, the frame it decided last. A request outside that range is
 cancelled and reported.
 
 At frame A the lane changes its depth by whole frames. Frames assembled
@@ -1189,8 +1199,9 @@ before A keep the old depth and frames from A on use the new one. On an
 increase the lane inserts idle fill frames into the gap. On a decrease by k
 frames, the frames assembled in the k frames before A are never sent. The
 hub keeps those frames free of slow-control bytes and echo requests. If any
-command for the port's domains falls in that window, the update is
-cancelled and reported, so an update never drops or delays a command.
+command that the port carries falls in that window (a disabled or fenced
+port carries none), the update is cancelled and reported, so an update never
+drops or delays a command.
 
 The rest of the change, R = 256 x (P' - P) + F' - F, is carried out as a
 series of steps. The depth in force from A is chosen in the request cycle
@@ -1443,9 +1454,11 @@ the reply's word 0 was delivered to the core and X the port's capture offset
 (Section 5.2), including the held cycle, so 256 x C - X is the ``rx_clk``
 edge that launched the reply into the hub. Y is the far end's reported
 turnaround. Fixed serializer and deserializer delays are common to all ports
-and are absorbed in the target. The one-way delay is (RTT + A) / 2, with A
-the port's signed asymmetry offset in units of T/4096, so that its rounding
-stays well inside the agreement budget. The equalization delay is the
+and are absorbed in the target. ``PORT_RTT`` is the average of the 16
+measurements of Section 9.6 rounded to a code. The one-way delay is
+(RTT + A) / 2, formed from the average before rounding with four fraction
+bits, with A the port's signed asymmetry offset in units of T/4096, so that
+its rounding stays well inside the agreement budget. The equalization delay is the
 programmable target less the one-way delay, split into depth, parity and
 fine code.
 

@@ -323,11 +323,6 @@ The limitations below are known in the design as it stands.
    * - Relock time
      - A relock takes about 93 us, because the lock sequence waits for two new
        averaged phases.
-   * - Calibration and software updates
-     - Software must not schedule its own equalization updates on ports that
-       are being calibrated. A software request replaces the calibration's
-       request, and the port fails with ``CAL_ERROR`` and ``ERROR_PORT``
-       (interface Section 9.6, not built).
    * - Area
      - The small build has 145,294 cells without ABC buffers and 13 macros
        with every setting and link state machine triplicated (``make pnr``,
@@ -360,17 +355,6 @@ The gaps in the verification are listed below.
        (``sc_unit_rate_heavy``, Section 1.2). It does not apply to a domain
        that offers more than its share (``sc_unit_flood_weighted``). The
        rate credit cases were run on the small build and seed 1 only.
-   * - A word 0 without the header in ``CHECK``
-     - Interface Section 5.1 counts a frame at the chosen parity whose word
-       0 lacks the header pattern as neither good nor bad. The receive lock
-       of the lane is reported to count such a frame as bad once a word 0
-       has been chosen, which is how ``UP`` counts it. ``top_lane_check_runs``
-       passed on seeds 1 to 10 on the design before the series of steps
-       (seed 9 after a fix of the register checker) and passes on seed 1 on
-       this revision, but on none of them did the flips leave a run at three
-       or fewer bad frames, so the case where the two readings differ has
-       not run. One of the two is to be changed once the case is run
-       (``rx_lane_unit`` ``bad_runs_in_check`` flips CRC bits only).
    * - Flood sweep and latency on the design of this revision
      - ``make flood_sweep``, ``make flood_staging``, ``make latency`` and
        ``make latency_large`` were last run before the reader's rate credit

@@ -82,6 +82,10 @@ returns the contents just before that edge. ``PRDATA`` and ``PSLVERR`` are
 registered and are valid while ``PREADY`` is high. ``PRDATA`` is zero for
 writes and for unmapped reads.
 
+A written setting is used by the frames decided from at most 16 cycles
+after the edge at which the register changes. The domain controller uses
+``DOM_THRESH`` from that edge.
+
 ``PSLVERR`` is high for an access to an unmapped address. Such a write changes
 nothing. A write to a read-only register does not raise ``PSLVERR``. ``PPROT``
 is ignored.
@@ -358,7 +362,7 @@ addresses.
      - ``TQ_FIRED``
      - WC
      - 0x00000000
-     - Timed commands that fired
+     - Timed commands sent, late ones included
    * - 0x060
      - ``DDMTD_OFFSET``
      - RW
@@ -440,7 +444,8 @@ addresses.
      - ``SC_REJECTS``
      - WC
      - 0x00000000
-     - Requests completed at once with an error
+     - Requests that the pool drops, and requests completed at once with
+       ST_BAD_ROUTE or ST_PORT_DOWN
    * - 0x0AC
      - ``SC_STALE``
      - WC
@@ -450,7 +455,8 @@ addresses.
      - ``UP_CMD_DROPS``
      - WC
      - 0x00000000
-     - Upstream commands lost to a CRC error
+     - Upstream frames that fail the header or CRC check and, as received,
+       carry a code in position 0 or the kind ``CMDS``
    * - 0x0B4
      - ``EQ_STEP``
      - RW
@@ -492,7 +498,7 @@ are not repeated here.
      - [7:0]
      - ``LOCK_GOOD``
      - 8
-     - Consecutive good headers for a lane to lock
+     - Consecutive good headers for a lane to lock. 0 counts as 1
    * - ``LINK_CTRL``
      - [15:8]
      - ``LOSS_BAD``
@@ -510,8 +516,11 @@ are not repeated here.
      - [15:0]
      - ``VALUE``
      - 0
-     - Error count at which a port is fenced automatically. Zero turns
-       automatic fencing off
+     - Error count at which a port is fenced automatically. The count is
+       of the port's CRC and header errors since ``ENABLE`` was last set,
+       and stops at 65,535. Zero fences no further port and leaves a fence
+       in force. An automatic fence ends, and its count restarts, when
+       ``ENABLE`` is cleared
    * - ``TIME_CTRL``
      - [0]
      - ``SYNC``
@@ -582,13 +591,16 @@ are not repeated here.
      - ``VALUE``
      - 0
      - Added to every averaged phase, modulo 239, in the units of
-       ``PORT_PHASE``
+       ``PORT_PHASE``. Write it only while the lanes are ``DOWN``, because
+       it also moves the phase from which each lane chooses its capture
+       path
    * - ``CAL_CTRL``
      - [0]
      - ``START``
      - 0
      - W1P. Calibrates the ports selected in ``CAL_PORTS_LO`` and
-       ``CAL_PORTS_HI``
+       ``CAL_PORTS_HI``. A ``START`` with no port selected raises
+       ``CAL_DONE`` and changes no setting
    * - ``CAL_STATUS``
      - [0]
      - ``BUSY``
@@ -632,7 +644,8 @@ are not repeated here.
      - [5:0]
      - ``PORT``
      - 0
-     - Port of the update
+     - Port of the update. A push naming a port the build lacks is ignored
+       and raises neither ``EQ_DONE`` nor ``EQ_CANCEL``
    * - ``EQ_SETTING``
      - [5:0]
      - ``DEPTH``
@@ -708,9 +721,9 @@ requests nothing.
 A write of ``EQ_SETTING`` with ``PUSH`` set becomes a request in the second
 cycle after its execution cycle, over APB and in-band alike. The lead of
 ``EQ_FRAME`` is counted from the frame being assembled in that cycle
-(interface Section 9.2). A write executed in a cycle in which the command
-selector decides frame N therefore counts from frame N + 1, and so does a
-write executed in the cycle before that decision.
+(interface Section 9.2). A write executed in the cycle in which the command
+selector decides frame N therefore counts from frame N + 1, and a write
+executed in the cycle before that decision counts from frame N.
 
 The request is carried out as a series of steps (interface Section 9.2) with
 the ``SIZE`` and ``SPACING`` of ``EQ_STEP`` at the request. A later write of
@@ -898,28 +911,35 @@ The fields of the domain registers are given in the table below.
      - [7:0]
      - ``THROTTLE_ON``
      - 192
-     - Maximum fill at which throttle turns on
+     - Maximum fill at which throttle turns on. 0 turns the fill-driven
+       throttle off, and throttle then turns off when no member reports
+       almost-full, whatever ``THROTTLE_OFF``
    * - ``DOM_THRESH``
      - [15:8]
      - ``THROTTLE_OFF``
      - 128
      - Throttle turns off when the fill is below this value and no member
-       reports almost-full
+       reports almost-full. It must not exceed ``THROTTLE_ON``, unless
+       ``THROTTLE_ON`` is 0
    * - ``DOM_THRESH``
      - [23:16]
      - ``CLEAR_LEVEL``
      - 240
-     - Maximum fill at which one FIFO clear is issued
+     - Maximum fill at which one FIFO clear is issued. 0 turns FIFO clears
+       off
    * - ``DOM_HOLDOFF``
      - [15:0]
      - ``FRAMES``
      - 64
-     - Frames after a FIFO clear before another can be issued
+     - Frames after a FIFO clear before another can be issued. The clear
+       level is tested once per frame, so clears of a fill that stays at or
+       above it leave ``FRAMES`` + 1 frames apart
    * - ``DOM_STATUS``
      - [7:0]
      - ``MAX_FILL``
      - 0
-     - Highest fill reported by a member port
+     - Highest fill reported by a member port. The fields of
+       ``DOM_STATUS`` may come from different frames
    * - ``DOM_STATUS``
      - [13:8]
      - ``THROTTLED``
@@ -1181,8 +1201,10 @@ The fields of the port registers are given in the table below.
      - ``FRAME``
      - 0
      - Bits 31 to 0 of the frame count from which the requested setting is
-       in force. It moves with a postponed carry, and after a stopped series
-       it holds the frame of the last step taken
+       in force. A request changes it only from its frame A, so an update
+       cancelled before A leaves it as it was. It moves with a postponed
+       carry, and after a stopped series it holds the frame of the last step
+       taken
    * - ``PORT_EQ_STEPS``
      - [8:0]
      - ``STEPS``
@@ -1211,12 +1233,14 @@ The fields of the port registers are given in the table below.
      - [23:0]
      - ``VALUE``
      - 0
-     - Round trip of the last calibration in units of T/256
+     - Round trip of the last calibration in units of T/256, the average
+       of the 16 measurements rounded to a code
    * - ``PORT_ONEWAY``
      - [23:0]
      - ``VALUE``
      - 0
-     - One-way delay of the last calibration in units of T/256
+     - One-way delay of the last calibration in units of T/256, formed
+       from the average of the round trip before rounding
    * - ``PORT_ONEWAY``
      - [27:24]
      - ``FRACTION``

@@ -189,7 +189,9 @@ A head that cannot be admitted waits and blocks only its own domain.
 
 A request whose hop 0 lies between NUM_PORTS and 62 is completed at once with
 ST_BAD_ROUTE. A request for a port that is disabled, fenced or whose receive
-lane is not up is completed at once with ST_PORT_DOWN. Both still reserve one
+lane is not up is completed at once with ST_PORT_DOWN. A request admitted
+before its port is disabled or fenced completes as usual and its frames are
+still sent. Both completions at once still reserve one
 cell, because the completion is a reply like any other, and neither takes a
 link tag.
 
@@ -198,7 +200,8 @@ link tag.
 
 The link tag sent downstream is the index of the request's pool entry. The
 entry records the port, the port has a 2-bit generation that steps on every
-timeout and every link loss, and the request carries the port's current
+timeout and every link loss, and again at the relock that follows a link
+loss, and the request carries the port's current
 generation and the route (hop 1, 63). The generation and the CREDIT_RESET
 state of each port are held in three copies with a majority vote
 (``nsk_tmr_reg``). A disagreement between the copies is repaired at the next
@@ -245,7 +248,8 @@ drops the partial request.
 Requests with hop 0 equal to 63 go to ``nsk_regs`` through ``nsk_inband_if``
 after the same admission. The register address is address [11:0]. A block
 read issues one access per word with the address stepped by 4 and writes one
-reply per word. An access error ends the request with ST_ADDR_ERROR.
+reply per word. An access error ends the request with ST_ADDR_ERROR. The
+reply to a ``WRITE`` carries data 0.
 
 3.6 Link tag reservation
 ------------------------
