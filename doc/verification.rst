@@ -1500,6 +1500,15 @@ The model rules that the tests depend on are given below.
    * - Endpoint
      - ``drop_acks`` breaks the CRC of the next n ``CREDIT_ACK`` frames
    * - Endpoint
+     - ``break_body`` and ``break_frames`` break the CRC of a run of frames
+       that starts with the body of a given reply
+   * - ``nsk_ref_sc``
+     - ``staged_before_loss`` gives the replies a port stages before its
+       first loss from reply frames sent in consecutive frames. Every frame
+       ends a held head, whether it passed CRC or not and also in a follow
+       window, and the head is kept only when that frame is a body that
+       passed (slow control 2.2 and 5.1)
+   * - Endpoint
      - ``in_flight_at_reset`` is the learned window less the credits the
        endpoint held when the last ``CREDIT_RESET`` with a new identifier
        arrived

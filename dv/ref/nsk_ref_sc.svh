@@ -85,6 +85,44 @@ class nsk_ref_sc;
     return burst < window ? SC_LINK_DOWN : SC_TIMEOUT;
   endfunction
 
+  // Replies a port stages, before its first loss, from reply frames sent in
+  // consecutive frames (slow control 5.1 and 5.2). Every frame ends a held
+  // head, whether it passed CRC or not, also in a follow window, and the head
+  // is kept only when that frame is a body that passed. A failed head is a
+  // lost reply, which the next head that passes shows as a sequence gap.
+  // loss_seen stays clear when no later frame shows the loss, so that only
+  // the port timer ends the request.
+  static function int staged_before_loss(bit is_head[$], bit passed[$], output bit loss_seen);
+    int staged;
+    bit held;
+    bit lost;
+    staged    = 0;
+    held      = 0;
+    lost      = 0;
+    loss_seen = 0;
+    foreach (is_head[i]) begin
+      if (held) begin
+        held = 0;
+        if (!is_head[i] && passed[i]) begin
+          staged++;
+          continue;
+        end
+        loss_seen = 1;
+        return staged;
+      end
+      if (is_head[i] && !passed[i]) begin
+        lost = 1;
+      end else if (is_head[i]) begin
+        if (lost) begin
+          loss_seen = 1;
+          return staged;
+        end
+        held = 1;
+      end
+    end
+    return staged;
+  endfunction
+
   // Statuses a hub makes when it ends a request early
   static function bit hub_status(int status);
     return status inside {SC_TIMEOUT, SC_LINK_DOWN, SC_PORT_DOWN};

@@ -646,6 +646,9 @@ module nsk_ref_selftest;
   task automatic case_sc();
     nsk_ref_sc         sc;
     nsk_ref_sc_request request;
+    bit                is_head[$];
+    bit                passed[$];
+    bit                loss_seen;
     sc = new(DOMAINS);
     sc.print_limit = 0;
     request = new(2, 5, 3, 1, 10);
@@ -668,6 +671,21 @@ module nsk_ref_selftest;
     expect_value("old generation caught", sc.errors, 2);
     expect_value("missing reply caught", sc.final_check(), 3);
     expect_value("latency domain 2", longint'(sc.latency[2].maximum()), 12);
+
+    // Four replies, head and body in consecutive frames
+    is_head = '{1, 0, 1, 0, 1, 0, 1, 0};
+    passed  = '{1, 1, 1, 1, 1, 1, 1, 1};
+    expect_value("clean replies", nsk_ref_sc::staged_before_loss(is_head, passed, loss_seen), 4);
+    expect_value("clean replies, no loss", loss_seen, 0);
+    passed  = '{1, 1, 1, 0, 0, 1, 1, 1};
+    expect_value("body 1 and head 2 failed", nsk_ref_sc::staged_before_loss(is_head, passed, loss_seen), 1);
+    expect_value("held head discarded", loss_seen, 1);
+    passed  = '{1, 1, 0, 1, 1, 1, 1, 1};
+    expect_value("head 1 failed", nsk_ref_sc::staged_before_loss(is_head, passed, loss_seen), 1);
+    expect_value("gap at head 2", loss_seen, 1);
+    passed  = '{1, 1, 1, 1, 1, 1, 0, 1};
+    expect_value("last head failed", nsk_ref_sc::staged_before_loss(is_head, passed, loss_seen), 3);
+    expect_value("last loss not shown", loss_seen, 0);
   endtask
 
   // Grant counts modulo 64, windows of 32 and sequence numbers modulo 32

@@ -117,6 +117,13 @@ class nsk_tb_endpoint;
   longint         replies_dropped;
   longint         replies_started;
 
+  // Frames sent with a broken CRC from the body of reply number break_body
+  // (counted as replies_started) on, break_frames of them in a row
+  longint         break_body;
+  int             break_frames;
+  int             break_left;
+  int             broken_kinds[$];
+
   // Requests taken in and never answered, as if lost on the way
   int             ignore_requests;
   longint         requests_ignored;
@@ -196,6 +203,9 @@ class nsk_tb_endpoint;
     body_pending     = 0;
     requests_seen    = 0;
     drop_replies     = 0;
+    break_body       = -1;
+    break_frames     = 0;
+    break_left       = 0;
     replies_dropped  = 0;
     replies_started  = 0;
     ignore_requests  = 0;
@@ -551,6 +561,10 @@ class nsk_tb_endpoint;
       fields.kind    = reply_body_kind(body_reply);
       fields.payload = body_reply.data[21:0];
       body_pending   = 0;
+      if (replies_started == break_body) begin
+        break_left = break_frames;
+        break_body = -1;
+      end
     end else if (echo_pending && frame_index >= echo_due) begin
       turnaround     = edge_time + tx_phase - echo_t_request;
       fields.kind    = 3'(UP_ECHO_REPLY);
@@ -594,6 +608,12 @@ class nsk_tb_endpoint;
           corrupt = 1;
         end
       end
+    end
+
+    if (break_left > 0) begin
+      break_left--;
+      broken_kinds.push_back(int'(fields.kind));
+      corrupt = 1;
     end
 
     // Only the head or the ack is broken. A body then arrives without a held
