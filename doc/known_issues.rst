@@ -180,6 +180,17 @@ The tests in ``dv/known_failures.txt`` are listed below.
        ``UP``, and one request never completes. Test seed 1
        (``top_sc_errors_relock``) passes on both. The cause has not been
        found, so the hub and the checker are both in question
+   * - ``top_sc_follow_pair``
+     - In a follow window of port 1, the frame with the body of reply k of
+       a 16-word block read and the next frame, with the head of reply
+       k + 1, fail CRC. The hub joins the head of reply k to the body of
+       reply k + 1 and delivers it as word k with ST_OK_MORE (k = 0, 6 and
+       14 on seed 1, for example data 0x025A0004 for 0x025A0000 at k = 0),
+       before ST_LINK_DOWN, or ST_TIMEOUT at k = 14, where no reply follows
+       to show the loss. Slow control Section 5.1 discards the held head,
+       while interface Section 5.4 still says that slow control sees the
+       reply frames before and after a failed frame as consecutive frame
+       ends. The same reads outside a follow window (``+series=0``) pass
 
 1.3 Proofs
 ----------

@@ -1574,6 +1574,19 @@ The slow-control tests are listed below. Each is run with
        request ended once. The block read hit by the burst ends after its
        three words with ST_LINK_DOWN for a burst shorter than the window and
        with ST_TIMEOUT otherwise (slow control 5.2)
+   * - ``top_sc_follow_pair``
+     - A series of 40 steps of 1 code every 128 frames on port 1, which
+       keeps its follow window open. In the series three 16-word block
+       reads of port 1, in each of which the frame with the body of reply k
+       and the next frame, with the head of reply k + 1, fail CRC (k = 0, 6
+       and 14), each followed by a read. With ``+series=0`` the same reads
+       run outside a follow window
+     - The block read ends with the words that ``staged_before_loss``
+       gives (k) at their addresses, checked word by word at the pins and
+       at the parent, then ST_LINK_DOWN. ``PORT_CRC_ERRS`` steps by 2, the
+       lane stays ``UP`` with ``PORT_LOSTS`` unchanged, the series still
+       has steps left, and the read after it completes. Fails on the
+       design as it stands (see ``doc/known_issues.rst``)
    * - ``top_sc_flood``
      - Domain 1 reads single words, alone and then beside domain 0 flooding
        16-word block reads with every link tag the parent grants, uplink

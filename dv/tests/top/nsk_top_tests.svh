@@ -158,6 +158,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       return test;
     end
 `ifdef NSK_TOP_CAL_TESTS
+    "top_sc_follow_pair": begin
+      nsk_sc_follow_pair test = new(env);
+      return test;
+    end
     "top_sc_lost_uplink": begin
       nsk_sc_lost_uplink test = new(env);
       return test;
