@@ -180,6 +180,19 @@ The tests in ``dv/known_failures.txt`` are listed below.
        ``UP``, and one request never completes. Test seed 1
        (``top_sc_errors_relock``) passes on both. The cause has not been
        found, so the hub and the checker are both in question
+   * - ``top_lane_wrap``
+     - Port 3 and the upstream lane lock 30 ps ahead of a core edge on the
+       falling-edge path with ``CAP_LATE`` set and drift 60 ps later, so
+       their phase wraps from 0 to T - 30 ps while the capture edge stays
+       the same (interface Section 5.2). On seed 1 each lane leaves ``UP``
+       when ``CAP_LATE`` changes to 0 and is read in ``CHECK``
+       (``PORT_STATUS`` 0x13). ``PORT_LOSTS`` and ``PORT_RELOCKS`` step on
+       both lanes, ``LANE_LOST`` is raised, requests open on port 3 end
+       with ST_LINK_DOWN and later ones with ST_PORT_DOWN, and commands
+       from the parent are lost while the upstream lane is in ``CHECK``.
+       With ``+start_ps=100`` the lanes drift from 100 to 40 ps without
+       passing the wrap, and only the four checks that the wrap was passed
+       fail
    * - ``top_sc_follow_pair``
      - In a follow window of port 1, the frame with the body of reply k of
        a 16-word block read and the next frame, with the head of reply

@@ -441,6 +441,22 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        cycles until the lane changes path. This is done into the zone of
        each path in turn. Each switch must raise ``CAP_SWITCH``, and the
        lane must come back up on the new path
+   * - ``top_lane_wrap``
+     - Interface Sections 5.1 and 5.2
+     - Before reset release the words of port 3 and of the upstream lane
+       are delayed so that each lane first locks 30 ps ahead of a
+       ``clk_core`` rising edge, on the falling-edge path with
+       ``CAP_LATE`` set. Both then drift later by 1 ps every 400 cycles,
+       60 ps in all, through the wrap of the phase, under random commands,
+       reads and block reads of port 3, and 8,000 cycles follow. Both
+       lanes must be read ``UP`` at every read of ``PORT_STATUS``, taken
+       back to back, and keep the falling-edge path. ``PORT_LOSTS``,
+       ``PORT_RELOCKS`` and the error counters must stay at zero,
+       ``LANE_LOST`` and ``CAP_SWITCH`` must stay low, every request must
+       end with the reply of the far end, and the averaged phase of each
+       lane must end above 3T/4. ``+start_ps`` and ``+port`` set the start
+       phase and the port. Fails on the design as it stands (see
+       ``doc/known_issues.rst``)
    * - ``top_eq_corners``
      - Section 9.2, corner case
      - With no commands, a fine-only update and a parity change on port 0,

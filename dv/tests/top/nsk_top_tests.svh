@@ -23,6 +23,7 @@
 `include "nsk_top_sc_corners.svh"
 `include "nsk_top_lane_states.svh"
 `include "nsk_top_lane_drift.svh"
+`include "nsk_top_lane_wrap.svh"
 `include "nsk_top_eq_corners.svh"
 `include "nsk_top_reset_first.svh"
 `include "nsk_top_fc_rules.svh"
@@ -123,6 +124,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_lane_drift": begin
       nsk_top_lane_drift test = new(env);
+      return test;
+    end
+    "top_lane_wrap": begin
+      nsk_top_lane_wrap test = new(env);
       return test;
     end
     "top_eq_corners": begin
