@@ -441,6 +441,22 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        cycles until the lane changes path. This is done into the zone of
        each path in turn. Each switch must raise ``CAP_SWITCH``, and the
        lane must come back up on the new path
+   * - ``top_lane_wrap``
+     - Interface Sections 5.1 and 5.2
+     - Before reset release the words of port 3 and of the upstream lane
+       are delayed so that each lane first locks 30 ps ahead of a
+       ``clk_core`` rising edge, on the falling-edge path with
+       ``CAP_LATE`` set. Both then drift later by 1 ps every 400 cycles,
+       60 ps in all, through the wrap of the phase, under random commands,
+       reads and block reads of port 3, and 8,000 cycles follow. Both
+       lanes must be read ``UP`` at every read of ``PORT_STATUS``, taken
+       back to back, and keep the falling-edge path. ``PORT_LOSTS``,
+       ``PORT_RELOCKS`` and the error counters must stay at zero,
+       ``LANE_LOST`` and ``CAP_SWITCH`` must stay low, every request must
+       end with the reply of the far end, and the averaged phase of each
+       lane must end above 3T/4. ``+start_ps`` and ``+port`` set the start
+       phase and the port. Fails on the design as it stands (see
+       ``doc/known_issues.rst``)
    * - ``top_eq_corners``
      - Section 9.2, corner case
      - With no commands, a fine-only update and a parity change on port 0,
@@ -1500,6 +1516,15 @@ The model rules that the tests depend on are given below.
    * - Endpoint
      - ``drop_acks`` breaks the CRC of the next n ``CREDIT_ACK`` frames
    * - Endpoint
+     - ``break_body`` and ``break_frames`` break the CRC of a run of frames
+       that starts with the body of a given reply
+   * - ``nsk_ref_sc``
+     - ``staged_before_loss`` gives the replies a port stages before its
+       first loss from reply frames sent in consecutive frames. Every frame
+       ends a held head, whether it passed CRC or not and also in a follow
+       window, and the head is kept only when that frame is a body that
+       passed (slow control 2.2 and 5.1)
+   * - Endpoint
      - ``in_flight_at_reset`` is the learned window less the credits the
        endpoint held when the last ``CREDIT_RESET`` with a new identifier
        arrived
@@ -1565,6 +1590,19 @@ The slow-control tests are listed below. Each is run with
        request ended once. The block read hit by the burst ends after its
        three words with ST_LINK_DOWN for a burst shorter than the window and
        with ST_TIMEOUT otherwise (slow control 5.2)
+   * - ``top_sc_follow_pair``
+     - A series of 40 steps of 1 code every 128 frames on port 1, which
+       keeps its follow window open. In the series three 16-word block
+       reads of port 1, in each of which the frame with the body of reply k
+       and the next frame, with the head of reply k + 1, fail CRC (k = 0, 6
+       and 14), each followed by a read. With ``+series=0`` the same reads
+       run outside a follow window
+     - The block read ends with the words that ``staged_before_loss``
+       gives (k) at their addresses, checked word by word at the pins and
+       at the parent, then ST_LINK_DOWN. ``PORT_CRC_ERRS`` steps by 2, the
+       lane stays ``UP`` with ``PORT_LOSTS`` unchanged, the series still
+       has steps left, and the read after it completes. Fails on the
+       design as it stands (see ``doc/known_issues.rst``)
    * - ``top_sc_flood``
      - Domain 1 reads single words, alone and then beside domain 0 flooding
        16-word block reads with every link tag the parent grants, uplink

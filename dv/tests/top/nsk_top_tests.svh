@@ -23,6 +23,7 @@
 `include "nsk_top_sc_corners.svh"
 `include "nsk_top_lane_states.svh"
 `include "nsk_top_lane_drift.svh"
+`include "nsk_top_lane_wrap.svh"
 `include "nsk_top_eq_corners.svh"
 `include "nsk_top_reset_first.svh"
 `include "nsk_top_fc_rules.svh"
@@ -125,6 +126,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       nsk_top_lane_drift test = new(env);
       return test;
     end
+    "top_lane_wrap": begin
+      nsk_top_lane_wrap test = new(env);
+      return test;
+    end
     "top_eq_corners": begin
       nsk_top_eq_corners test = new(env);
       return test;
@@ -158,6 +163,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       return test;
     end
 `ifdef NSK_TOP_CAL_TESTS
+    "top_sc_follow_pair": begin
+      nsk_sc_follow_pair test = new(env);
+      return test;
+    end
     "top_sc_lost_uplink": begin
       nsk_sc_lost_uplink test = new(env);
       return test;
