@@ -440,7 +440,9 @@ addresses.
      - ``SC_REJECTS``
      - WC
      - 0x00000000
-     - Requests completed at once with an error
+     - Requests completed at once by the hub with ST_BAD_ROUTE or
+       ST_PORT_DOWN, or dropped from the pool on arrival or at the head of
+       their domain FIFO, one count per request
    * - 0x0AC
      - ``SC_STALE``
      - WC

@@ -128,7 +128,10 @@ ST_OK_MORE     1      Block read word, more follow
 ST_TIMEOUT     2      Made by a hub, the port was silent for sc_timeout
 ST_LINK_DOWN   3      Made by a hub, the port's receive lane was lost
 ST_PORT_DOWN   4      Made by a hub, port disabled, fenced or not locked
-ST_BAD_ROUTE   5      Made by a hub, hop 0 between NUM_PORTS and 62
+ST_BAD_ROUTE   5      Made by a hub, the request can never be carried:
+                      hop 0 between NUM_PORTS and 62, no link tag the
+                      domain may use on the port, or more reply cells
+                      than the domain's minimum and the pool
 ST_ADDR_ERROR  6      Register access error
 ST_BAD_OP      7      Operation not supported by the target
 =============  =====  ==================================================
@@ -185,13 +188,35 @@ hold:
   (Section 3.6);
 * for the hub itself, the in-band access path is idle.
 
-A head that cannot be admitted waits and blocks only its own domain.
+A head that waits for link tags or reply cells in use blocks only its own
+domain. A head that the settings in force can never admit is completed at
+once instead, so that its domain goes on. Such a head needs a shared link tag
+on a port whose shared-tag limit is 0 (a domain outside ``port.dmask``,
+Section 3.6), or more reply cells than its domain's ``dom.min_cells`` plus
+``glb.pool_cells``. The test is made every time the head is looked at, so a
+write of ``port.quota``, ``port.dmask``, ``dom.min_cells`` or
+``glb.pool_cells`` while the head waits is taken into account. Like the tag
+counts of Section 3.6, the test is registered once per head and sees a new
+setting from the second cycle after it takes effect.
 
-A request whose hop 0 lies between NUM_PORTS and 62 is completed at once with
-ST_BAD_ROUTE. A request for a port that is disabled, fenced or whose receive
-lane is not up is completed at once with ST_PORT_DOWN. Both still reserve one
-cell, because the completion is a reply like any other, and neither takes a
-link tag.
+The completions made at once by admission are listed below. Each reserves
+one cell, because the completion is a reply like any other, takes no link tag
+and is counted (``sc_reject``). A request for a port that is down and that
+could never be admitted ends with ST_PORT_DOWN.
+
+==============================================  ============
+Head                                            Status
+==============================================  ============
+Hop 0 between NUM_PORTS and 62                  ST_BAD_ROUTE
+Port disabled, fenced or its receive lane down  ST_PORT_DOWN
+Never admitted by the settings in force         ST_BAD_ROUTE
+==============================================  ============
+
+A domain whose ``dom.min_cells`` and ``glb.pool_cells`` are both 0 can hold
+no reply, so not even such a completion can be written. Every head of that
+domain is dropped from the pool without a reply and counted
+(``sc_reject``), and the parent's own timer completes the request, as for a
+request dropped on arrival.
 
 3.2 Link tags and generations
 -----------------------------
@@ -261,7 +286,9 @@ every outstanding request of a domain outside the mask. A head of a domain
 in the mask with nothing outstanding on the port takes the reserved share.
 Every other head needs a shared tag, which is free when the shared tags in
 use are below the limit. The port never has more than its quota of requests
-outstanding.
+outstanding. A head of a domain outside the mask on a port whose limit is 0
+can never take a tag and is completed at once with ST_BAD_ROUTE (Section
+3.1).
 
 The shared tags are granted by deficit round robin over the domains, with the
 rules of Section 8.1 applied to admission. A request that takes a shared tag
@@ -316,7 +343,8 @@ limit, both registered from ``PORT_CTRL``. A final reply, a completion by the
 hub or a discarded request frees the pool entry, and with it the tag. A write
 of ``port.quota`` or ``port.dmask`` applies to later admissions only. When the
 shared tags in use exceed a new limit, no shared tag of the port is granted
-until enough are released.
+until enough are released. A new limit of 0 completes the waiting heads of
+domains outside the new mask with ST_BAD_ROUTE.
 
 The hub counts its link tags toward a child hub by this rule, and the child
 counts its pool by the rule of Section 3.1. The child frees an entry before
@@ -662,6 +690,10 @@ expired one can therefore end with ST_TIMEOUT before its own age is reached,
 because the credit reset makes the far end drop it. A port that answers some
 requests does not hold off the timeout of one it dropped. An expiry while
 the failure of a lost reply waits joins that failure (Section 5.2).
+
+A request that waits in its domain FIFO has no age. Admission ends the wait
+of a head that can never be admitted (Section 3.1), so no timer is needed for
+it.
 
 A value of 0 stops the timeouts. Ages saturate and keep counting while the
 value is 0, so a request older than a new nonzero value expires at once.
@@ -1106,6 +1138,14 @@ credit count is given below.
      - No reply is started until the difference is between 1 and 32 again.
    * - Write of ``port.quota`` or ``port.dmask`` with requests outstanding
      - Later admissions use the new limit. While the shared tags in use exceed it, no shared tag of the port is granted.
+   * - Head of a domain outside ``port.dmask`` on a port whose shared-tag limit is 0
+     - Completed at once with ST_BAD_ROUTE and counted in ``sc_reject``. It reserves one cell and takes no tag, and its domain goes on.
+   * - Head that needs more reply cells than its domain's ``dom.min_cells`` plus ``glb.pool_cells``
+     - Completed at once with ST_BAD_ROUTE and counted in ``sc_reject``. It reserves one cell, and its domain goes on.
+   * - Write of ``port.quota``, ``port.dmask``, ``dom.min_cells`` or ``glb.pool_cells`` while a head waits
+     - The head is judged again with the new settings. It is completed with ST_BAD_ROUTE once they can never admit it, and it goes on waiting while only tags or cells in use hold it back.
+   * - Request of a domain whose ``dom.min_cells`` and ``glb.pool_cells`` are both 0
+     - Dropped at the head of its domain FIFO without a reply and counted in ``sc_reject``. The parent's own timer completes it.
 
 10 Software Rules
 =================
