@@ -14,7 +14,9 @@ module nsk_cov_sc_fwd
     input logic            admit_any,
     input logic            admit_shared,
     input logic            new_valid,
-    input logic            accept
+    input logic            accept,
+    input logic            never_done,
+    input logic            drop_done
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -61,6 +63,16 @@ module nsk_cov_sc_fwd
   cg_sc_fwd_share cov_share = new();
   cg_sc_fwd_pool  cov_pool = new();
 
+  // ===========================================================================
+  // Heads ended at admission without a chance of a grant
+  // ===========================================================================
+
+  covergroup cg_sc_fwd_never @(posedge clk_core iff (rst_core_n && (never_done || drop_done)));
+    cp_end: coverpoint drop_done {bins bad_route = {1'b0}; bins dropped = {1'b1};}
+  endgroup
+
+  cg_sc_fwd_never cov_never = new();
+
 endmodule
 
 bind nsk_sc_fwd nsk_cov_sc_fwd #(
@@ -73,5 +85,7 @@ bind nsk_sc_fwd nsk_cov_sc_fwd #(
     .admit_any   (admit != '0),
     .admit_shared(admit_shared),
     .new_valid   (new_valid),
-    .accept      (accept)
+    .accept      (accept),
+    .never_done  (never_done),
+    .drop_done   (drop_done)
 );

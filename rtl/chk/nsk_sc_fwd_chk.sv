@@ -34,6 +34,11 @@ module nsk_sc_fwd_chk
     input logic                         new_valid,
     input logic                         accept,
     input logic                         admit_shared,
+    input logic                         never_done,
+    input logic                         drop_done,
+    input logic                         reject,
+    input dom_cfg_t                     dom_cfg       [NUM_DOMAINS],
+    input logic       [           11:0] pool_cells,
     input logic       [   REQ_POOL-1:0] pool_busy,
     input logic       [   REQ_POOL-1:0] pool_sent,
     input logic       [   REQ_POOL-1:0] pool_orphan,
@@ -145,6 +150,26 @@ module nsk_sc_fwd_chk
   end
 
   // ===========================================================================
+  // Heads that can never be admitted
+  // ===========================================================================
+
+  // Admission judges with the settings of the cycle before
+  logic [NUM_DOMAINS-1:0] no_cells_q;
+
+  always_ff @(posedge clk_core) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      no_cells_q[d] <= dom_cfg[d].min_cells == '0 && pool_cells == '0;
+    end
+  end
+
+  a_drop_no_cells :
+  assert property (drop_done |-> no_cells_q[DOM_W'(admit_dom)]);
+  a_drop_counted :
+  assert property (drop_done || never_done |-> reject);
+  a_never_not_admitted :
+  assert property (never_done |-> admit == '0);
+
+  // ===========================================================================
   // Orphans
   // ===========================================================================
 
@@ -206,6 +231,11 @@ bind nsk_sc_fwd nsk_sc_fwd_chk #(
     .new_valid     (new_valid),
     .accept        (accept),
     .admit_shared  (admit_shared),
+    .never_done    (never_done),
+    .drop_done     (drop_done),
+    .reject        (reject),
+    .dom_cfg       (cfg.dom),
+    .pool_cells    (cfg.glb.pool_cells),
     .pool_busy     (pool_busy),
     .pool_sent     (pool_sent),
     .pool_orphan   (pool_orphan),

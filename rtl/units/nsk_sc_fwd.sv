@@ -108,6 +108,8 @@ module nsk_sc_fwd
   logic    [  NUM_PORTS-1:0] ser_busy;
   logic                      accept;
   logic                      admit_shared;
+  logic                      never_done;
+  logic                      drop_done;
   logic    [   REQ_POOL-1:0] pool_busy;
   logic    [   REQ_POOL-1:0] pool_sent;
   logic    [   REQ_POOL-1:0] pool_orphan;
@@ -128,9 +130,11 @@ module nsk_sc_fwd
   end
 
   logic [3:0] dom_weight[NUM_DOMAINS];
+  logic [9:0] min_cells [NUM_DOMAINS];
 
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_weight
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
     assign dom_weight[d] = cfg.dom[d].weight;
+    assign min_cells[d]  = cfg.dom[d].min_cells;
   end
 
   nsk_sc_fwd_pool #(
@@ -149,6 +153,8 @@ module nsk_sc_fwd
       .sc_timeout    (cfg.glb.sc_timeout),
       .port_cfg      (cfg.port),
       .dom_weight    (dom_weight),
+      .min_cells     (min_cells),
+      .pool_cells    (cfg.glb.pool_cells),
       .lane_up       (dn_rx.up),
       .port_active   (member.active),
       .port_ready    (port_ready),
@@ -165,6 +171,8 @@ module nsk_sc_fwd
       .reject        (reject),
       .accept        (accept),
       .admit_shared  (admit_shared),
+      .never_done    (never_done),
+      .drop_done     (drop_done),
       .pool_busy     (pool_busy),
       .pool_sent     (pool_sent),
       .pool_orphan   (pool_orphan),

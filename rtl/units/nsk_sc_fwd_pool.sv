@@ -20,6 +20,8 @@ module nsk_sc_fwd_pool
     input  logic               [    TIMER_W-1:0] sc_timeout,
     input  port_cfg_t                            port_cfg      [  NUM_PORTS],
     input  logic               [            3:0] dom_weight    [NUM_DOMAINS],
+    input  logic               [            9:0] min_cells     [NUM_DOMAINS],
+    input  logic               [           11:0] pool_cells,
     input  logic               [  NUM_PORTS-1:0] lane_up,
     input  logic               [  NUM_PORTS-1:0] port_active,
     input  logic               [  NUM_PORTS-1:0] port_ready,
@@ -36,6 +38,8 @@ module nsk_sc_fwd_pool
     output logic                                 reject,
     output logic                                 accept,
     output logic                                 admit_shared,
+    output logic                                 never_done,
+    output logic                                 drop_done,
     output logic               [   REQ_POOL-1:0] pool_busy,
     output logic               [   REQ_POOL-1:0] pool_sent,
     output logic               [   REQ_POOL-1:0] pool_orphan,
@@ -140,6 +144,36 @@ module nsk_sc_fwd_pool
   );
 
   // ===========================================================================
+  // Heads that can never be admitted
+  // ===========================================================================
+
+  // Judged per domain head from the registered entries and settings, so the
+  // decision only selects a flag. The tag test is made with the tag counts.
+  logic [NUM_DOMAINS-1:0] cells_never;
+  logic [NUM_DOMAINS-1:0] tag_never;
+  logic [NUM_DOMAINS-1:0] no_cells;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      cells_never <= '0;
+      no_cells    <= '0;
+    end else begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        logic [  IDX_W-1:0] idx;
+        logic [WORDS_W-1:0] words;
+        logic [       12:0] room;
+
+        idx   = fifo_head[d];
+        words = (ent_op[idx] == OP_READ_BLOCK) ? WORDS_W'(ent_data[idx][3:0]) + 1'b1 : WORDS_W'(1);
+        room  = 13'(min_cells[d]) + 13'(pool_cells);
+
+        cells_never[d] <= head_present[d] && !head_change[d] && 13'(words) > room;
+        no_cells[d]    <= room == '0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Admission
   // ===========================================================================
 
@@ -178,6 +212,8 @@ module nsk_sc_fwd_pool
   logic                         head_bad_route;
   logic                         head_port_down;
   logic                         head_orphan;
+  logic                         head_never;
+  logic                         head_drop;
   action_e                      action;
   sc_status_e                   action_status;
   logic                         action_go;
@@ -190,6 +226,10 @@ module nsk_sc_fwd_pool
   assign head_self = (head_hop0 == ROUTE_SELF);
   assign head_bad_route = !head_self && (32'(head_hop0) >= NUM_PORTS);
   assign head_orphan = ent_orphan[head_idx];
+  assign head_never = cells_never[cand_dom] || tag_never[cand_dom];
+
+  // Not even a completion fits a domain without cells, so the head is dropped
+  assign head_drop = no_cells[cand_dom];
 
   always_comb begin
     head_port_down = 1'b0;
@@ -209,9 +249,9 @@ module nsk_sc_fwd_pool
     action_go        = 1'b0;
 
     if (cand_valid) begin
-      if (head_orphan) begin
+      if (head_orphan || head_drop) begin
         action_go = 1'b1;
-      end else if (head_bad_route) begin
+      end else if (head_bad_route || (head_never && !head_port_down)) begin
         action          = ACT_COMPLETE;
         action_status   = ST_BAD_ROUTE;
         alloc.rsv_valid = 1'b1;
@@ -283,6 +323,7 @@ module nsk_sc_fwd_pool
       .pool_take   (pool_take),
       .tag_grant   (tag_grant),
       .tag_shared  (tag_shared),
+      .tag_never   (tag_never),
       .deficit     (deficit),
       .shared_limit(shared_limit)
   );
@@ -447,7 +488,7 @@ module nsk_sc_fwd_pool
 
       // Admission
       if (action_go) begin
-        if (head_orphan) begin
+        if (head_orphan || head_drop) begin
           ent_state[head_idx] <= ENT_FREE;
         end else begin
           ent_words[head_idx] <= head_words;
@@ -546,8 +587,11 @@ module nsk_sc_fwd_pool
 
   assign admit_idx = head_idx;
   assign accept = new_accept;
-  assign reject = (new_valid && !new_accept)
+  assign reject = (new_valid && !new_accept) || drop_done
                   || (action_go && !head_orphan && action == ACT_COMPLETE);
+  assign never_done = action_go && !head_orphan && !head_drop && action == ACT_COMPLETE
+                      && action_status == ST_BAD_ROUTE && !head_bad_route;
+  assign drop_done = action_go && !head_orphan && head_drop;
   assign alloc.reset_start = reset_start;
   assign done_timeout = complete_take && ent_status[done_idx] == ST_TIMEOUT;
   assign done_link_down = complete_take && ent_status[done_idx] == ST_LINK_DOWN;

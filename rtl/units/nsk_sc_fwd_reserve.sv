@@ -31,6 +31,7 @@ module nsk_sc_fwd_reserve
     output logic      [        NUM_DOMAINS-1:0] pool_take,
     output logic      [        NUM_DOMAINS-1:0] tag_grant,
     output logic      [        NUM_DOMAINS-1:0] tag_shared,
+    output logic      [        NUM_DOMAINS-1:0] tag_never,
     output logic      [          DEFICIT_W-1:0] deficit     [NUM_DOMAINS],
     output logic      [                    4:0] shared_limit[  NUM_PORTS]
 );
@@ -115,6 +116,7 @@ module nsk_sc_fwd_reserve
   logic [NUM_DOMAINS-1:0] info_reserved;
   logic [NUM_DOMAINS-1:0] info_free;
   logic [NUM_DOMAINS-1:0] info_quota;
+  logic [NUM_DOMAINS-1:0] info_never;
   logic [     PORT_W-1:0] info_port     [NUM_DOMAINS];
 
   always_ff @(posedge clk_core) begin
@@ -123,6 +125,7 @@ module nsk_sc_fwd_reserve
       info_reserved <= '0;
       info_free     <= '0;
       info_quota    <= '0;
+      info_never    <= '0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         info_port[d] <= '0;
       end
@@ -156,6 +159,7 @@ module nsk_sc_fwd_reserve
         info_reserved[d] <= port_cfg[port].dmask[d] && !active[d];
         info_free[d]     <= (outstanding - members) < COUNT_W'(shared_limit[port]);
         info_quota[d]    <= outstanding < COUNT_W'(port_quota[port]);
+        info_never[d]    <= !port_cfg[port].dmask[d] && shared_limit[port] == '0;
       end
     end
   end
@@ -182,6 +186,7 @@ module nsk_sc_fwd_reserve
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       rich[d] = deficit[d] >= SHARED_COST;
       tag_shared[d] = !info_reserved[d];
+      tag_never[d] = info_ok[d] && info_never[d];
       tag_grant[d] = info_ok[d] && info_quota[d] && (info_reserved[d] || (info_free[d] && rich[d]));
       eligible[d]   = info_ok[d] && info_quota[d] && !info_reserved[d] && info_free[d]
                       && port_ready[info_port[d]] && port_active[info_port[d]];

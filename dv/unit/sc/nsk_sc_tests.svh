@@ -986,6 +986,139 @@ task automatic test_flood_weighted_light();
   test_flood(20);
 endtask
 
+// ===========================================================================
+// Heads that can never be admitted
+// ===========================================================================
+
+function automatic void expect_bad_route(int t);
+  ptag[t].expect_final = ST_BAD_ROUTE;
+  ptag[t].expect_data  = 1'b0;
+  ptag[t].words        = 1;
+endfunction
+
+task automatic wait_final(int t, int limit_frames, string what);
+  int n = 0;
+  while (ptag[t].busy && n < limit_frames) begin
+    frames(1);
+    n++;
+  end
+  if (ptag[t].busy) fail($sformatf("%s: tag %0d without a final reply", what, t));
+endtask
+
+task automatic check_rejects(int want, string what);
+  if (hub_rejects != want) fail($sformatf("%s: %0d rejects, want %0d", what, hub_rejects, want));
+endtask
+
+// Domain 2 has no link tag it may use on port 1: the mask names domain 1 only
+// and the quota leaves no shared tag
+task automatic test_never_tag();
+  int t;
+  int slow;
+  int rejects;
+  cfg.port[1].dmask = 8'h02;
+  cfg.port[1].quota = 5'd1;
+  frames(4);
+  rejects = hub_rejects;
+
+  // No shared tag
+  t = issue(2, 1, OP_READ, 32'h100);
+  expect_bad_route(t);
+  issue_wait(2, 2, OP_READ, 32'h200);
+  issue_wait(3, 0, OP_READ, 32'h300);
+  drain(400, "never_tag, no shared tag");
+  if (ep_first_head[1] != 0) fail("never_tag: a request reached port 1");
+  check_rejects(rejects + 1, "never_tag, no shared tag");
+
+  // A head waiting for the shared tag in use keeps waiting until a quota
+  // write leaves no shared tag
+  cfg.port[1].quota = 5'd2;
+  ep_extra_delay[1] = 600;
+  frames(4);
+  slow = issue(0, 1, OP_READ, 32'h400);
+  expect_outcome(slow);
+  frames(20);
+  t = issue(2, 1, OP_READ, 32'h500);
+  frames(200);
+  if (!ptag[t].busy) fail("never_tag: head waiting for a shared tag in use was completed");
+  expect_bad_route(t);
+  cfg.port[1].quota = 5'd1;
+  wait_final(t, 100, "never_tag, quota write");
+  if (!ptag[slow].busy) fail("never_tag: the request holding the shared tag ended first");
+  check_rejects(rejects + 2, "never_tag, quota write");
+  ep_extra_delay[1] = 0;
+  drain(2000, "never_tag, slow request");
+
+  // A shared tag again
+  cfg.port[1].quota = 5'd2;
+  frames(4);
+  issue_wait(2, 1, OP_READ, 32'h600);
+  drain(400, "never_tag, quota 2");
+  check_rejects(rejects + 2, "never_tag, quota 2");
+endtask
+
+// Domain 1 may hold 8 reserved cells and the 4 of the pool, fewer than a
+// 16-word block read needs
+task automatic test_never_cells();
+  int t;
+  int slow;
+  int rejects;
+  cfg.dom[1].min_cells = 10'd8;
+  cfg.glb.pool_cells   = 12'd4;
+  frames(4);
+  rejects = hub_rejects;
+
+  // Too many cells, to a port and to the hub
+  t = issue(1, 0, OP_READ_BLOCK, 32'h100, 16);
+  expect_bad_route(t);
+  issue_wait(1, 2, OP_READ, 32'h200);
+  issue_wait(0, 3, OP_READ, 32'h300);
+  t = issue(1, 63, OP_READ_BLOCK, 32'h40, 16);
+  expect_bad_route(t);
+  issue_wait(1, 63, OP_READ, 32'h44);
+  drain(400, "never_cells, 16 words");
+  if (ep_first_head[0] != 0) fail("never_cells: a request reached port 0");
+  check_rejects(rejects + 2, "never_cells, 16 words");
+
+  // A head waiting for cells in use keeps waiting until a pool write leaves
+  // too few
+  cfg.glb.pool_cells = 12'd8;
+  ep_extra_delay[2]  = 600;
+  frames(4);
+  slow = issue(1, 2, OP_READ_BLOCK, 32'h400, 8);
+  expect_outcome(slow);
+  frames(20);
+  t = issue(1, 3, OP_READ_BLOCK, 32'h500, 12);
+  frames(200);
+  if (!ptag[t].busy) fail("never_cells: head waiting for cells in use was completed");
+  expect_bad_route(t);
+  cfg.glb.pool_cells = 12'd3;
+  wait_final(t, 100, "never_cells, pool write");
+  if (!ptag[slow].busy) fail("never_cells: the request holding the cells ended first");
+  check_rejects(rejects + 3, "never_cells, pool write");
+  ep_extra_delay[2] = 0;
+  drain(2000, "never_cells, slow request");
+
+  // A domain without a minimum or pool cells holds no reply, so its head is
+  // dropped and the parent's timer would end it
+  cfg.glb.pool_cells = 12'd0;
+  cfg.dom[NUM_DOMAINS-1].min_cells = 10'd0;
+  frames(4);
+  t = issue(NUM_DOMAINS - 1, 1, OP_READ, 32'h700);
+  frames(100);
+  if (!ptag[t].busy) fail("never_cells: reply for a domain without cells");
+  if (ep_first_head[1] != 0) fail("never_cells: a request reached port 1");
+  if (u_fwd.pool_busy != '0) fail("never_cells: dropped head still holds its pool entry");
+  check_rejects(rejects + 4, "never_cells, no cells");
+  ptag[t].busy = 1'b0;
+  cfg.dom[NUM_DOMAINS-1].min_cells = 10'd8;
+  frames(4);
+  issue_wait(NUM_DOMAINS - 1, 1, OP_READ, 32'h800);
+  issue_wait(1, 0, OP_READ_BLOCK, 32'h900, 8);
+  drain(400, "never_cells, cells again");
+  frames(50);
+  check_rejects(rejects + 4, "never_cells, cells again");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":          test_basic();
@@ -1016,6 +1149,8 @@ task automatic run_test(string name);
     "loss_expiry":    test_loss_expiry();
     "flood_weighted": test_flood_weighted();
     "flood_weighted_light": test_flood_weighted_light();
+    "never_tag":      test_never_tag();
+    "never_cells":    test_never_cells();
     default: begin
       bit known;
       run_reader_test(name, known);

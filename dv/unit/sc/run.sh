@@ -83,6 +83,8 @@ tests=(
   "small rate_light 1"
   "small rate_idle 1"
   "small flood_weighted_light 1"
+  "small never_tag 1"
+  "small never_cells 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -103,6 +105,8 @@ tests=(
   "large line_all 1"
   "large rate_heavy 1"
   "large rate_light 1"
+  "large never_tag 1"
+  "large never_cells 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
