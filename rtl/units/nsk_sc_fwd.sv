@@ -41,14 +41,35 @@ module nsk_sc_fwd
   // Request assembly from the upstream lane
   // ===========================================================================
 
-  asm_state_e asm_state;
-  sc_req_t    asm_req;
-  logic       new_valid;
-  sc_req_t    new_req;
+  asm_state_e                    asm_state;
+  sc_req_t                       asm_req;
+  logic                          new_valid;
+  sc_req_t                       new_req;
 
-  logic       up_frame_ok;
-  assign up_frame_ok = up_rx.eof && up_rx.crc_ok;
+  // Input stage
+  logic                          in_ok;
+  logic                          in_lost;
+  dn_kind_e                      in_kind;
+  logic       [DN_PAYLOAD_W-1:0] in_payload;
 
+  // The CRC result ends a long path from the lane, so it and the frame are
+  // registered before they enable the request registers. A request reaches
+  // the pool one cycle later.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      in_ok      <= 1'b0;
+      in_lost    <= 1'b0;
+      in_kind    <= DN_KIND_IDLE;
+      in_payload <= '0;
+    end else begin
+      in_ok      <= up_rx.eof && up_rx.crc_ok;
+      in_lost    <= up_rx.lost;
+      in_kind    <= up_rx.dn.kind;
+      in_payload <= up_rx.dn.payload;
+    end
+  end
+
+  // Assembly
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       asm_state <= ASM_IDLE;
@@ -58,27 +79,27 @@ module nsk_sc_fwd
     end else begin
       new_valid <= 1'b0;
 
-      if (up_rx.lost) begin
+      if (in_lost) begin
         asm_state <= ASM_IDLE;
-      end else if (up_frame_ok && up_rx.dn.kind == DN_KIND_SC_HEAD) begin
+      end else if (in_ok && in_kind == DN_KIND_SC_HEAD) begin
         asm_state           <= ASM_HEAD;
-        asm_req.hop0        <= up_rx.dn.payload[34:29];
-        asm_req.hop1        <= up_rx.dn.payload[28:23];
-        asm_req.domain      <= up_rx.dn.payload[22:20];
-        asm_req.tag         <= up_rx.dn.payload[19:16];
-        asm_req.gen         <= up_rx.dn.payload[15:14];
-        asm_req.op          <= sc_op_e'(up_rx.dn.payload[13:10]);
-        asm_req.addr[31:22] <= up_rx.dn.payload[9:0];
-      end else if (up_frame_ok && up_rx.dn.kind == DN_KIND_SC_BODY) begin
-        if (asm_state == ASM_HEAD && !up_rx.dn.payload[34]) begin
+        asm_req.hop0        <= in_payload[34:29];
+        asm_req.hop1        <= in_payload[28:23];
+        asm_req.domain      <= in_payload[22:20];
+        asm_req.tag         <= in_payload[19:16];
+        asm_req.gen         <= in_payload[15:14];
+        asm_req.op          <= sc_op_e'(in_payload[13:10]);
+        asm_req.addr[31:22] <= in_payload[9:0];
+      end else if (in_ok && in_kind == DN_KIND_SC_BODY) begin
+        if (asm_state == ASM_HEAD && !in_payload[34]) begin
           asm_state           <= ASM_BODY;
-          asm_req.addr[21:0]  <= up_rx.dn.payload[33:12];
-          asm_req.data[31:20] <= up_rx.dn.payload[11:0];
-        end else if (asm_state == ASM_BODY && up_rx.dn.payload[34]) begin
+          asm_req.addr[21:0]  <= in_payload[33:12];
+          asm_req.data[31:20] <= in_payload[11:0];
+        end else if (asm_state == ASM_BODY && in_payload[34]) begin
           asm_state          <= ASM_IDLE;
           new_valid          <= 1'b1;
           new_req            <= asm_req;
-          new_req.data[19:0] <= up_rx.dn.payload[33:14];
+          new_req.data[19:0] <= in_payload[33:14];
         end else begin
           asm_state <= ASM_IDLE;
         end

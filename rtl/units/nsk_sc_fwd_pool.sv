@@ -369,6 +369,13 @@ module nsk_sc_fwd_pool
 
   logic [IDX_W-1:0] done_next;
   logic             complete_take;
+  logic             done_no_data;
+
+  // Statuses made by the hub carry zero data. The entry keeps the request
+  // data, so a port failure, whose path starts at a lane's CRC result, loads
+  // no data register.
+  assign done_no_data = ent_status[done_idx] inside {ST_TIMEOUT, ST_LINK_DOWN, ST_PORT_DOWN,
+                                                     ST_BAD_ROUTE};
 
   // Round robin from the entry after the last one taken, so a completion
   // waits for at most one turn of every other entry. The index wraps by its
@@ -398,7 +405,7 @@ module nsk_sc_fwd_pool
   assign alloc.complete_tag     = ent_tag[done_idx];
   assign alloc.complete_gen     = ent_gen[done_idx];
   assign alloc.complete_status  = ent_status[done_idx];
-  assign alloc.complete_data    = ent_data[done_idx];
+  assign alloc.complete_data    = done_no_data ? '0 : ent_data[done_idx];
   assign alloc.complete_release = done_final ? ent_words[done_idx] - 1'b1 : '0;
   assign alloc.complete_drop    = ent_orphan[done_idx];
 
@@ -511,7 +518,6 @@ module nsk_sc_fwd_pool
             default: begin
               ent_state[head_idx]  <= ENT_DONE;
               ent_status[head_idx] <= action_status;
-              ent_data[head_idx]   <= '0;
               ent_words[head_idx]  <= WORDS_W'(1);
             end
           endcase
@@ -565,7 +571,6 @@ module nsk_sc_fwd_pool
           if (port_fail[PORT_W'(ent_hop0[e])]) begin
             ent_state[e]  <= ENT_DONE;
             ent_status[e] <= fail_timeout[PORT_W'(ent_hop0[e])] ? ST_TIMEOUT : ST_LINK_DOWN;
-            ent_data[e]   <= '0;
           end
         end
       end
