@@ -196,8 +196,8 @@ Section 3.6), or more reply cells than its domain's ``dom.min_cells`` plus
 ``glb.pool_cells``. The test is made every time the head is looked at, so a
 write of ``port.quota``, ``port.dmask``, ``dom.min_cells`` or
 ``glb.pool_cells`` while the head waits is taken into account. Like the tag
-counts of Section 3.6, the test is registered once per head and sees a new
-setting from the second cycle after it takes effect.
+counts of Section 3.6, the test is registered, and it sees a new setting at
+most two cycles after the write.
 
 The completions made at once by admission are listed below. Each reserves
 one cell, because the completion is a reply like any other, takes no link tag
