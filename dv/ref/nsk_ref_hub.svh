@@ -104,7 +104,6 @@ class nsk_ref_hub;
   bit         timed_due;
   int         timed_rejected;
   int         timed_late;
-  int         timed_dropped;
   int         timed_fired;
 
   // Local fast control
@@ -226,7 +225,6 @@ class nsk_ref_hub;
     timed_due        = 1'b0;
     timed_rejected   = 0;
     timed_late       = 0;
-    timed_dropped    = 0;
     timed_fired      = 0;
     round_robin      = 0;
     pending_on       = '0;
@@ -689,16 +687,17 @@ class nsk_ref_hub;
       end
     end
 
-    // Timed command at the head
+    // Timed command at the head. A head whose fire frame a reload or the
+    // extra step of a move has passed is due as well and leaves late. Where
+    // a late head leaves, in this frame or the next, is not fixed, so its
+    // prediction takes the slack of a fill-driven command.
     if (timed_fire.size() > 0 && count_valid) begin
-      if (timed_fire[0] == count) timed_due = 1'b1;
-      if (!timed_due && timed_fire[0] < count) begin
-        void'(timed_fire.pop_front());
-        void'(timed_cmd.pop_front());
-        timed_dropped++;
-        timed_late++;
-      end else if (timed_due && place(cmds, filled, timed_cmd[0])) begin
-        if (timed_fire[0] != count) timed_late++;
+      if (timed_fire[0] <= count) timed_due = 1'b1;
+      if (timed_due && place(cmds, filled, timed_cmd[0])) begin
+        if (timed_fire[0] != count) begin
+          timed_late++;
+          for (int i = 0; i < 2; i++) if (cmds[i].code == timed_cmd[0].code) loose[i] = 1'b1;
+        end
         void'(timed_fire.pop_front());
         void'(timed_cmd.pop_front());
         timed_due = 1'b0;

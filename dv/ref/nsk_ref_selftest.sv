@@ -283,15 +283,21 @@ module nsk_ref_selftest;
     expect_value("late timed", cmds[0], c(8'h52, 8'h01));
     expect_value("late count", hub.timed_late, 1);
 
-    // A reload past the head's fire frame removes it
+    // A reload past the head's fire frame makes it late, and the command
+    // queued for the reloaded count leaves late behind it
     expect_value("insert ahead", hub.timed_insert(48'h4010, c(8'h53, 8'h01)), 1);
+    expect_value("insert at the reload", hub.timed_insert(48'h8000, c(8'h54, 8'h02)), 1);
     hub.arm_sync();
     base += 2;
     cmds = run_frame(base, 1'b1, time_frame(base - 16, 48'h8000));
     expect_value("reloaded", hub.count, 48'h8000);
-    expect_value("head dropped", hub.timed_dropped, 1);
+    expect_value("passed head leaves", cmds[0], c(8'h53, 8'h01));
+    expect_value("passed head late", hub.timed_late, 2);
+    base += 2;
+    cmds = idle_frame(base);
+    expect_value("next head leaves late", cmds[0], c(8'h54, 8'h02));
+    expect_value("late count after the reload", hub.timed_late, 3);
     expect_value("queue empty", hub.timed_fire.size(), 0);
-    expect_value("nothing fired", cmds[0].code, 0);
   endtask
 
   // Equalization: exit cycle and fine code, scheduled update, cancel

@@ -56,7 +56,9 @@ class nsk_top_timed extends nsk_top_base;
     longint      fire;
     longint      jump;
     logic [31:0] irq_status;
-    fire = bench.hub.count + 600;
+    int          lates;
+    fire  = bench.hub.count + 600;
+    lates = bench.hub.timed_late;
     timed_insert(fire, 8'h70, 8'h02, accepted);
     void'(check(accepted, "timed insert before the reload"));
 
@@ -66,7 +68,8 @@ class nsk_top_timed extends nsk_top_base;
     env.parent.frame_count = jump - 24;
     wait_frame(jump + 4);
     void'(check(bench.hub.count >= jump, "model reloaded from the time message"));
-    void'(check(bench.hub.timed_dropped == 1, "head removed as late in the model"));
+    void'(check(bench.hub.timed_fire.size() == 0 && bench.hub.timed_late == lates + 1,
+                "passed head left late in the model"));
     read_irq(irq_status);
     void'(check(irq_status[TOP_IRQ_TQ_LATE], "TQ_LATE interrupt after the reload"));
 
