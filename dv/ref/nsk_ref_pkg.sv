@@ -156,6 +156,7 @@ package nsk_ref_pkg;
   `include "nsk_ref_scoreboard.svh"
   `include "nsk_ref_sc_request.svh"
   `include "nsk_ref_sc.svh"
+  `include "nsk_ref_sc_admit.svh"
   `include "nsk_ref_link.svh"
   `include "nsk_ref_time.svh"
 

@@ -158,6 +158,11 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
       return test;
     end
 `ifdef NSK_TOP_CAL_TESTS
+    "top_sc_admit_tag", "top_sc_admit_cells", "top_sc_admit_quota": begin
+      nsk_sc_admit test = new(env, test_name, test_name == "top_sc_admit_tag" ? 0 :
+                              test_name == "top_sc_admit_cells" ? 1 : 2);
+      return test;
+    end
     "top_sc_lost_uplink": begin
       nsk_sc_lost_uplink test = new(env);
       return test;

@@ -491,5 +491,6 @@ class nsk_sc_errors extends nsk_sc_base;
 endclass
 
 `include "nsk_sc_lost_burst.svh"
+`include "nsk_sc_admit.svh"
 
 `endif
