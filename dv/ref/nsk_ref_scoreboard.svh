@@ -15,6 +15,10 @@ class nsk_ref_scoreboard;
   bit         check_fine;
   bit         check_time;
 
+  // Codes a test checks on its own, left out of the matching
+  logic [7:0] skip_first;
+  int         skip_count;
+
   // Result of the last position-0 match at the pins
   bit         matched_pos0;
   longint     matched_delay;
@@ -30,6 +34,8 @@ class nsk_ref_scoreboard;
     upstream_checked = 0;
     check_fine       = 1'b1;
     check_time       = 1'b1;
+    skip_first       = '0;
+    skip_count       = 0;
   endfunction
 
   function void error(string text);
@@ -79,7 +85,9 @@ class nsk_ref_scoreboard;
     end
 
     for (int i = 0; i < NUM_POSITIONS; i++) begin
-      if (obs.cmds[i].code != CODE_NONE) match_command(port, obs, i);
+      if (obs.cmds[i].code == CODE_NONE) continue;
+      if (obs.cmds[i].code >= skip_first && int'(obs.cmds[i].code) < int'(skip_first) + skip_count) continue;
+      match_command(port, obs, i);
     end
 
     if (!check_time) return;
