@@ -180,6 +180,36 @@ The tests in ``dv/known_failures.txt`` are listed below.
        ``UP``, and one request never completes. Test seed 1
        (``top_sc_errors_relock``) passes on both. The cause has not been
        found, so the hub and the checker are both in question
+   * - ``top_timed``, ``top_timed_large``
+     - The reference model follows the rule that no accepted timed command
+       is dropped, so the head that the sync of ``reload_past_head`` passes
+       must leave late. The hub removes it unsent, so the scoreboard misses
+       it at ports 1, 5 and 9 and ``TQ_FIRED`` is one short of the model.
+       ``top_timed_large`` runs the same test and was not rerun with this
+       model
+   * - ``top_timed_reload``
+     - After a reload with ``AUTO_RESYNC`` past a command's fire frame, the
+       hub removes that command and then each of the 12 commands queued for
+       the reloaded count and the frames after it. None reaches a port,
+       ``TQ_FIRED`` steps by 0 against 13 and ``TQ_LATES`` by 13
+   * - ``top_timed_move``
+     - At a frame-phase move to an earlier capture, the hub removes the
+       timed command of the stepped-over count and the 12 queued after it,
+       unsent. ``TQ_FIRED`` steps by 12 of 24 and ``TQ_LATES`` by 12
+       against 13
+   * - ``top_sc_admit_tag``
+     - A read of domain 2 to port 1, which serves domain 1 with ``QUOTA``
+       1 and so has no shared link tag, is never admitted and never ends.
+       The read of domain 2 to port 2 behind it never ends either, and
+       ``SC_REJECTS`` stays at 0. The read of domain 3 ends normally
+   * - ``top_sc_admit_cells``
+     - A 16-word block read of domain 2, with ``MIN_CELLS`` 8 and
+       ``POOL_CELLS`` 4, is never admitted and never ends, and the domain's
+       later requests wait behind it
+   * - ``top_sc_admit_quota``
+     - A read of domain 2 to port 1 that waits for the one shared tag of
+       the port still waits after a write of ``QUOTA`` 1 has left the port
+       no shared tag, and never ends
 
 1.3 Proofs
 ----------

@@ -273,11 +273,33 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
      - Section 7, R-3, corner case
      - Timed commands on exact frames and a rejected insert, a downstream
        and the upstream relock while a command is pending, a sync that
-       reloads the counter past the head's fire frame
+       reloads the counter past the head's fire frame, after which the head
+       leaves late
    * - ``top_r1``
      - R-1
      - The parent moves the uplink by one word three times. Latency stays
        16 and ``PHASE_MOVED`` is raised
+   * - ``top_timed_reload``
+     - Section 7, corner case
+     - With ``AUTO_RESYNC`` set, one timed command 300 frames ahead and
+       twelve for the frames V to V + 11, where V is the count of the
+       parent's next time message. The reload passes the first command.
+       All 13 must leave late in queue order, each exactly once at every
+       enabled port of its mask, and ``TQ_FIRED`` and ``TQ_LATES`` must
+       step by 13
+   * - ``top_timed_move``
+     - Sections 5.3 and 7, corner case
+     - With ``LOCK_GOOD`` at 255, the parent moves its launch by 0.9 word
+       four times, so that the upstream lane relocks with its capture one
+       word later, earlier, later and earlier. The first earlier move gives
+       the frames from the start of ``CHECK`` to the stepped-over count, and
+       at the start of ``CHECK`` of the second, 24 timed commands are queued
+       for consecutive counts around it. Each must leave once at every
+       enabled port of its mask, in queue order. The commands from the
+       stepped-over count on must leave late, and ``TQ_FIRED`` must step by
+       24 and ``TQ_LATES`` by their number. From the first move on, the
+       bench takes the frame counts from the gaps between frames at the pins
+       of port 0
    * - ``top_eq_update``
      - Section 9.2, corner case
      - Increases on two ports, a decrease over commands (cancelled) and a
@@ -413,6 +435,29 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        entries for 4000 frames, so that the uplink has no credit. ``POOL_FREE``
        must read 0 with all 16 reads open, every reply must match once the
        credits return, and ``POOL_FREE`` must read its reset value after
+   * - ``top_sc_admit_tag``
+     - Slow control 3.1 and 3.6
+     - Port 1 serves domain 1 with ``QUOTA`` 1, so it has no shared link
+       tag. A read of domain 2 to port 1 must end with ``ST_BAD_ROUTE``
+       within 400 cycles, and reads of domain 2 to port 2 and of domain 3
+       to port 3, sent behind it, must end normally. ``SC_REJECTS`` steps
+       by one
+   * - ``top_sc_admit_cells``
+     - Slow control 3.1 and 4.3
+     - ``MIN_CELLS`` of domain 2 at 8 and ``POOL_CELLS`` at 4. A 16-word
+       block read of domain 2 must end with ``ST_BAD_ROUTE`` within 400
+       cycles, and reads of domain 2 to port 6 and of domain 3 to port 3,
+       sent behind it, must end normally, as must a 12-word block read of
+       domain 2 after them. ``SC_REJECTS`` steps by one
+   * - ``top_sc_admit_quota``
+     - Slow control 3.6, corner case
+     - Port 1 serves domain 1 with ``QUOTA`` 2, and its one shared tag is
+       held by a read of domain 3 that the endpoint answers after 1500
+       frames. A read of domain 2 to port 1 must still wait 600 cycles
+       later. A write of ``QUOTA`` 1 then leaves no shared tag, and the
+       waiting read must end with ``ST_BAD_ROUTE`` within 400 cycles of the
+       write. Reads of domains 2 and 3 sent after it and the read that held
+       the tag must end normally. ``SC_REJECTS`` steps by one
    * - ``top_lane_states``
      - Interface Section 5.1
      - On port 2, with ``LOCK_GOOD`` at 255 so that ``CHECK`` lasts 255
@@ -900,9 +945,12 @@ These event checks are listed below.
    * - FIFO clears reached the endpoint
      - ``top_r4``
      - Endpoint model
-   * - Timed command removed after a reload
-     - ``top_timed``
+   * - Timed command passed by a reload and sent late
+     - ``top_timed``, ``top_timed_reload``
      - Model and ``TQ_LATE``
+   * - Timed command passed by the extra step of a move and sent late
+     - ``top_timed_move``
+     - Bench, at the pins, and ``TQ_LATES``
    * - Equalization update cancelled and applied
      - ``top_eq_update``
      - Model and ``EQ_CANCEL``
