@@ -12,6 +12,7 @@
 `include "nsk_top_all_full.svh"
 `include "nsk_top_crc_fc.svh"
 `include "nsk_top_timed.svh"
+`include "nsk_top_timed_kept.svh"
 `include "nsk_top_r1.svh"
 `include "nsk_top_eq_update.svh"
 `include "nsk_top_cal.svh"
@@ -80,6 +81,10 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
     end
     "top_timed": begin
       nsk_top_timed test = new(env);
+      return test;
+    end
+    "top_timed_reload", "top_timed_move": begin
+      nsk_top_timed_kept test = new(env, test_name, test_name == "top_timed_move");
       return test;
     end
     "top_r1": begin
@@ -165,6 +170,11 @@ function automatic nsk_tb_test make_top_test(string test_name, nsk_tb_env env);
 `ifdef NSK_TOP_CAL_TESTS
     "top_sc_follow_pair": begin
       nsk_sc_follow_pair test = new(env);
+      return test;
+    end
+    "top_sc_admit_tag", "top_sc_admit_cells", "top_sc_admit_quota": begin
+      nsk_sc_admit test = new(env, test_name, test_name == "top_sc_admit_tag" ? 0 :
+                              test_name == "top_sc_admit_cells" ? 1 : 2);
       return test;
     end
     "top_sc_lost_uplink": begin

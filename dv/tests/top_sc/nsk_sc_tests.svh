@@ -492,5 +492,6 @@ endclass
 
 `include "nsk_sc_lost_burst.svh"
 `include "nsk_sc_follow_pair.svh"
+`include "nsk_sc_admit.svh"
 
 `endif
