@@ -1031,18 +1031,19 @@ switch one frame away from frame A.
 The timed-command queue holds 64 entries of a 48-bit fire frame and a
 command. Fire frames must be strictly increasing. An insert whose fire frame
 is not later than the last one queued, or not later than the current count,
-or whose code is zero, is rejected and counted. A command fires in the frame whose count equals its
-fire frame, at every enabled port of its domain mask. If no command position
-is free in that frame, it leaves in the next frame with a free position and is
-reported late (status, counter and interrupt). The selector takes the head of
-the queue in its decision cycle, so a head that reaches the output of the
-queue only in the sel cycle of its fire frame is not in that frame's decision
-and leaves late in the same way. The head is checked in every
-frame, so if a reload moves the count past its fire frame, the head is
-removed and reported late instead of blocking the queue. A command whose
-fire frame is stepped over at a frame-phase move is treated in the same way,
-unless it waits behind a command that found no free position. It then leaves
-late behind that command, in the next frame with a free position.
+or whose code is zero, is rejected and counted. A command fires in the frame
+whose count equals its fire frame, at every enabled port of its domain mask.
+
+The head of the queue is offered to the selector in every frame from its
+fire frame on, and no accepted command is removed without being sent. A
+command that misses its fire frame leaves in the next frame with a free
+position, is reported late (status, counter and interrupt) and is counted as
+fired. This is the case when its frame had no free position, when it reached
+the output of the queue only in the sel cycle of its fire frame (the selector
+takes the head in its decision cycle), and when a reload or the extra step at
+a frame-phase move passed its fire frame. At most one timed command leaves in
+a frame, so the commands behind a late one leave in order, each late if its
+own frame has passed.
 
 8 Status Aggregation and Reaction
 =================================
