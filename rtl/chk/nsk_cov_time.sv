@@ -13,6 +13,9 @@ module nsk_cov_time
     input logic                     reject,
     input logic                     late,
     input logic                     fired,
+    input logic                     pop,
+    input logic                     head_overdue,
+    input logic                     timed_late,
     input logic                     moved,
     input logic                     step
 );
@@ -25,25 +28,31 @@ module nsk_cov_time
     OUT_NONE         = 3'd0,
     OUT_ON_TIME      = 3'd1,
     OUT_LATE         = 3'd2,
-    OUT_REMOVED      = 3'd3,
+    OUT_OVERDUE      = 3'd3,
     OUT_REJECT_PAST  = 3'd4,
-    OUT_REJECT_ORDER = 3'd5
+    OUT_REJECT_ORDER = 3'd5,
+    OUT_REMOVED      = 3'd6
   } timed_outcome_e;
 
   // ===========================================================================
   // Outcome of each insert and each head
   // ===========================================================================
 
-  // The reject pulse is registered, so the insert that caused it is held for
-  // one cycle
+  // The status pulses are registered, so the insert and the head behind them
+  // are held for one cycle. A head that is overdue when taken, and did not
+  // wait for a position, reached the output after its frame (a reload, a
+  // phase-move step or a late head ahead of it).
   logic           past_q;
+  logic           overdue_q;
   timed_outcome_e outcome;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
-      past_q <= 1'b0;
+      past_q    <= 1'b0;
+      overdue_q <= 1'b0;
     end else begin
-      past_q <= push && (push_frame <= frame_count);
+      past_q    <= push && (push_frame <= frame_count);
+      overdue_q <= pop && head_overdue && !timed_late;
     end
   end
 
@@ -51,8 +60,10 @@ module nsk_cov_time
     outcome = OUT_NONE;
     if (reject) begin
       outcome = past_q ? OUT_REJECT_PAST : OUT_REJECT_ORDER;
+    end else if (fired && late) begin
+      outcome = overdue_q ? OUT_OVERDUE : OUT_LATE;
     end else if (fired) begin
-      outcome = late ? OUT_LATE : OUT_ON_TIME;
+      outcome = OUT_ON_TIME;
     end else if (late) begin
       outcome = OUT_REMOVED;
     end
@@ -62,9 +73,10 @@ module nsk_cov_time
     cp_outcome: coverpoint outcome {
       bins on_time = {OUT_ON_TIME};
       bins late = {OUT_LATE};
-      bins removed = {OUT_REMOVED};
+      bins overdue = {OUT_OVERDUE};
       bins reject_past = {OUT_REJECT_PAST};
       bins reject_order = {OUT_REJECT_ORDER};
+      illegal_bins removed = {OUT_REMOVED};
     }
   endgroup
 
@@ -83,14 +95,17 @@ module nsk_cov_time
 endmodule
 
 bind nsk_time nsk_cov_time u_cov (
-    .clk_core   (clk_core),
-    .rst_core_n (rst_core_n),
-    .push       (cfg.tq_push),
-    .push_frame (cfg.tq_entry.fire_frame),
-    .frame_count(ftime.frame_count),
-    .reject     (stat.tq_reject),
-    .late       (stat.tq_late),
-    .fired      (stat.tq_fired),
-    .moved      (move),
-    .step       (step)
+    .clk_core    (clk_core),
+    .rst_core_n  (rst_core_n),
+    .push        (cfg.tq_push),
+    .push_frame  (cfg.tq_entry.fire_frame),
+    .frame_count (ftime.frame_count),
+    .reject      (stat.tq_reject),
+    .late        (stat.tq_late),
+    .fired       (stat.tq_fired),
+    .pop         (u_queue.pop),
+    .head_overdue(u_queue.head_overdue),
+    .timed_late  (ftime.timed_late),
+    .moved       (move),
+    .step        (step)
 );

@@ -22,8 +22,11 @@ module nsk_time_chk
     input logic        [FRAME_COUNT_W-1:0] frame_count,
     input logic                            timed_valid,
     input logic                            timed_taken,
+    input logic                            head_valid,
     input logic        [FRAME_COUNT_W-1:0] head_frame,
     input logic        [              6:0] tq_fill,
+    input logic                            tq_late,
+    input logic                            tq_fired,
     input time_state_e                     state
 );
 
@@ -110,6 +113,14 @@ module nsk_time_chk
   a_never_early :
   assert property (timed_valid |-> head_frame <= frame_count);
 
+  // An overdue head is offered, and no entry leaves unsent
+  a_overdue_offered :
+  assert property (head_valid && head_frame <= frame_count |-> timed_valid);
+  a_no_drop :
+  assert property (!timed_taken |=> tq_fill >= $past(tq_fill));
+  a_late_fired :
+  assert property (tq_late |-> tq_fired);
+
 endmodule
 
 bind nsk_time nsk_time_chk #(
@@ -130,7 +141,10 @@ bind nsk_time nsk_time_chk #(
     .frame_count(count_q),
     .timed_valid(ftime.timed_valid),
     .timed_taken(ftime.timed_taken),
+    .head_valid (u_queue.head_valid),
     .head_frame (u_queue.slot_q[0].fire_frame),
     .tq_fill    (tq_fill),
+    .tq_late    (tq_late),
+    .tq_fired   (tq_fired),
     .state      (state_q)
 );

@@ -248,9 +248,8 @@ module nsk_time
     end
   end
 
-  // The queue clears its backlog only on a message load. The step at a
-  // phase move is a reload for the transmit lanes, because they place
-  // frame A by count.
+  // The step at a phase move is a reload for the transmit lanes, because
+  // they place frame A by count
   assign count_jump    = load && !msg_match;
   assign count_changed = count_jump || step;
 
@@ -284,7 +283,6 @@ module nsk_time
       .push_entry (cfg.tq_entry),
       .sel        (sel),
       .frame_count(count_q),
-      .count_jump (count_jump),
       .timed_valid(ftime.timed_valid),
       .timed_cmd  (ftime.timed_cmd),
       .timed_taken(ftime.timed_taken),

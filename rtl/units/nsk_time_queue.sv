@@ -11,7 +11,6 @@ module nsk_time_queue
     input  timed_cmd_t                     push_entry,
     input  logic                           sel,
     input  logic       [FRAME_COUNT_W-1:0] frame_count,
-    input  logic                           count_jump,
     output logic                           timed_valid,
     output cmd_t                           timed_cmd,
     input  logic                           timed_taken,
@@ -48,37 +47,17 @@ module nsk_time_queue
   // Slot 0 of the register stage is the head, slot 1 is prefetched from RAM
   timed_cmd_t                 slot_q       [2];
   logic       [SLOT_CNTW-1:0] slot_count_q;
-  logic                       backlog_q;
   logic                       head_valid;
-  logic                       head_now;
   logic                       head_overdue;
   logic                       offer;
-  logic                       stale;
-  logic                       taken;
   logic                       pop;
 
+  // An overdue head is offered and leaves late, never removed, so a reload
+  // or a phase-move step past its frame loses no command
   assign head_valid   = (slot_count_q != '0);
-  assign head_now     = head_valid && (slot_q[0].fire_frame == frame_count);
   assign head_overdue = head_valid && (slot_q[0].fire_frame < frame_count);
-
-  // An overdue head is sent late only while it queues behind a command that
-  // found no free position. Any other overdue head was skipped by a reload of
-  // the counter and is removed without being sent.
-  assign offer        = head_now || (head_overdue && backlog_q);
-  assign stale        = sel && head_overdue && !backlog_q;
-  assign taken        = sel && offer && timed_taken;
-  assign pop          = taken || stale;
-
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      backlog_q <= 1'b0;
-    end else if (count_jump) begin
-      backlog_q <= 1'b0;
-    end else if (sel) begin
-      if (offer && !timed_taken) backlog_q <= 1'b1;
-      else if (!head_overdue) backlog_q <= 1'b0;
-    end
-  end
+  assign offer        = head_valid && (slot_q[0].fire_frame <= frame_count);
+  assign pop          = sel && offer && timed_taken;
 
   // ===========================================================================
   // RAM ring behind the register stage
@@ -178,8 +157,8 @@ module nsk_time_queue
       fired_q  <= 1'b0;
     end else begin
       reject_q <= push && !accept;
-      late_q   <= stale || (taken && (timed_late || head_overdue));
-      fired_q  <= taken;
+      late_q   <= pop && (timed_late || head_overdue);
+      fired_q  <= pop;
     end
   end
 

@@ -55,6 +55,34 @@ function automatic void check_counts_from(input longint first);
   if (checked == 0) fail("no frame count compared");
 endfunction
 
+// Every port carries each timed command of the list once, at its own
+// domains, in list order
+function automatic void check_timed_order(input cmd_t list[$], input string what);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    code_t want[$];
+    code_t got [$];
+    for (int n = 0; n < list.size(); n++) begin
+      if (reduce(list[n], p).code != CODE_NONE) want.push_back(list[n].code);
+    end
+    foreach (slot_log[c]) begin
+      for (int i = 0; i < NUM_POSITIONS; i++) begin
+        cmd_t seen;
+        seen = pos_of(slot_log[c], p, i);
+        foreach (list[n]) if (seen.code == list[n].code) got.push_back(seen.code);
+      end
+    end
+    if (got.size() != want.size()) begin
+      fail($sformatf("%s: port %0d carried %0d commands, want %0d", what, p, got.size(),
+                     want.size()));
+    end else begin
+      foreach (want[n]) begin
+        if (got[n] != want[n])
+          fail($sformatf("%s: port %0d command %0d is %h, want %h", what, p, n, got[n], want[n]));
+      end
+    end
+  end
+endfunction
+
 // ===========================================================================
 // DR-1: upstream command and local throttle in one frame
 // ===========================================================================
@@ -347,16 +375,18 @@ task automatic t_timed_exact();
 endtask
 
 // ===========================================================================
-// R-3: stale head after a reload
+// R-3: overdue heads after a reload
 // ===========================================================================
 
 task automatic t_timed_stale();
+  localparam int RUN = 12;
   longint base;
   longint now;
+  longint jump;
+  cmd_t   list[$];
 
   reset_all(3 * MSG_PERIOD - 40);
   strict_hub = 1'b0;
-  hub_codes = {8'h36};
   cfg.glb.time_auto_resync = 1'b1;
   time_sync_pulse();
   time_loaded_at = 3 * MSG_PERIOD;
@@ -364,20 +394,35 @@ task automatic t_timed_stale();
   base = 3 * MSG_PERIOD;
   while (ftime.frame_count < base + 10) tick();
 
-  // Head due in 100 frames, then the parent jumps to 5 x MSG_PERIOD
+  // Head due in 100 frames, a run of commands from the count the parent
+  // jumps to, and one more well after the run
   @(negedge clk_core);
-  now = longint'(ftime.frame_count);
-  push_timed(now + 100, mk(8'h35, 8'b0001));
-  push_timed(5 * MSG_PERIOD + 20, mk(8'h36, 8'b0001));
-  jump_to = 5 * MSG_PERIOD;
-  while (ftime.frame_count < 5 * MSG_PERIOD + 30) tick();
+  now  = longint'(ftime.frame_count);
+  jump = 5 * MSG_PERIOD;
+  list = {mk(8'h35, 8'b0001)};
+  for (int n = 0; n < RUN; n++) list.push_back(mk(code_t'(8'h70 + n), dmask_t'(1) << (n % NUM_DOMAINS)));
+  list.push_back(mk(8'h36, 8'b0001));
+  foreach (list[n]) hub_codes.push_back(list[n].code);
+  push_timed(now + 100, list[0]);
+  for (int n = 0; n < RUN; n++) push_timed(jump + n, list[n+1]);
+  push_timed(jump + 20, list[RUN+1]);
+  jump_to = jump;
+  while (ftime.frame_count < jump + 30) tick();
   tick(20);
 
+  // The passed head leaves in the first frame of the new count, and each
+  // command of the run one frame after its own
   if (n_mismatch != 1) fail($sformatf("mismatch count %0d", n_mismatch));
-  if (count_code(8'h35) != 0) fail("stale command was sent");
-  if (n_tq_late != 1) fail($sformatf("late count %0d", n_tq_late));
-  if (count_code(8'h36) == 0) fail("command after the stale one never fired");
-  check_counts_from(5 * MSG_PERIOD + 1);
+  expect_cmd(find_slot_count(jump), list[0], "head passed by the reload");
+  for (int n = 0; n < RUN; n++) begin
+    expect_cmd(find_slot_count(jump + n + 1), list[n+1], $sformatf("command %0d of the run", n));
+  end
+  expect_cmd(find_slot_count(jump + 20), list[RUN+1], "command after the run");
+  check_timed_order(list, "reload");
+  if (n_tq_late != RUN + 1) fail($sformatf("late count %0d", n_tq_late));
+  if (n_tq_fired != RUN + 2) fail($sformatf("fired count %0d", n_tq_fired));
+  if (stat.tq_fill != 0) fail("queue not empty");
+  check_counts_from(jump + 1);
 endtask
 
 // ===========================================================================
@@ -454,14 +499,19 @@ task automatic restart_upstream(input logic [9:0] offset);
 endtask
 
 task automatic t_phase_step();
+  localparam int RUN = 24;
+  localparam int SKIP = 6;  // the count stepped over, back from the first
   longint first;
+  longint fire;
   int     c0;
   int     moves;
   int     reloads;
+  int     lates;
+  cmd_t   list     [$];
 
   reset_all(3 * MSG_PERIOD - 40);
   strict_hub       = 1'b0;
-  hub_codes        = {8'h3A, 8'h3B, 8'h3C};
+  hub_codes        = {8'h3C};
   up_rx.cap_offset = 10'd123;
   time_sync_pulse();
   time_loaded_at = 3 * MSG_PERIOD;
@@ -472,19 +522,30 @@ task automatic t_phase_step();
   reloads = n_reload;
 
   // Earlier capture: one upstream frame has no downstream frame, so the
-  // count steps once more and the command due in the skipped count is late
-  stop_upstream(-1, 20, first);
-  push_timed(first - 6, mk(8'h3A, 8'b0001));
-  push_timed(first - 4, mk(8'h3B, 8'b0010));
+  // count steps once more. Commands for consecutive counts around the step
+  // fire on time before it, and from the stepped-over count on each leaves
+  // one frame late.
+  stop_upstream(-1, 60, first);
+  for (int n = 0; n < RUN; n++) begin
+    list.push_back(mk(code_t'(8'h70 + n), dmask_t'(1) << (n % NUM_DOMAINS)));
+    hub_codes.push_back(list[n].code);
+    push_timed(first - SKIP - RUN / 2 + n, list[n]);
+  end
   restart_upstream(10'd60);
-  wait_sent(first + 4, c0);
+  wait_sent(first + RUN / 2, c0);
   tick(40);
   if (n_moved != moves + 1) fail($sformatf("earlier move: %0d moves", n_moved - moves));
   if (n_reload != reloads + 1) fail($sformatf("earlier move: %0d reload events", n_reload - reloads));
-  if (find_slot_count(first - 6) >= 0) fail("skipped count was assembled");
-  if (count_code(8'h3A) != 0) fail("command of the skipped count was sent");
-  if (n_tq_late != 1) fail($sformatf("late count %0d after the step", n_tq_late));
-  expect_cmd(find_slot_count(first - 4), mk(8'h3B, 8'b0010), "command after the step");
+  if (find_slot_count(first - SKIP) >= 0) fail("skipped count was assembled");
+  for (int n = 0; n < RUN; n++) begin
+    fire = first - SKIP - RUN / 2 + n;
+    expect_cmd(find_slot_count(fire < first - SKIP ? fire : fire + 1), list[n],
+               $sformatf("command %0d around the step", n));
+  end
+  check_timed_order(list, "earlier move");
+  if (n_tq_late != RUN / 2) fail($sformatf("late count %0d after the step", n_tq_late));
+  if (n_tq_fired != RUN) fail($sformatf("fired count %0d after the step", n_tq_fired));
+  if (stat.tq_fill != 0) fail("queue not empty after the step");
   check_counts_from(first);
 
   // The next time message matches
@@ -494,6 +555,7 @@ task automatic t_phase_step();
   // Later capture: the held cycle matches the move and the count runs on
   moves   = n_moved;
   reloads = n_reload;
+  lates   = n_tq_late;
   stop_upstream(1, 20, first);
   push_timed(first - 6, mk(8'h3C, 8'b0100));
   restart_upstream(10'd200);
@@ -502,7 +564,7 @@ task automatic t_phase_step();
   if (n_moved != moves + 1) fail($sformatf("later move: %0d moves", n_moved - moves));
   if (n_reload != reloads) fail("later move raised a reload event");
   expect_cmd(find_slot_count(first - 6), mk(8'h3C, 8'b0100), "command before the later move");
-  if (n_tq_late != 1) fail($sformatf("late count %0d after the later move", n_tq_late));
+  if (n_tq_late != lates) fail($sformatf("late count %0d after the later move", n_tq_late));
   check_counts_from(first);
 
   while (ftime.frame_count < 5 * MSG_PERIOD + 10) tick();
