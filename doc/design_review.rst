@@ -136,9 +136,10 @@ The cases of the second review are listed in the table below.
      - A reload of the frame counter past the head's fire frame blocked the
        timed queue until the 48-bit counter wrapped
      - High
-     - The head is checked every frame and removed as late when its frame
-       has passed. Updates whose frame was skipped are cancelled
-     - ``top_timed``, ``cmd_unit`` (stale head after a reload)
+     - The head is offered in every frame from its fire frame on, so a
+       head whose frame has passed leaves late in the next frame with a
+       free position. Updates whose frame was skipped are cancelled
+     - ``top_timed``, ``cmd_unit`` (``timed_stale``, ``phase_step``)
    * - R-4
      - Throttle-off, FIFO clear and throttle-on of three domains in one
        frame with a limit of one position delayed throttle-on to c+9 to

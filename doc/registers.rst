@@ -353,12 +353,12 @@ addresses.
      - ``TQ_LATES``
      - WC
      - 0x00000000
-     - Timed commands that left late
+     - Timed commands that left after their fire frame
    * - 0x058
      - ``TQ_FIRED``
      - WC
      - 0x00000000
-     - Timed commands that fired
+     - Timed commands sent, on time or late
    * - 0x060
      - ``DDMTD_OFFSET``
      - RW

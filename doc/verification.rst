@@ -900,7 +900,7 @@ These event checks are listed below.
    * - FIFO clears reached the endpoint
      - ``top_r4``
      - Endpoint model
-   * - Timed command removed after a reload
+   * - Timed command sent late after a reload
      - ``top_timed``
      - Model and ``TQ_LATE``
    * - Equalization update cancelled and applied
@@ -960,9 +960,11 @@ bins are listed below.
        from upstream, from a local domain, and from both
    * - ``cg_time_timed``
      - ``nsk_time``
-     - Timed command fired on time, fired late, removed after a reload,
-       insert rejected as not after the current count, insert rejected as
-       not after the last entry
+     - Timed command fired on time, fired late after waiting for a
+       position, fired late as a head that was already overdue (after a
+       reload, a frame-phase step or a late head ahead of it), insert
+       rejected as not after the current count, insert rejected as not after
+       the last entry. A late report without a send is an illegal bin
    * - ``cg_time_move``
      - ``nsk_time``
      - Frame-phase move with the usual count step, and with the extra step
