@@ -173,13 +173,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Passed on the lane that applied the whole setting at frame A and
        kept the k + 33 rule. Interface Section 9.2 replaces both with the
        series of steps. Not yet rerun with the series rules of the model
-   * - ``top_sc_errors_relock2``
-     - The relock variant of ``top_sc_errors`` on test seed 2 passes on the
-       plain testbench build and fails on the coverage build that CI uses:
-       a reply head is seen at the pins while the upstream lane is not
-       ``UP``, and one request never completes. Test seed 1
-       (``top_sc_errors_relock``) passes on both. The cause has not been
-       found, so the hub and the checker are both in question
 
 1.3 Proofs
 ----------

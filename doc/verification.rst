@@ -1555,7 +1555,10 @@ The slow-control tests are listed below. Each is run with
      - Bit error rate 1.25e-4 on both directions of every link including the
        uplink for 50,000 frames, reads and 3-word block reads to random
        ports, two equalization updates, relocks of two ports and of the
-       uplink, parent timeout of 3,000 frames
+       uplink, parent timeout of 3,000 frames. With ``+reset_in_relock=1``
+       the uplink runs without errors from the slow reads of port 5 to the
+       start of its relock, which waits until the hub holds a credit, and
+       the parent repeats ``CREDIT_RESET`` until the uplink is UP again
      - Every word at the pins and at the parent is the word sent, every
        request completes once at the parent, and after the errors a full
        window of reads completes on every port

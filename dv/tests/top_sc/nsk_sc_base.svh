@@ -449,6 +449,27 @@ class nsk_sc_base extends nsk_tb_test;
     open_requests.delete();
   endtask
 
+  // Requests still open at the parent
+  function int parent_open();
+    int count;
+    count = 0;
+    foreach (env.parent.requests[index]) if (!env.parent.requests[index].done) count++;
+    return count;
+  endfunction
+
+  // The last replies seen at the hub's pins still cross the uplink fiber and
+  // the parent's receiver, so the parent is given time to take them
+  task wait_parent(longint timeout);
+    longint start;
+    int     open_before;
+    start       = core_cycle;
+    open_before = parent_open();
+    while (parent_open() > 0 && core_cycle < start + timeout) env.wait_cycles(10);
+    if (open_before > 0)
+      note($sformatf("%s: %0d requests open at the parent after the last reply at the pins, %0d after %0d cycles",
+                     name, open_before, parent_open(), core_cycle - start));
+  endtask
+
   // Every request ends once at the parent, and every word it took is the
   // word sent for that place of the request
   function void check_parent();
@@ -478,7 +499,13 @@ class nsk_sc_base extends nsk_tb_test;
                                    reply.data)));
       end
     end
-    foreach (env.parent.requests[index]) if (!env.parent.requests[index].done) open_count++;
+    foreach (env.parent.requests[index]) begin
+      if (env.parent.requests[index].done) continue;
+      open_count++;
+      note($sformatf("%s: parent request %0d (tag %0d gen %0d, sent %0d) open", name, index,
+                     env.parent.requests[index].request.tag, env.parent.requests[index].request.gen,
+                     env.parent.requests[index].sent));
+    end
     void'(check(words_bad == 0, $sformatf("parent: %0d of %0d words wrong", words_bad, env.parent.words.size())));
     void'(check(open_count == 0 && env.parent.double_completions == 0,
                 $sformatf("parent: %0d requests never completed, %0d completed twice", open_count,

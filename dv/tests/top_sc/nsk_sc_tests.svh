@@ -320,6 +320,10 @@ endclass
 
 class nsk_sc_errors extends nsk_sc_base;
 
+  localparam real LINK_BER = 1.25e-4;
+
+  bit errors_on;
+
   function new(nsk_tb_env environment);
     super.new(environment, "top_sc_errors");
   endfunction
@@ -349,9 +353,40 @@ class nsk_sc_errors extends nsk_sc_base;
     env.wait_cycles(window / 5);
     env.relock(9, 60);
     env.wait_cycles(window / 10);
-    if (plusarg_int("reset_in_relock", 0) != 0) slow_replies(5);
+    // A reply lost on the uplink makes the parent reset the credits, and a
+    // reset taken just before the relock leaves the hub no credit for all of
+    // it. The uplink therefore runs without errors up to the relock.
+    if (plusarg_int("reset_in_relock", 0) != 0) begin
+      uplink_errors(0);
+      wait_hub_credit(20000);
+      slow_replies(5);
+    end
     env.relock(env.up_lane, 80);
-    if (plusarg_int("reset_in_relock", 0) != 0) reset_in_relock();
+    if (plusarg_int("reset_in_relock", 0) != 0) begin
+      if (errors_on) uplink_errors(1);
+      reset_in_relock();
+    end
+  endtask
+
+  // Bit errors on both directions of the uplink
+  function void uplink_errors(bit on);
+    tx_fiber[env.up_lane].ber = on ? LINK_BER : 0.0;
+    rx_fiber[env.up_lane].ber = on ? LINK_BER : 0.0;
+  endfunction
+
+  // The hub counts after its last CREDIT_ACK and holds a credit of the
+  // parent's latest grant
+  task wait_hub_credit(longint timeout);
+    longint start;
+    bit     ready;
+    start = core_cycle;
+    ready = 0;
+    while (!ready && core_cycle < start + timeout) begin
+      ready = replies.link.counting &&
+              nsk_ref_pkg::nsk_ref_link::credits(replies.link.grant, replies.link.sent) > 0;
+      if (!ready) env.wait_cycles(10);
+    end
+    void'(check(ready, "hub counting with a credit before the upstream relock"));
   endtask
 
   // Reads whose replies come back 400 frames later, so that the hub has
@@ -432,9 +467,10 @@ class nsk_sc_errors extends nsk_sc_base;
 
     // About one frame in 200 corrupted in each direction of every link
     for (int lane = 0; lane <= env.num_ports; lane++) begin
-      tx_fiber[lane].ber = 1.25e-4;
-      rx_fiber[lane].ber = 1.25e-4;
+      tx_fiber[lane].ber = LINK_BER;
+      rx_fiber[lane].ber = LINK_BER;
     end
+    errors_on = 1;
     note($sformatf("%s: bit errors on every link for %0d frames", name, frames));
 
     // Reads and block reads to random ports; each may also end in a timeout
@@ -450,6 +486,7 @@ class nsk_sc_errors extends nsk_sc_base;
       item.hub_may_end = 1;
       env.wait_cycles($urandom_range(12, 4));
     end
+    errors_on = 0;
     for (int lane = 0; lane <= env.num_ports; lane++) begin
       tx_fiber[lane].ber = 0.0;
       rx_fiber[lane].ber = 0.0;
@@ -469,6 +506,7 @@ class nsk_sc_errors extends nsk_sc_base;
                    tx_fiber[env.up_lane].flips + rx_fiber[env.up_lane].flips));
     read_reg(lane_reg(7, env.num_ports, CAL_PORT_EQ), value);
     void'(check(value[5:0] == 6'd2, $sformatf("port 7 PORT_EQ %08h after the decrease", value)));
+    wait_parent(2000);
     final_report_errors();
   endtask
 
