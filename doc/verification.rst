@@ -1024,9 +1024,11 @@ bins are listed below.
        from upstream, from a local domain, and from both
    * - ``cg_time_timed``
      - ``nsk_time``
-     - Timed command fired on time, fired late, removed after a reload,
-       insert rejected as not after the current count, insert rejected as
-       not after the last entry
+     - Timed command fired on time, fired late after waiting for a
+       position, fired late as a head that was already overdue (after a
+       reload, a frame-phase step or a late head ahead of it), insert
+       rejected as not after the current count, insert rejected as not after
+       the last entry. A late report without a send is an illegal bin
    * - ``cg_time_move``
      - ``nsk_time``
      - Frame-phase move with the usual count step, and with the extra step
@@ -1626,7 +1628,10 @@ The slow-control tests are listed below. Each is run with
      - Bit error rate 1.25e-4 on both directions of every link including the
        uplink for 50,000 frames, reads and 3-word block reads to random
        ports, two equalization updates, relocks of two ports and of the
-       uplink, parent timeout of 3,000 frames
+       uplink, parent timeout of 3,000 frames. With ``+reset_in_relock=1``
+       the uplink runs without errors from the slow reads of port 5 to the
+       start of its relock, which waits until the hub holds a credit, and
+       the parent repeats ``CREDIT_RESET`` until the uplink is UP again
      - Every word at the pins and at the parent is the word sent, every
        request completes once at the parent, and after the errors a full
        window of reads completes on every port
