@@ -562,11 +562,14 @@ the registers show follows them.
        chosen word parity. A frame that fails restarts the count of good
        frames, and ``LOSS_BAD`` consecutive failures of chosen frames
        return the lane to ``ALIGN``. A word without the header pattern in
-       bits [39:36] is never chosen as word 0 and counts neither way
+       bits [39:36] is never chosen as word 0 and counts neither way. A
+       change of the capture edge (Section 5.2) restarts the count and the
+       choice of word 0
    * - ``UP``
      - Frames are passed to the core. ``LOSS_BAD`` consecutive frames with a
        bad header or CRC error return the lane to ``ALIGN``. A change of the
-       late flag (Section 5.2) returns it to ``CHECK``
+       capture edge (Section 5.2) returns it to ``CHECK``. The wrap of phi
+       on the falling-edge path is no such change
 
 ``LOCK_GOOD`` and ``LOSS_BAD`` are register values (``doc/registers.rst``).
 The core takes as word 0 the word that, paired with the next word, passes
@@ -670,7 +673,20 @@ ranges.
      -
 
 The falling-edge path covers 160 to 352 without a break, because its capture
-edge stays the same when phi wraps from T to 0.
+edge stays the same when phi wraps from T to 0. The late flag changes at the
+wrap, but the offset runs on without a step, so the wrap is no change of the
+capture edge.
+
+The capture edge of a lane changes when the core edge that delivers its words
+moves by a cycle against the launch. The lane detects this as a step of its
+capture offset by 128 or more from one cycle to the next. It is caused by a
+change of selection that lands on another core edge (a low-margin switch at
+phi below T/2, the jump at 64 and the change above 608 of Section 5.4, and
+some changes by ``CAP_RESELECT`` or ``CAP_FORCE``), and by a phase that
+passes the launch edge of a forced path. A change of the capture edge
+returns a lane in ``UP`` to ``CHECK`` and restarts the count in ``CHECK``
+(Section 5.1). A change between neighbouring selections inside their overlap
+keeps the edge.
 
 5.3 Hub Latency
 ---------------
@@ -809,14 +825,14 @@ affected, but the port's status reaches the core one cycle later after its
 launch.
 
 When the port's own transmit lane takes a step, the receive lane of that
-port opens a follow window in the cycle in which the step takes effect. A
-selection change at 320 or the jump at 64 changes the late flag in that same
-cycle, so the change falls inside the window and the lane stays ``UP``. The
-window closes when the lane has received
-its fourth averaged DDMTD phase after the step, or when the lane leaves
-``UP``. A further step restarts it. The upstream lane never opens a follow
-window. While the window is open and the lane is ``UP``, the rules in the
-table below replace the corresponding rules of Sections 5.1 and 5.2.
+port opens a follow window in the cycle in which the step takes effect. The
+jump at 64 changes the capture edge in that same cycle, so the change falls
+inside the window and the lane stays ``UP``. The selection changes at 192,
+320 and 448 keep the capture edge. The window closes when the lane has
+received its fourth averaged DDMTD phase after the step, or when the lane
+leaves ``UP``. A further step restarts it. The upstream lane never opens a
+follow window. While the window is open and the lane is ``UP``, the rules in
+the table below replace the corresponding rules of Sections 5.1 and 5.2.
 
 .. list-table:: Follow window rules
    :header-rows: 1
@@ -834,7 +850,7 @@ table below replace the corresponding rules of Sections 5.1 and 5.2.
        header and CRC, the lane moves its word parity by one word, passes
        that frame on in that cycle and stays ``UP``. A failed shifted check
        is not counted
-   * - Late flag changes
+   * - Capture edge changes
      - The lane stays ``UP`` instead of returning to ``CHECK``
    * - Low capture margin
      - The selection follows the predicted phase only, because an average

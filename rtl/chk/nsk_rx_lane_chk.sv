@@ -109,6 +109,19 @@ module nsk_rx_lane_chk
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     search_req && !search_ack_core && state == LANE_ALIGN |=> search_req || state != LANE_ALIGN);
 
+  // The lane returns from UP to CHECK only when the capture offset steps by
+  // a cycle, never at the wrap of phi
+  a_check_on_edge_move :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) $past(
+    lane_up
+  ) && state == LANE_CHECK |-> (cap_offset > $past(
+    cap_offset
+  ) ? cap_offset - $past(
+    cap_offset
+  ) : $past(
+    cap_offset
+  ) - cap_offset) >= 10'd128);
+
   a_switch_moves_path :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     switch_pulse |-> path_fall != $past(

@@ -43,8 +43,8 @@ module nsk_rx_cross
   output logic                    path_valid,
   output logic                    path_fall,
   output logic                    switch_pulse,
-  output logic                    cap_late,
   output logic                    cap_late_q,
+  output logic                    cap_moved,
   output logic                    cap_hold,
   output logic [CAP_OFFSET_W-1:0] offset_q,
   output logic [      WORD_W-1:0] cap_word,
@@ -68,6 +68,7 @@ module nsk_rx_cross
   localparam logic        [SUBCYCLE_W-1:0] CODE_6_8     = SUBCYCLE_W'(192);
   localparam logic        [SUBCYCLE_W-1:0] CODE_7_8     = SUBCYCLE_W'(224);
   localparam logic signed [  OFFSET_W-1:0] OFFSET_JUMP  = OFFSET_W'(64);
+  localparam logic signed [  OFFSET_W-1:0] OFFSET_HALF  = OFFSET_W'(128);
   localparam logic signed [  OFFSET_W-1:0] OFFSET_FALL  = OFFSET_W'(192);
   localparam logic signed [  OFFSET_W-1:0] OFFSET_HOLD  = OFFSET_W'(320);
   localparam logic signed [  OFFSET_W-1:0] OFFSET_UPPER = OFFSET_W'(448);
@@ -182,6 +183,7 @@ module nsk_rx_cross
   logic        [SUBCYCLE_W-1:0] code;
   logic                         late_now;
   logic signed [  OFFSET_W-1:0] offset_now;
+  logic signed [  OFFSET_W-1:0] offset_change;
   logic signed [  OFFSET_W-1:0] offset_step;
   logic                         step_up;
   logic                         step_down;
@@ -358,18 +360,21 @@ module nsk_rx_cross
   assign cap_hold     = path.hold;
   assign switch_pulse = path.switched;
 
-  // Falling-edge capture of a phase below T/2 lands on the second core edge
-  assign cap_late     = late_now;
-
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       offset_q   <= '0;
       cap_late_q <= 1'b0;
     end else begin
       offset_q   <= CAP_OFFSET_W'(offset_now);
-      cap_late_q <= cap_late;
+      cap_late_q <= late_now;
     end
   end
+
+  // The capture edge moves when the offset steps by a cycle. The late flag
+  // alone does not tell it, because it also changes where phi wraps on the
+  // falling-edge path, and the offset runs on without a step there.
+  assign offset_change = offset_now - $signed({2'b00, offset_q});
+  assign cap_moved     = offset_change >= OFFSET_HALF || offset_change <= -OFFSET_HALF;
 
   // ===========================================================================
   // Register crossing

@@ -89,8 +89,8 @@ module nsk_rx_lane
   logic                           path_valid;
   logic                           path_fall;
   logic                           switch_pulse;
-  logic                           cap_late;
   logic                           cap_late_q;
+  logic                           cap_moved;
   logic                           cap_hold;
   logic        [CAP_OFFSET_W-1:0] offset_q;
   logic        [      WORD_W-1:0] cap_word;
@@ -147,8 +147,8 @@ module nsk_rx_lane
     .path_valid      (path_valid),
     .path_fall       (path_fall),
     .switch_pulse    (switch_pulse),
-    .cap_late        (cap_late),
     .cap_late_q      (cap_late_q),
+    .cap_moved       (cap_moved),
     .cap_hold        (cap_hold),
     .offset_q        (offset_q),
     .cap_word        (cap_word),
@@ -189,8 +189,7 @@ module nsk_rx_lane
     .search_ack_core(search_ack_core),
     .phase_ready    (phase_ready),
     .path_valid     (path_valid),
-    .cap_late       (cap_late),
-    .cap_late_q     (cap_late_q),
+    .cap_moved      (cap_moved),
     .phase_taken    (phase_taken),
     .lock_good      (cfg.glb.lock_good),
     .loss_bad       (cfg.glb.loss_bad),

@@ -16,8 +16,7 @@ module nsk_rx_lock
   input logic              search_ack_core,
   input logic              phase_ready,
   input logic              path_valid,
-  input logic              cap_late,
-  input logic              cap_late_q,
+  input logic              cap_moved,
   input logic              phase_taken,
   input logic [       7:0] lock_good,
   input logic [       7:0] loss_bad,
@@ -148,7 +147,6 @@ module nsk_rx_lock
   logic        good_done;
   logic        bad_done;
   logic        eof_slot;
-  logic        late_moved;
   logic        probe_done;
   logic        frame_drop;
 
@@ -161,7 +159,6 @@ module nsk_rx_lock
                        (state == LANE_PHASE && state_next == LANE_CHECK);
   assign probe_done = lock.good_count == LOCK_CNT_W'(PROBE_FRAMES - 1);
   assign eof_slot = lock.in_word1 && lock.parity_set && !cap_skip;
-  assign late_moved = cap_late != cap_late_q;
   assign frame_drop = (state == LANE_CHECK || state == LANE_UP) && !cap_live;
   assign good_done = ({1'b0, lock.good_count} + 1'b1) >= {1'b0, lock_good};
   assign bad_done = ({1'b0, lock.bad_count} + 1'b1) >= {1'b0, loss_bad};
@@ -186,7 +183,7 @@ module nsk_rx_lock
         LANE_CHECK: begin
           if (!path_valid) begin
             state_next = LANE_PHASE;
-          end else if (!late_moved && eof_slot) begin
+          end else if (!cap_moved && eof_slot) begin
             if (frame_good && good_done) begin
               state_next = LANE_UP;
             end else if (!frame_good && bad_done) begin
@@ -195,7 +192,7 @@ module nsk_rx_lock
           end
         end
         LANE_UP: begin
-          if (late_moved && !lock.follow) begin
+          if (cap_moved && !lock.follow) begin
             state_next = LANE_CHECK;
           end else if (eof_slot && !frame_good && bad_done) begin
             state_next = LANE_ALIGN;
@@ -258,7 +255,7 @@ module nsk_rx_lock
       lock_next.probe_retry = 1'b0;
       lock_next.good_count  = '0;
       lock_next.bad_count   = '0;
-    end else if (state == LANE_CHECK && late_moved) begin
+    end else if (state == LANE_CHECK && cap_moved) begin
       lock_next.parity_set  = 1'b0;
       lock_next.avoid_valid = 1'b0;
       lock_next.good_count  = '0;

@@ -1215,6 +1215,40 @@ module nsk_rx_lane_tb #(
       report("uplink_no_steps", e0);
     end
 
+    // Falling-edge lane just past a core edge, drifting through the wrap of
+    // phi and back: the late flag changes, the capture edge does not, and
+    // the lane stays up with every frame passed
+    e0 = errors;
+    set_fiber(8);
+    core_reset();
+    relock($urandom_range(0, FRAME_W - 1), 6);
+    if (!rx.cap_fall || !rx.cap_late) fail("late falling-edge path expected at phase 0.008");
+    begin
+      int relocks_before;
+      int frames_before;
+      int late_changes;
+      bit late_was;
+      relocks_before = relocks_seen;
+      frames_before  = frames_seen;
+      late_changes   = 0;
+      late_was       = rx.cap_late;
+      for (int k = 0; k < 40; k++) begin
+        t0 += (k < 20) ? 64'd10_000 : -64'd10_000;
+        latency_ref = -1;
+        repeat (UPDATE_EVERY) begin
+          @(posedge clk_core);
+          if (rx.cap_late !== late_was) late_changes++;
+          late_was = rx.cap_late;
+        end
+      end
+      core_cycles(2 * 10);
+      if (late_changes != 2) fail($sformatf("%0d late-flag changes across the wrap", late_changes));
+      if (!rx.up || relocks_seen != relocks_before) fail("lane left UP at the wrap of phi");
+      if (frames_seen - frames_before < 1200)
+        fail($sformatf("%0d frames passed across the wrap", frames_seen - frames_before));
+    end
+    report("falling_edge_wrap", e0);
+
     // Runs of bad frames in CHECK with every header intact: LOSS_BAD - 1
     // keep the lane in CHECK, LOSS_BAD + 2 return it to ALIGN
     e0 = errors;
