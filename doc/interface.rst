@@ -842,14 +842,16 @@ the table below replace the corresponding rules of Sections 5.1 and 5.2.
      - Behaviour
    * - Frame fails at the lane's parity
      - The frame counts as a bad frame towards ``LOSS_BAD`` and raises its
-       header or CRC error, but it is not passed to the core, so no frame
-       end is seen for it
+       header or CRC error. Its frame end is held back by one cycle (two
+       when a repeated word follows) for the check one word off. When that
+       check fails, the frame end comes then, with ``crc_ok`` low, in the
+       cycle of the next frame's start
    * - Frame one word off
      - In the cycle after a failed frame, the second word of that frame and
        the word captured after it are checked once as a frame. If they pass
        header and CRC, the lane moves its word parity by one word, passes
-       that frame on in that cycle and stays ``UP``. A failed shifted check
-       is not counted
+       that frame on in that cycle in place of the failed frame's end and
+       stays ``UP``. A failed shifted check is not counted
    * - Capture edge changes
      - The lane stays ``UP`` instead of returning to ``CHECK``
    * - Low capture margin
@@ -857,10 +859,14 @@ the table below replace the corresponding rules of Sections 5.1 and 5.2.
        whose samples span the move lies between the old and the new phase
 
 With the predicted selection no frame of a port fails at its own steps, so
-the first two rules act only on a move that the prediction did not give. A
-frame that fails in the window is not passed to the core, so slow control
-sees the reply frames before and after it as consecutive frame ends and a
-reply head and its body stay paired.
+the first two rules act only on a move that the prediction did not give.
+Every frame that fails in the window ends in exactly one frame end, the
+frame passed one word off or a bad one, unless the lane leaves ``UP`` with
+it. A word captured twice between a reply head and its body fails one frame,
+whose end is the body passed one word off, so slow control still sees the
+body right after the head. Any other failed frame gives a bad frame end, so
+a held reply head is discarded (``doc/slow_control.rst`` Section 5.1) and
+never paired with a later body.
 
 ``CAP_FORCE`` holds the forced path during a series, and the prediction does
 not override it, so words can be lost. Software must not force a path on a

@@ -433,9 +433,16 @@ rate, and the staging memory of 11 ports costs little (Section 5.3).
 
 A reply head is held until the next frame end. If that frame is not a body
 that passes CRC, or the lane is lost, the head is discarded. A body without a
-held head is ignored. A reply takes a staging entry when its body passes CRC.
-The entry is freed, and its credit returned, when the select stage takes the
-reply (Section 4.4), whether the reply is then written or discarded.
+held head is ignored. The receive lane gives a frame end for every frame it
+receives while up, marked bad when the frame fails, also in the follow window
+of an equalization step (``doc/interface.rst`` Section 5.4). A failed frame
+between a head and a later body therefore always discards the head. In the
+follow window a failed frame can instead end with the frame one word off,
+which is how a body behind a word captured twice reaches its head.
+
+A reply takes a staging entry when its body passes CRC. The entry is freed,
+and its credit returned, when the select stage takes the reply (Section 4.4),
+whether the reply is then written or discarded.
 
 Outside a credit reset, a reply that finds all 32 entries of its port taken
 breaks the credit rule of Section 5.2. It is discarded and handled as a lost

@@ -23,6 +23,7 @@ module nsk_rx_lane_chk
   input logic              crc_ok,
   input logic              realign,
   input logic              frame_cut,
+  input logic              cut_end,
   input logic              relock,
   input logic              lost,
   input logic              switch_pulse,
@@ -58,15 +59,35 @@ module nsk_rx_lane_chk
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
     frame_start ##1 cap_skip |=> frame_end || frame_cut || !lane_up || !cap_live);
 
-  // A frame passed one word off follows the failed frame's eof
+  // A frame passed one word off, or the bad end of a cut frame, follows
+  // the cut
   a_sof_before_eof :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_end && !realign |-> $past(
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    frame_end && !realign && !cut_end |-> $past(
     frame_start
   ) || ($past(
     cap_skip
   ) && $past(
     frame_start, 2
   )));
+
+  a_cut_end_after_cut :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) cut_end |-> !crc_ok && ($past(
+    frame_cut
+  ) || ($past(
+    cap_skip
+  ) && $past(
+    frame_cut, 2
+  ))));
+
+  // Every cut frame ends, realigned or bad, unless the lane goes down
+  a_cut_ends :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    frame_cut ##1 !cap_skip |-> frame_end || !lane_up || !cap_live);
+
+  a_cut_ends_after_skip :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    frame_cut ##1 cap_skip |=> frame_end || !lane_up || !cap_live);
 
   a_realign_after_cut :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) realign |-> crc_ok && $past(
@@ -77,7 +98,8 @@ module nsk_rx_lane_chk
   assert property (@(posedge clk_core) disable iff (!rst_core_n) frame_cut |-> !frame_end);
 
   a_no_back_to_back :
-  assert property (@(posedge clk_core) disable iff (!rst_core_n) !(frame_start && frame_end));
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+    frame_start && frame_end |-> cut_end);
 
   a_crc_ok_in_eof :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) crc_ok |-> frame_end);
@@ -239,6 +261,7 @@ bind nsk_rx_lane nsk_rx_lane_chk u_chk (
   .crc_ok         (rx.crc_ok),
   .realign        (realign),
   .frame_cut      (frame_cut),
+  .cut_end        (cut_end),
   .relock         (relock_q),
   .lost           (lost_q),
   .switch_pulse   (switch_pulse),

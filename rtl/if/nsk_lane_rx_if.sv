@@ -9,7 +9,9 @@ interface nsk_lane_rx_if ();
   logic             up;           // state is LANE_UP
 
   // Frame timing: sof while word 0 sits in the capture register, eof while
-  // word 1 does. Fields, frame and crc_ok are valid in the eof cycle.
+  // word 1 does. Fields, frame and crc_ok are valid in the eof cycle. A
+  // frame that fails in a follow window ends one cycle late, with crc_ok
+  // low, beside the sof of the next frame.
   logic             sof;
   logic             eof;
   logic             crc_ok;

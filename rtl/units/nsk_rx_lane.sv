@@ -177,6 +177,7 @@ module nsk_rx_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic               realign;
   logic               frame_cut;
+  logic               cut_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nsk_rx_lock u_lock (
@@ -209,6 +210,7 @@ module nsk_rx_lane
     .follow_hold    (follow_hold),
     .realign        (realign),
     .frame_cut      (frame_cut),
+    .cut_end        (cut_end),
     .upset          (lock_upset),
     .upset_fatal    (lock_upset_fatal)
   );

@@ -40,6 +40,7 @@ module nsk_rx_lock
   output logic                      follow_hold,
   output logic                      realign,
   output logic                      frame_cut,
+  output logic                      cut_end,
   output logic                      upset,
   output logic                      upset_fatal
 );
@@ -313,16 +314,20 @@ module nsk_rx_lock
   // ===========================================================================
 
   logic slot_end;
+  logic slot_passed;
 
-  // A failed frame in a follow window ends without an eof, so that a reply
-  // head held by slow control survives a word captured twice. The frame is
-  // still counted as bad.
+  // A failed frame in a follow window ends one word late, after the check
+  // one word off. Its eof is then either the realigned frame or a bad frame
+  // end, so slow control sees every failed frame and a reply head still
+  // survives a word captured twice.
   assign lane_up     = state == LANE_UP;
   assign slot_end    = lane_up && lock.in_word1 && cap_live && live0_q && !cap_skip;
   assign frame_cut   = slot_end && lock.follow && !frame_good;
+  assign slot_passed = (slot_end && !frame_cut) || realign;
+  assign cut_end     = lane_up && lock.retry && cap_live && !cap_skip && !realign;
   assign frame_start = lane_up && !lock.in_word1 && cap_live && !realign && !cap_skip;
-  assign frame_end   = (slot_end && !frame_cut) || realign;
-  assign crc_ok      = frame_end && frame_good;
+  assign frame_end   = slot_passed || cut_end;
+  assign crc_ok      = slot_passed && frame_good;
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin

@@ -411,6 +411,7 @@ module nsk_rx_lane_tb #(
   int     quiet = 0;
   bit     skip = 1'b0;
   bit     skip_q = 1'b0;
+  int     late_ends = 0;
 
   function automatic longint margin_of(input bit fall, input longint phi);
     longint s;
@@ -437,6 +438,15 @@ module nsk_rx_lane_tb #(
   task automatic check_cycle(input longint m);
     capture_t c;
     bit       good;
+    bit       late_end;
+
+    // A frame that fails in a follow window ends one cycle late, beside the
+    // sof of the next frame, and its error pulse comes with that eof
+    late_end = rx.eof && rx.sof;
+    if (late_end && in_frame) begin
+      expect_hdr_err = bad_hdr[cur_n];
+      expect_crc_err = !bad_hdr[cur_n] && bad_crc[cur_n];
+    end
 
     // Event pulses belong to the previous frame end. A frame cut by an
     // arrival move fails without the source knowing it.
@@ -468,6 +478,24 @@ module nsk_rx_lane_tb #(
     if (skip) begin
       in_frame = 1'b0;
       prev_n   = -1;
+    end
+
+    if (late_end && in_frame && !skip) begin
+      if (!captures.exists(m - 2)) begin
+        fail("late eof with no word predicted at the edge before");
+      end else begin
+        c = captures[m-2];
+        if (c.n != cur_n || c.w != 1 || !c.aligned)
+          fail("late eof not one cycle after word 1 of the frame");
+        if (rx.crc_ok !== 1'b0) fail($sformatf("late eof of frame %0d marked good", cur_n));
+        if (!bad_hdr[cur_n] && !bad_crc[cur_n]) fail($sformatf("good frame %0d ended late", cur_n));
+        bad_run     = bad_run + 1;
+        expect_lost = bad_run >= LOSS_BAD;
+        frames_seen++;
+        late_ends++;
+        prev_n = cur_n;
+      end
+      in_frame = 1'b0;
     end
 
     if (rx.sof && !skip) begin
@@ -522,7 +550,7 @@ module nsk_rx_lane_tb #(
       end
     end
 
-    if (rx.eof && !skip && (in_frame || !skip_q)) begin
+    if (rx.eof && !late_end && !skip && (in_frame || !skip_q)) begin
       if (!in_frame) begin
         fail("eof without sof");
       end else if (!captures.exists(m - 1)) begin
@@ -1248,6 +1276,36 @@ module nsk_rx_lane_tb #(
         fail($sformatf("%0d frames passed across the wrap", frames_seen - frames_before));
     end
     report("falling_edge_wrap", e0);
+
+    // Two failed frames in a row in a follow window, three times: each ends
+    // one cycle late with a bad frame end, so the frames around them never
+    // look adjacent
+    if (!UPLINK) begin
+      int relocks_before;
+      int late_before;
+      e0 = errors;
+      set_fiber(400);
+      core_reset();
+      relock($urandom_range(0, FRAME_W - 1), 6);
+      relocks_before = relocks_seen;
+      late_before    = late_ends;
+      for (int k = 0; k < 3; k++) begin
+        tx_fine = tx_fine + 1'b1;
+        core_cycles(2 * 10);
+        if (!dut.u_lock.lock.follow) fail("no follow window at a fine-code change");
+        force_bad_from  = stream_pos / FRAME_W + 8;
+        force_bad_count = 2;
+        core_cycles(2 * 20);
+        force_bad_count = 0;
+        core_cycles(5 * UPDATE_EVERY);
+      end
+      if (late_ends - late_before != 6)
+        fail($sformatf("%0d late bad frame ends, expected 6", late_ends - late_before));
+      if (!rx.up || relocks_seen != relocks_before) fail("lane left UP at failed frames");
+      tx_fine = '0;
+      core_cycles(5 * UPDATE_EVERY);
+      report("follow_failed_frames", e0);
+    end
 
     // Runs of bad frames in CHECK with every header intact: LOSS_BAD - 1
     // keep the lane in CHECK, LOSS_BAD + 2 return it to ALIGN
