@@ -12,7 +12,10 @@ module nsk_cov_rx_lane
     input logic        lost,
     input logic        cap_fall,
     input logic        cap_late,
-    input logic        cap_switch
+    input logic        cap_switch,
+    input logic        follow,
+    input logic        realign,
+    input logic        cut_end
 );
 
   // Import std explicitly. A covergroup parsed ahead of the testbench
@@ -103,15 +106,52 @@ module nsk_cov_rx_lane
     cp_switch: coverpoint sampled_fall {bins to_direct = {1'b0}; bins to_falling = {1'b1};}
   endgroup
 
-  cg_rx_lane_state  cov_state = new();
+  // ===========================================================================
+  // Frame ends in a follow window and late-flag changes while up
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    EVENT_REALIGN   = 2'd0,
+    EVENT_CUT_END   = 2'd1,
+    EVENT_LATE_KEPT = 2'd2
+  } follow_event_e;
+
+  covergroup cg_rx_lane_follow with function sample (follow_event_e sampled_event);
+    cp_event: coverpoint sampled_event {
+      bins realigned = {EVENT_REALIGN};
+      bins cut_bad_end = {EVENT_CUT_END};
+      bins late_change_kept_up = {EVENT_LATE_KEPT};
+    }
+  endgroup
+
+  cg_rx_lane_state cov_state = new();
   cg_rx_lane_relock cov_relock = new();
   cg_rx_lane_switch cov_switch = new();
+  cg_rx_lane_follow cov_follow = new();
+
+  logic late_q;
+  logic up_q;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      late_q <= 1'b0;
+      up_q   <= 1'b0;
+    end else begin
+      late_q <= cap_late;
+      up_q   <= state == LANE_UP;
+    end
+  end
 
   always_ff @(posedge clk_core) begin
     if (rst_core_n) begin
       cov_state.sample(state_code);
       if (relock) cov_relock.sample(cause, cap_fall, cap_late);
       if (cap_switch) cov_switch.sample(cap_fall);
+      if (realign) cov_follow.sample(EVENT_REALIGN);
+      if (cut_end) cov_follow.sample(EVENT_CUT_END);
+      if (up_q && state == LANE_UP && cap_late != late_q && !follow) begin
+        cov_follow.sample(EVENT_LATE_KEPT);
+      end
     end
   end
 
@@ -125,5 +165,8 @@ bind nsk_rx_lane nsk_cov_rx_lane u_cov (
     .lost      (rx.lost),
     .cap_fall  (rx.cap_fall),
     .cap_late  (rx.cap_late),
-    .cap_switch(rx.cap_switch)
+    .cap_switch(rx.cap_switch),
+    .follow    (u_lock.lock.follow),
+    .realign   (realign),
+    .cut_end   (cut_end)
 );
