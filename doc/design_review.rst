@@ -521,8 +521,8 @@ below.
        held status
      - Low
      - The hold clears whenever the lane is not ``UP``
-     - ``cmd_unit`` ``agg_hold`` (generic exit). The late-flag exit is not
-       tested
+     - ``cmd_unit`` ``agg_hold`` (generic exit). The exit on a change of
+       the capture edge is not tested
 
 The review of the quiet frames of an update with a lower fine code
 (``doc/interface.rst`` Section 9.2), made on the changed specification
@@ -807,8 +807,8 @@ the findings below.
        steps of frames already assembled at a request, stop or reload, the
        ``SPACING`` of a replacing series, the commands that bar a carry
        frame, whether a cancel stops a series, a replacing request
-       cancelled in its drop window, the follow window at a late-flag
-       change, and ``CAP_FORCE`` during a series
+       cancelled in its drop window, the follow window at a change of the
+       capture edge, and ``CAP_FORCE`` during a series
      - Low
      - Each now reads one way. The start is the smaller of the code in force
        and 240. A step belongs to its scheduled frame and is still taken.

@@ -480,7 +480,7 @@ The gaps in the verification are listed below.
    * - Lost lanes in the reference model
      - The bench tells the model when a port's lock falls and when
        ``LOSS_BAD`` frames in a row are missing at its pins. A return to
-       ``CHECK`` on a change of the late flag cannot be seen at the pins,
+       ``CHECK`` on a change of the capture edge cannot be seen at the pins,
        and a port counts as ``UP`` again only once a test reads it.
        ``top_r1`` does not read its ports again after they relock.
    * - Covergroup binding

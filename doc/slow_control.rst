@@ -77,9 +77,10 @@ SC_BODY 1  [13:0]     Zero
 =========  =========  ==================================================
 
 Only frames that pass CRC are used. A request is assembled from a head and
-the two bodies in order. A body out of order, or a new head before the
-request is complete, drops the partial request. A lost request is completed
-by the parent's own timer.
+the two bodies in order. A body out of order, a new head before the
+request is complete, or a frame that fails CRC while a request is being
+assembled drops the partial request, because the failed frame may have been
+one of its parts. A lost request is completed by the parent's own timer.
 
 The operations are READ (code 1), WRITE (code 2) and READ_BLOCK (code 3).
 Code 0 and codes 4 to 15 are not defined. READ_BLOCK reads data[3:0] + 1

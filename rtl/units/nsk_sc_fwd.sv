@@ -48,6 +48,7 @@ module nsk_sc_fwd
 
   // Input stage
   logic                          in_ok;
+  logic                          in_bad;
   logic                          in_lost;
   dn_kind_e                      in_kind;
   logic       [DN_PAYLOAD_W-1:0] in_payload;
@@ -58,11 +59,13 @@ module nsk_sc_fwd
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       in_ok      <= 1'b0;
+      in_bad     <= 1'b0;
       in_lost    <= 1'b0;
       in_kind    <= DN_KIND_IDLE;
       in_payload <= '0;
     end else begin
       in_ok      <= up_rx.eof && up_rx.crc_ok;
+      in_bad     <= up_rx.eof && !up_rx.crc_ok;
       in_lost    <= up_rx.lost;
       in_kind    <= up_rx.dn.kind;
       in_payload <= up_rx.dn.payload;
@@ -79,7 +82,9 @@ module nsk_sc_fwd
     end else begin
       new_valid <= 1'b0;
 
-      if (in_lost) begin
+      // A failed frame may have been a part of the request, and the parts of
+      // two requests must never be joined
+      if (in_lost || in_bad) begin
         asm_state <= ASM_IDLE;
       end else if (in_ok && in_kind == DN_KIND_SC_HEAD) begin
         asm_state           <= ASM_HEAD;
