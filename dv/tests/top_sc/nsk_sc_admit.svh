@@ -72,6 +72,22 @@ class nsk_sc_admit extends nsk_sc_base;
     send(port, SC_HOP_HUB, domain, OP_READ_BLOCK, addr, 32'(words - 1), item);
   endtask
 
+  // A waiting request that a write has made impossible now expects only
+  // the hub's ST_BAD_ROUTE, in the test and in the reference model
+  function void expect_bad_route(nsk_sc_expect item);
+    item.status.delete();
+    item.data.delete();
+    item.data_known.delete();
+    item.add(SC_ST_BAD_ROUTE, 32'h0, 0);
+    item.sent_status = item.status;
+    item.sent_data   = item.data;
+    item.sent_known  = item.data_known;
+    item.model_request.status.delete();
+    item.model_request.data.delete();
+    item.model_request.data_valid.delete();
+    item.model_request.add_reply(SC_ST_BAD_ROUTE, 32'h0, 0);
+  endfunction
+
   // Waits for the final reply of one request, from the cycle given
   task wait_end(nsk_sc_expect item, longint from, longint limit, string what);
     while (!item.done && core_cycle - from < limit) env.wait_cycles(2);
@@ -138,6 +154,7 @@ class nsk_sc_admit extends nsk_sc_base;
     port_setting(1, 8'h02, 1);
     written = core_cycle;
     void'(check(admit.impossible(1, 2, OP_READ, 0), "admission model: no shared tag after the quota write"));
+    expect_bad_route(lost);
     wait_end(lost, written, END_CYCLES, "waiting read of domain 2 to port 1");
     read_for(2, 2, 32'h0094_0000, item);
     read_for(3, 3, 32'h0095_0000, item);
