@@ -973,3 +973,193 @@ replaced by the fix of RS-5 to RS-7.
      - Build parameter row for ``RATE_CAP``, the weight range and largest H
        in slow control 8.1, and the stimulus in slow control 8.3 and 12
      - None
+
+Cases worked through the built design, each with a failing run on the RTL
+before its fix, gave the findings below.
+
+.. list-table:: Review of the built design
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BD-1
+     - A lane on the falling-edge path whose averaged phase crosses the 0/T
+       wrap (locked about 30 ps before a core edge, drifting 60 ps later)
+       changes its late flag, returns from ``UP`` to ``CHECK``, steps
+       ``PORT_LOSTS`` and ends its requests with ST_LINK_DOWN, although its
+       capture edge does not move
+     - High
+     - A lane returns to ``CHECK`` only when its capture edge moves, seen as
+       a step of the capture offset by 128 codes or more (interface
+       Sections 5.1 and 5.2)
+     - ``top_lane_wrap``, ``rx_lane_unit`` ``falling_edge_wrap``
+   * - BD-2
+     - In a follow window the frame with the body of reply k and the next
+       frame, with the head of reply k + 1, fail CRC. No frame end is given
+       for a failed frame, so slow control joins head k to body k + 1 and
+       sends a wrong word upstream as good data
+     - High
+     - Every failed frame of a follow window ends in one frame end, the
+       frame passed one word off or a bad one (interface Section 5.4, slow
+       control Section 5.1)
+     - ``top_sc_follow_pair``, ``rx_lane_unit`` ``follow_failed_frames``
+   * - BD-3
+     - The upstream frames with both bodies of request k and the head of
+       request k + 1 fail CRC. Request assembly skipped failed frames, so
+       head k was completed with the bodies of request k + 1 and forwarded,
+       a write to a wrong address
+     - High
+     - A frame that fails CRC while a request is being assembled drops the
+       partial request (slow control Section 2.1)
+     - ``sc_unit`` failed-frame assembly cases
+   * - BD-4
+     - A reload or the extra step of a frame-phase move passes the fire
+       frame of the queue head. The head is removed unsent, and every
+       command queued for the frames right after it is removed in turn
+     - High
+     - An overdue head is offered and leaves late, and no accepted command
+       is removed (interface Section 7)
+     - ``top_timed_reload``, ``top_timed_move``, ``top_timed``,
+       ``cmd_unit`` ``timed_stale`` and ``phase_step``
+   * - BD-5
+     - A request that needs a shared link tag on a port with none for its
+       domain, or more reply cells than its domain's minimum and the pool,
+       waits at the head of its domain FIFO for ever and blocks the domain
+       with nothing reported
+     - High
+     - Such a head is completed at once with ST_BAD_ROUTE and counted in
+       ``SC_REJECTS``, tested with the settings in force (slow control
+       Section 3.1)
+     - ``top_sc_admit_tag``, ``top_sc_admit_cells``,
+       ``top_sc_admit_quota``, ``sc_unit`` ``never_tag`` and
+       ``never_cells``
+
+The fixes of BD-4 and BD-5 changed the specification before their RTL was
+checked at the top level, and a review of the changed text, made from the
+requirements and the specification only, gave the findings below.
+
+.. list-table:: Review of the timed-queue and admission changes
+   :header-rows: 1
+   :widths: 7 35 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TQ-1
+     - A head overdue behind full positions, then a reload to an earlier
+       count: the text gave two exit frames 400 frames apart
+     - Medium
+     - The head is offered in every frame whose count is at or past its
+       fire frame, so a reload to an earlier count holds it until its frame
+       comes again (interface Section 7)
+     - None
+   * - TQ-2
+     - A head that comes due just before the 48-bit count wraps and finds
+       no position waits a whole count period of about 81 days
+     - Medium
+     - Fire frames and the count are compared as unsigned 48-bit numbers,
+       stated. The wait across the wrap is listed as a limitation
+     - None
+   * - TQ-3
+     - After a backward resync the queued commands keep their old fire
+       frames, and inserts for the new run are rejected behind them. Only
+       ``rst_core_n`` clears the queue
+     - Medium
+     - An insert is compared with the tail of the queue, and with the count
+       only when the queue is empty (interface Section 7). A flush is a new
+       feature and is not built, so the case is listed as a limitation
+     - None
+   * - TQ-4
+     - Commands on consecutive frames could all leave late if the next head
+       reached the output only in its own decision cycle
+     - Medium
+     - No change. The commands before the move of ``top_timed_move``, on
+       consecutive counts, leave on time
+     - ``top_timed_move``
+   * - TQ-5
+     - The count with which an insert is compared, and the cycle at which
+       it reaches the queue, decide whether an insert for the next frame
+       leaves on time, late or is rejected
+     - Medium
+     - Registers Section 4.3 gives the cycle at which an insert reaches the
+       queue. The outcome per write cycle is not tested
+     - None
+   * - TQ-6
+     - A timed command placed in the frame that straddles a frame-phase
+       move would be lost to the receivers
+     - Medium
+     - No change. At the move of ``top_timed_move`` every command reaches
+       every port once
+     - ``top_timed_move``
+   * - TQ-7
+     - An insert into a full queue had no stated outcome
+     - Medium
+     - It is rejected and counted (interface Section 7)
+     - None
+   * - TQ-8
+     - ``POS_LIMIT`` 0 leaves a due timed command waiting for a merge that
+       may never come, and the queue fills
+     - Low
+     - Listed as a limitation
+     - None
+   * - TQ-9
+     - The late report named a status that the register map did not have
+     - Low
+     - The report is the ``TQ_LATE`` interrupt status, ``TQ_LATES`` and the
+       interrupt (interface Section 7)
+     - ``top_timed``
+   * - TQ-10
+     - A late timed command leaves after a local command issued later,
+       which breaks issue order if the fire frame counts as its issue
+     - Low
+     - A timed command is issued in the frame in which it leaves (interface
+       Section 7)
+     - ``top_timed_reload``
+   * - AD-1
+     - A completion at once needs one cell, and the domain may have none
+       free at that moment
+     - Medium
+     - It reserves its cell like a forwarded request and waits at the head
+       until it can, blocking only its own domain (slow control Section
+       3.1)
+     - None
+   * - AD-2
+     - ``MIN_CELLS`` 0 and ``POOL_CELLS`` 0 make a domain drop its requests,
+       and the parent's timer then ends the requests of every domain toward
+       the hub
+     - Medium
+     - A software rule requires at least one cell for every domain that can
+       receive requests (slow control Section 10)
+     - None
+   * - AD-3
+     - A second request of a domain of the mask on a port whose shared limit
+       is 0 could be read as never admitted
+     - Low
+     - The rule names a domain outside ``port.dmask`` (slow control Section
+       3.1)
+     - ``top_sc_admit_tag``
+   * - AD-4
+     - A test made once per head would miss a later write that makes the
+       head impossible
+     - Low
+     - The test is registered and sees a new setting at most two cycles
+       after the write (slow control Section 3.1)
+     - ``top_sc_admit_quota``
+   * - AD-5
+     - Whether orphans dropped at a credit reset from the parent count in
+       ``SC_REJECTS`` was open
+     - Low
+     - They are not counted (``SC_REJECTS`` row of the register map)
+     - None
+   * - AD-6
+     - Whether a completion at once takes its domain's turn and changes its
+       deficit was open, which changes the tag shares under contention
+     - Low
+     - Not stated. No test mixes completions into a backlogged domain
+     - None

@@ -1073,6 +1073,8 @@ decision cycle), and when a reload or the extra step at a frame-phase move
 passed its fire frame. At most one timed command leaves in a frame, so the
 commands behind a late one leave in order, each late if its own frame has
 passed. Fire frames and the count are compared as unsigned 48-bit numbers.
+For the order of commands, a timed command is issued in the frame in which
+it leaves.
 
 8 Status Aggregation and Reaction
 =================================

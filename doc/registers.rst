@@ -446,7 +446,8 @@ addresses.
      - 0x00000000
      - Requests completed at once by the hub with ST_BAD_ROUTE or
        ST_PORT_DOWN, or dropped from the pool on arrival or at the head of
-       their domain FIFO, one count per request
+       their domain FIFO, one count per request. Orphans dropped after a
+       credit reset from the parent are not counted
    * - 0x0AC
      - ``SC_STALE``
      - WC

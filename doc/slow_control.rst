@@ -216,6 +216,10 @@ Never admitted by the settings in force         ST_BAD_ROUTE
 A request admitted before its port is disabled or fenced completes as usual
 and its frames are still sent.
 
+A completion at once reserves its cell like a forwarded request, so it waits
+at the head until its domain can reserve one cell and blocks only its own
+domain meanwhile.
+
 A domain whose ``dom.min_cells`` and ``glb.pool_cells`` are both 0 can hold
 no reply, so not even such a completion can be written. Every head of that
 domain is dropped from the pool without a reply and counted
@@ -1167,6 +1171,10 @@ The settings below must hold for the guarantees of this chapter.
 
 * The sum of ``dom.min_cells`` over the domains plus ``glb.pool_cells`` must
   not exceed the reply cells less NUM_DOMAINS.
+* ``dom.min_cells`` plus ``glb.pool_cells`` must be at least 1 for every
+  domain that can receive requests. A domain without a cell drops its
+  requests (Section 3.1), and the parent's timer then ends every request
+  outstanding toward the hub, of every domain.
 * The parent's timeout must exceed the hub's ``glb.sc_timeout`` plus the time
   to drain the reply buffer, so that no request can be reused while the hub
   still holds it. It must not be 0, because after a short core reset of the
