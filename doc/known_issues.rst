@@ -370,6 +370,25 @@ The limitations below are known in the design as it stands.
    * - Relock time
      - A relock takes about 93 us, because the lock sequence waits for two new
        averaged phases.
+   * - Timed queue across a reload or the count wrap
+     - Queued commands keep their fire frames. After a resync to an earlier
+       count they wait for those frames again, and inserts for the new run
+       are rejected behind them until they leave. Only ``rst_core_n``
+       clears the queue. A head that comes due just before the 48-bit count
+       wraps and finds no position waits a whole count period. With
+       ``POS_LIMIT`` 0 a due timed command leaves only by merging with a
+       command of the same code (``doc/design_review.rst`` TQ-2, TQ-3,
+       TQ-8)
+   * - Reload during calibration
+     - Found by reading ``nsk_cal_ports``, not run: if a reload cancels a
+       port's old pending update just after the calibration pushed a new
+       one to the same port, the calibration takes that cancel as its own
+       and fails the port.
+   * - Orphan mark at a credit reset
+     - Found by reading the forwarder, not run: with the input register of
+       request assembly, a request whose last frame arrives just before the
+       parent's ``CREDIT_RESET`` is still marked as an orphan, with no cycle
+       to spare. No test targets that cycle.
    * - Area
      - The small build has 145,294 cells without ABC buffers and 13 macros
        with every setting and link state machine triplicated (``make pnr``,
