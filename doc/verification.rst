@@ -931,6 +931,52 @@ hub under the hub.
      - An expiry and a link loss swept across the wait of a lost-reply
        failure. Both builds must deliver the same words, with one generation
        step and one credit reset (slow control Sections 5.2 and 7.3)
+   * - ``sc_never_tag``
+     - Unit, ``sc_unit``, both builds
+     - Port 1 with ``port.dmask`` 0x02 and quota 1 leaves domain 2 no link
+       tag. Its read must end with ST_BAD_ROUTE and one ``sc_reject``
+       without reaching the port, while reads of other ports complete. A
+       read of domain 2 that waits for the one shared tag of quota 2, held
+       by a slow read, must go on waiting until quota 1 is written and then
+       end the same way before the slow read. With quota 2 again the read
+       completes (slow control Section 3.1)
+   * - ``sc_never_cells``
+     - Unit, ``sc_unit``, both builds
+     - Domain 1 with ``dom.min_cells`` 8 and ``glb.pool_cells`` 4. A 16-word
+       block read to a port and one to the hub must end with ST_BAD_ROUTE
+       and one ``sc_reject`` each without reaching the port. A 12-word block
+       read that waits for cells held by a slow 8-word read must go on
+       waiting until ``glb.pool_cells`` 3 is written and then end the same
+       way before the slow read. A read of a domain with no cells at all is
+       dropped without a reply, counted and holds no pool entry. Once cells
+       are set again the reads complete (slow control Section 3.1)
+   * - ``sc_crc_join``
+     - Unit, ``sc_unit``, both builds
+     - Frames in a row on the upstream lane: a good head of a write to port
+       0, its two bodies and the head of a read to port 1 with a bad CRC,
+       then the two good bodies of the read. No head may reach any port, no
+       request may reach an endpoint at either address or at the joined
+       address, ``sc_reject`` and the parent see nothing. A 6-word block read
+       to each port must then reach its endpoint with tag, generation,
+       domain, operation, address and data intact and complete (slow control
+       Section 2.1)
+   * - ``sc_crc_between``
+     - Unit, ``sc_unit``, both builds
+     - A good head of a write to port 1, one frame of kind ``CMDS`` with a
+       bad CRC and the two good bodies. The request must be dropped, with
+       the checks of ``sc_crc_join`` (slow control Section 2.1)
+   * - ``falling_edge_wrap``
+     - Unit, ``rx_lane_unit``, both lanes
+     - A falling-edge lane locked just past a core edge with the late flag
+       set drifts through the wrap of phi and back in 40 updates. The late
+       flag must change twice and the capture edge never, and the lane
+       must stay ``UP`` without a relock and pass at least 1,200 frames
+   * - ``follow_failed_frames``
+     - Unit, ``rx_lane_unit``, downstream-facing lane
+     - Three fine-code changes, each opening a follow window, and in each
+       window two frames in a row with a bad CRC. Each failed frame must end
+       one cycle late with a bad frame end (6 in all), and the lane must
+       stay ``UP`` without a relock
 
 
 5 Cover Points
@@ -1043,6 +1089,10 @@ bins are listed below.
    * - ``cg_rx_lane_switch``
      - ``nsk_rx_lane``
      - Low-margin path switch to the direct and to the falling-edge path
+   * - ``cg_rx_lane_follow``
+     - ``nsk_rx_lane``
+     - Frame realigned, bad frame end cut, and a change of the late flag
+       outside a follow window with the lane kept ``UP``
    * - ``cg_tx_lane_eq``
      - ``nsk_tx_lane``
      - Update that keeps, increases or decreases the depth, and one that

@@ -1119,6 +1119,134 @@ task automatic test_never_cells();
   check_rejects(rejects + 4, "never_cells, cells again");
 endtask
 
+// ===========================================================================
+// Failed frames during request assembly
+// ===========================================================================
+
+typedef struct {
+  dn_shared_t frame;
+  bit         bad;
+  int         tag;
+} script_frame_t;
+
+script_frame_t   script[$];
+longint unsigned heads_before[NUM_PORTS];
+int              stale_before;
+
+// Frames of one request for the script, each passing or failing CRC
+function automatic void script_request(int hop0, int domain, int tag, sc_op_e op,
+                                       logic [31:0] addr, logic [31:0] data, bit [2:0] bad);
+  script.push_back('{frame: '{kind: DN_KIND_SC_HEAD,
+                              payload: {6'(hop0), 6'd63, 3'(domain), 4'(tag), parent_gen, op,
+                                        addr[31:22]}},
+                     bad: bad[0], tag: tag});
+  script.push_back('{frame: '{kind: DN_KIND_SC_BODY, payload: {1'b0, addr[21:0], data[31:20]}},
+                     bad: bad[1], tag: tag});
+  script.push_back('{frame: '{kind: DN_KIND_SC_BODY, payload: {1'b1, data[19:0], 14'd0}},
+                     bad: bad[2], tag: tag});
+endfunction
+
+// Send the script on the upstream lane, one frame per frame with no idle
+// frame between. The CRC of each frame is set at the falling edge before the
+// rising edge that sends it.
+task automatic send_script(string what);
+  int n = 0;
+  while ((!parent_counting || parent_q.size() != 0) && n < 2000) begin
+    frames(1);
+    n++;
+  end
+  if (!parent_counting || parent_q.size() != 0) begin
+    fail($sformatf("%s: upstream lane not free", what));
+    return;
+  end
+  foreach (heads_before[p]) heads_before[p] = ep_head_cycle[p];
+  stale_before = parent_stale;
+
+  while (script.size() != 0) begin
+    script_frame_t s;
+    s = script.pop_front();
+    @(negedge clk_core);
+    while (phase) @(negedge clk_core);
+    parent_err_ppm = s.bad ? 1_000_000 : 0;
+    parent_q.push_back(s.frame);
+    if (s.frame.kind == DN_KIND_SC_BODY && s.frame.payload[34]) parent_q_tag.push_back(s.tag);
+  end
+  @(negedge clk_core);
+  while (phase) @(negedge clk_core);
+  parent_err_ppm = 0;
+endtask
+
+task automatic check_none_forwarded(logic [31:0] addrs[$], int rejects, string what);
+  frames(100);
+  foreach (heads_before[p]) begin
+    if (ep_head_cycle[p] != heads_before[p]) begin
+      fail($sformatf("%s: a head reached port %0d", what, p));
+    end
+  end
+  foreach (addrs[i]) begin
+    if (arrival.exists(addrs[i])) fail($sformatf("%s: request for %h forwarded", what, addrs[i]));
+  end
+  check_rejects(rejects, what);
+  if (parent_stale != stale_before) fail($sformatf("%s: reply to the parent", what));
+endtask
+
+// A block read that follows must reach the endpoint with every field intact
+task automatic check_forwarded_whole(int port, int domain, logic [31:0] addr, string what);
+  int t;
+  int n;
+  ep_extra_delay[port] = 40;
+  t = issue(domain, port, OP_READ_BLOCK, addr, 6);
+  if (t < 0) begin
+    fail($sformatf("%s: request not sent", what));
+    return;
+  end
+  expect_outcome(t);
+
+  n = 0;
+  while (ep_pend[port].size() == 0 && n < 200) begin
+    frames(1);
+    n++;
+  end
+  if (ep_pend[port].size() != 1) begin
+    fail($sformatf("%s: %0d requests at port %0d, want 1", what, ep_pend[port].size(), port));
+  end else if (ep_pend[port][0].tag != 4'(t) || ep_pend[port][0].gen != ptag[t].gen
+               || ep_pend[port][0].domain != 3'(domain) || ep_pend[port][0].op != OP_READ_BLOCK
+               || ep_pend[port][0].addr != addr || ep_pend[port][0].data != 32'd5) begin
+    fail($sformatf("%s: port %0d got tag %0d gen %0d domain %0d op %0d addr %h data %h", what,
+                   port, ep_pend[port][0].tag, ep_pend[port][0].gen, ep_pend[port][0].domain,
+                   ep_pend[port][0].op, ep_pend[port][0].addr, ep_pend[port][0].data));
+  end
+  ep_extra_delay[port] = 0;
+  drain(400, what);
+endtask
+
+// Head k passes, then body 0 and body 1 of k and head k+1 fail, then the
+// bodies of k+1 pass. Joined, they would make a write to {addr k [31:22],
+// addr k+1 [21:0]} on port 0.
+task automatic test_crc_join();
+  int rejects;
+  frames(20);
+  rejects = hub_rejects;
+  script_request(0, 1, 3, OP_WRITE, 32'h0040_0100, 32'h1234_5678, 3'b110);
+  script_request(1, 2, 4, OP_READ, 32'h0080_0200, 32'h0, 3'b001);
+  send_script("crc_join");
+  check_none_forwarded('{32'h0040_0100, 32'h0080_0200, 32'h0040_0200}, rejects, "crc_join");
+  check_forwarded_whole(0, 1, 32'h0040_0300, "crc_join, next request");
+  check_forwarded_whole(1, 2, 32'h0080_0400, "crc_join, second request");
+endtask
+
+// A failed frame of another kind between a good head and its good bodies
+task automatic test_crc_between();
+  int rejects;
+  frames(20);
+  rejects = hub_rejects;
+  script_request(1, 0, 5, OP_WRITE, 32'h1234_5670, 32'h0BAD_CAFE, 3'b000);
+  script.insert(1, '{frame: '{kind: DN_KIND_CMDS, payload: 35'h1_2345_6789}, bad: 1'b1, tag: 5});
+  send_script("crc_between");
+  check_none_forwarded('{32'h1234_5670}, rejects, "crc_between");
+  check_forwarded_whole(1, 0, 32'h1234_5680, "crc_between, next request");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":          test_basic();
@@ -1151,6 +1279,8 @@ task automatic run_test(string name);
     "flood_weighted_light": test_flood_weighted_light();
     "never_tag":      test_never_tag();
     "never_cells":    test_never_cells();
+    "crc_join":       test_crc_join();
+    "crc_between":    test_crc_between();
     default: begin
       bit known;
       run_reader_test(name, known);

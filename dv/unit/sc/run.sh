@@ -85,6 +85,8 @@ tests=(
   "small flood_weighted_light 1"
   "small never_tag 1"
   "small never_cells 1"
+  "small crc_join 1"
+  "small crc_between 1"
   "large basic 1"
   "large block 1"
   "large crc 3"
@@ -107,6 +109,8 @@ tests=(
   "large rate_light 1"
   "large never_tag 1"
   "large never_cells 1"
+  "large crc_join 1"
+  "large crc_between 1"
 )
 
 # Listed failures, run only when named (dv/known_failures.txt)
