@@ -952,14 +952,14 @@ hub under the hub.
        are set again the reads complete (slow control Section 3.1)
    * - ``sc_crc_join``
      - Unit, ``sc_unit``, both builds
-     - Frames in a row on the upstream lane: a good head of a write to port
-       0, its two bodies and the head of a read to port 1 with a bad CRC,
-       then the two good bodies of the read. No head may reach any port, no
-       request may reach an endpoint at either address or at the joined
-       address, ``sc_reject`` and the parent see nothing. A 6-word block read
-       to each port must then reach its endpoint with tag, generation,
-       domain, operation, address and data intact and complete (slow control
-       Section 2.1)
+     - Six frames in a row on the upstream lane. The head of a write to
+       port 0 passes CRC, its two bodies and the head of a read to port 1
+       fail, and the two bodies of the read pass. No head may reach any
+       port and no request any endpoint, at either address or at the joined
+       one, ``sc_reject`` must not step and no reply may reach the parent.
+       A 6-word block read to each port must then reach its endpoint with
+       tag, generation, domain, operation, address and data intact and
+       complete (slow control Section 2.1)
    * - ``sc_crc_between``
      - Unit, ``sc_unit``, both builds
      - A good head of a write to port 1, one frame of kind ``CMDS`` with a
