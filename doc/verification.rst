@@ -857,9 +857,11 @@ lost at each downward carry and nothing else, the fine code at
        relock and the test see it, so that the checks of the other tests
        are shown to catch a slip
 
-The review of equalization in steps and of the ordered lost-reply failure
-named the tests below, which are not written either. Four are cases of the unit benches, where the cycle of an
-event can be set exactly. The others run at the top level, because they need
+The reviews of equalization in steps, of the ordered lost-reply failure and
+of the built design named the tests below. Those not yet written are listed
+in ``doc/known_issues.rst`` Section 1.5. The cases of the unit benches are
+there because the cycle of an event can be set exactly. The others run at
+the top level, because they need
 the transmit and receive lanes of a port, a far end that answers requests or
 a tree of two hubs. The top-level tests need the CDR and PLL models above,
 and ``top_eq_tree`` and ``top_eq_tree_steps`` also need a bench with a child
