@@ -1023,8 +1023,9 @@ before its fix, gave the findings below.
      - High
      - An overdue head is offered and leaves late, and no accepted command
        is removed (interface Section 7)
-     - ``top_timed_reload``, ``top_timed_move``, ``top_timed``,
-       ``cmd_unit`` ``timed_stale`` and ``phase_step``
+     - ``top_timed_reload``, ``top_timed``, ``cmd_unit`` ``timed_stale``
+       and ``phase_step``. ``top_timed_move`` still fails at the frame that
+       straddles the move (TQ-6)
    * - BD-5
      - A request that needs a shared link tag on a port with none for its
        domain, or more reply cells than its domain's minimum and the pool,
@@ -1092,11 +1093,13 @@ requirements and the specification only, gave the findings below.
      - None
    * - TQ-6
      - A timed command placed in the frame that straddles a frame-phase
-       move would be lost to the receivers
-     - Medium
-     - No change. At the move of ``top_timed_move`` every command reaches
-       every port once
-     - ``top_timed_move``
+       move is lost to the receivers. At a move to an earlier capture the
+       command of the stepped-over count is taken into that frame
+     - High
+     - Open. The selector decides that frame before the move is known, so
+       a fix must keep a command taken into a frame that the move cuts and
+       send it late. Not built
+     - ``top_timed_move`` (fails, listed)
    * - TQ-7
      - An insert into a full queue had no stated outcome
      - Medium

@@ -173,60 +173,16 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Passed on the lane that applied the whole setting at frame A and
        kept the k + 33 rule. Interface Section 9.2 replaces both with the
        series of steps. Not yet rerun with the series rules of the model
-   * - ``top_lane_wrap``
-     - Port 3 and the upstream lane lock 30 ps ahead of a core edge on the
-       falling-edge path with ``CAP_LATE`` set and drift 60 ps later, so
-       their phase wraps from 0 to T - 30 ps while the capture edge stays
-       the same (interface Section 5.2). On seed 1 each lane leaves ``UP``
-       when ``CAP_LATE`` changes to 0 and is read in ``CHECK``
-       (``PORT_STATUS`` 0x13). ``PORT_LOSTS`` and ``PORT_RELOCKS`` step on
-       both lanes, ``LANE_LOST`` is raised, requests open on port 3 end
-       with ST_LINK_DOWN and later ones with ST_PORT_DOWN, and commands
-       from the parent are lost while the upstream lane is in ``CHECK``.
-       With ``+start_ps=100`` the lanes drift from 100 to 40 ps without
-       passing the wrap, and only the four checks that the wrap was passed
-       fail
-   * - ``top_sc_follow_pair``
-     - In a follow window of port 1, the frame with the body of reply k of
-       a 16-word block read and the next frame, with the head of reply
-       k + 1, fail CRC. The hub joins the head of reply k to the body of
-       reply k + 1 and delivers it as word k with ST_OK_MORE (k = 0, 6 and
-       14 on seed 1, for example data 0x025A0004 for 0x025A0000 at k = 0),
-       before ST_LINK_DOWN, or ST_TIMEOUT at k = 14, where no reply follows
-       to show the loss. Slow control Section 5.1 discards the held head,
-       while interface Section 5.4 still says that slow control sees the
-       reply frames before and after a failed frame as consecutive frame
-       ends. The same reads outside a follow window (``+series=0``) pass
-   * - ``top_timed``, ``top_timed_large``
-     - The reference model follows the rule that no accepted timed command
-       is dropped, so the head that the sync of ``reload_past_head`` passes
-       must leave late. The hub removes it unsent, so the scoreboard misses
-       it at ports 1, 5 and 9 and ``TQ_FIRED`` is one short of the model.
-       ``top_timed_large`` runs the same test and was not rerun with this
-       model
-   * - ``top_timed_reload``
-     - After a reload with ``AUTO_RESYNC`` past a command's fire frame, the
-       hub removes that command and then each of the 12 commands queued for
-       the reloaded count and the frames after it. None reaches a port,
-       ``TQ_FIRED`` steps by 0 against 13 and ``TQ_LATES`` by 13
    * - ``top_timed_move``
-     - At a frame-phase move to an earlier capture, the hub removes the
-       timed command of the stepped-over count and the 12 queued after it,
-       unsent. ``TQ_FIRED`` steps by 12 of 24 and ``TQ_LATES`` by 12
-       against 13
-   * - ``top_sc_admit_tag``
-     - A read of domain 2 to port 1, which serves domain 1 with ``QUOTA``
-       1 and so has no shared link tag, is never admitted and never ends.
-       The read of domain 2 to port 2 behind it never ends either, and
-       ``SC_REJECTS`` stays at 0. The read of domain 3 ends normally
-   * - ``top_sc_admit_cells``
-     - A 16-word block read of domain 2, with ``MIN_CELLS`` 8 and
-       ``POOL_CELLS`` 4, is never admitted and never ends, and the domain's
-       later requests wait behind it
-   * - ``top_sc_admit_quota``
-     - A read of domain 2 to port 1 that waits for the one shared tag of
-       the port still waits after a write of ``QUOTA`` 1 has left the port
-       no shared tag, and never ends
+     - At a frame-phase move to an earlier capture, 24 timed commands on
+       consecutive counts around the move. The commands before the move
+       leave on time and the 12 after the stepped-over count leave late, in
+       order, at every port of their masks. The command of the stepped-over
+       count is taken by the selector into the downstream frame that
+       straddles the move, which interface Section 5.3 does not send whole,
+       so it reaches no port and is not counted late (``TQ_LATES`` 12
+       against 13). By reasoning, not run, a local command taken into that
+       frame is lost the same way (``doc/design_review.rst`` TQ-6)
 
 1.3 Proofs
 ----------
