@@ -71,9 +71,8 @@ the best figure measured and the command that measured it.
        been synthesized.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
-     - Not measured on two cores. A run on eight cores took 27 min 13 s and
-       8,883 s of CPU, half of which is 74 minutes. The last measured run on
-       two idle cores took 110 min 53 s
+     - 75 min 25 s and 8,841 s of CPU on two cores (``taskset -c 2,3``,
+       commit ``14358fd``), with the test stage 61 min 26 s of it
      - The unit benches now share their builds and compile at -O0, and the
        large-build fairness run in CI covers 5,000 frames (the whole window
        is ``make fair_large``). The top-level tests and their two
@@ -378,9 +377,10 @@ The gaps in the verification are listed below.
        that offers more than its share (``sc_unit_flood_weighted``). The
        rate credit cases were run on the small build and seed 1 only.
    * - Flood sweep and latency on the design of this revision
-     - ``make flood_sweep``, ``make flood_staging``, ``make latency`` and
-       ``make latency_large`` were last run before the reader's rate credit
-       and the series of steps. The shorter cases in ``make test``
+     - ``make latency`` passes on the design with the series of steps
+       (commit ``14358fd``). ``make flood_sweep``, ``make flood_staging``
+       and ``make latency_large`` were last run before the reader's rate
+       credit and the series of steps. The shorter cases in ``make test``
        (``top_sc_flood_*``, ``top_sc_uplink_long``, ``top_latency_phase``,
        ``top_latency_move``) pass on it.
    * - Cover points not hit
