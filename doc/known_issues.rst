@@ -432,9 +432,6 @@ The gaps in the verification are listed below.
        covered by the unit cases named in ``doc/design_review.rst``. The
        series tests send no echo request, so echoes are checked against the
        model only in the calibration tests.
-   * - Ordered lost-reply failure
-     - ``sc_loss_order`` and ``sc_loss_expiry`` (``sc_unit``, both builds)
-       are specified in ``doc/verification.rst`` and not written.
    * - Lost reply bursts
      - Only lost reply heads on downstream ports are tested at top level.
        Lost bodies are tested in ``sc_unit``, and bursts of lost frames on
