@@ -708,8 +708,12 @@ after the parent changed its equalization parity for this port), the frame
 phase moves by one word again, the frame-phase-moved interrupt is raised and
 the downstream receivers realign. At the move the hub holds frame phase 0
 for one extra cycle, so the downstream frame that straddles the move is not
-sent whole and is lost to the receivers. The interrupt is also raised at the
-first upstream lock when the parity differs from the hub's own phase.
+sent whole and is lost to the receivers. It is the frame of the sel cycle in
+which the moved word 0 is seen, and the selector took its commands in the
+cycle before. A timed command taken into it stays in the queue (Section 7).
+A local command taken into it is lost with the frame. The interrupt is also
+raised at the first upstream lock when the parity differs from the hub's own
+phase.
 
 Every downstream frame carries the frame count of the upstream frame it was
 built from, also across a move. When the capture moves one word later, the
@@ -1070,9 +1074,11 @@ with a free position, is reported late (``TQ_LATE`` interrupt status,
 when its frame had no free position, when it reached the output of the queue
 only in the sel cycle of its fire frame (the selector takes the head in its
 decision cycle), and when a reload or the extra step at a frame-phase move
-passed its fire frame. At most one timed command leaves in a frame, so the
-commands behind a late one leave in order, each late if its own frame has
-passed. Fire frames and the count are compared as unsigned 48-bit numbers.
+passed its fire frame. A command taken into the frame that a frame-phase move
+cuts (Section 5.3) is not removed and is offered again as the head from the
+next frame on, so it also leaves late and is counted fired once. At most one
+timed command leaves in a frame, so the commands behind a late one leave in
+order, each late if its own frame has passed. Fire frames and the count are compared as unsigned 48-bit numbers.
 For the order of commands, a timed command is issued in the frame in which
 it leaves.
 

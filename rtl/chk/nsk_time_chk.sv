@@ -121,6 +121,10 @@ module nsk_time_chk
   a_late_fired :
   assert property (tq_late |-> tq_fired);
 
+  // A head taken into the frame that a phase move cuts stays queued
+  a_cut_kept :
+  assert property (timed_taken && up_sof && phase |=> !tq_fired && tq_fill >= $past(tq_fill));
+
 endmodule
 
 bind nsk_time nsk_time_chk #(

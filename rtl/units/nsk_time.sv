@@ -282,6 +282,7 @@ module nsk_time
       .push       (cfg.tq_push),
       .push_entry (cfg.tq_entry),
       .sel        (sel),
+      .cut        (move),
       .frame_count(count_q),
       .timed_valid(ftime.timed_valid),
       .timed_cmd  (ftime.timed_cmd),

@@ -10,6 +10,7 @@ module nsk_time_queue
     input  logic                           push,
     input  timed_cmd_t                     push_entry,
     input  logic                           sel,
+    input  logic                           cut,
     input  logic       [FRAME_COUNT_W-1:0] frame_count,
     output logic                           timed_valid,
     output cmd_t                           timed_cmd,
@@ -57,7 +58,11 @@ module nsk_time_queue
   assign head_valid   = (slot_count_q != '0);
   assign head_overdue = head_valid && (slot_q[0].fire_frame < frame_count);
   assign offer        = head_valid && (slot_q[0].fire_frame <= frame_count);
-  assign pop          = sel && offer && timed_taken;
+
+  // A phase move in the sel cycle cuts the frame being assembled. A head
+  // taken into it stays in place and is offered again, overdue, for the next
+  // frame.
+  assign pop          = sel && offer && timed_taken && !cut;
 
   // ===========================================================================
   // RAM ring behind the register stage

@@ -480,6 +480,12 @@ endtask
 // (-1 earlier, +1 later) with a new capture offset.
 int restart_cycle;
 
+// The transmit lanes never send the frame whose slot loads in the sel cycle
+// of a move. Its slot is valid in the cycle that phase_moved is.
+int cut_cycle = -1;
+
+always @(posedge clk_core) if (rst_core_n && stat.phase_moved) cut_cycle = cyc;
+
 task automatic stop_upstream(input int shift, input int gap, output longint first);
   int last;
 
@@ -504,6 +510,7 @@ task automatic t_phase_step();
   longint first;
   longint fire;
   int     c0;
+  int     cut;
   int     moves;
   int     reloads;
   int     lates;
@@ -522,9 +529,10 @@ task automatic t_phase_step();
   reloads = n_reload;
 
   // Earlier capture: one upstream frame has no downstream frame, so the
-  // count steps once more. Commands for consecutive counts around the step
-  // fire on time before it, and from the stepped-over count on each leaves
-  // one frame late.
+  // count steps once more. The frame assembled in the sel cycle of the move
+  // is cut and never leaves, so the command taken into it stays at the head.
+  // Commands before the cut frame fire on time, and from the cut frame on
+  // each leaves at a count two above its fire frame.
   stop_upstream(-1, 60, first);
   for (int n = 0; n < RUN; n++) begin
     list.push_back(mk(code_t'(8'h70 + n), dmask_t'(1) << (n % NUM_DOMAINS)));
@@ -537,13 +545,19 @@ task automatic t_phase_step();
   if (n_moved != moves + 1) fail($sformatf("earlier move: %0d moves", n_moved - moves));
   if (n_reload != reloads + 1) fail($sformatf("earlier move: %0d reload events", n_reload - reloads));
   if (find_slot_count(first - SKIP) >= 0) fail("skipped count was assembled");
+
+  // Cut frame
+  cut = find_slot_count(first - SKIP - 1);
+  if (cut < 0 || cut != cut_cycle) fail("frame before the skipped count was not the cut one");
+  else slot_log.delete(cut);
+
   for (int n = 0; n < RUN; n++) begin
     fire = first - SKIP - RUN / 2 + n;
-    expect_cmd(find_slot_count(fire < first - SKIP ? fire : fire + 1), list[n],
+    expect_cmd(find_slot_count(fire < first - SKIP - 1 ? fire : fire + 2), list[n],
                $sformatf("command %0d around the step", n));
   end
   check_timed_order(list, "earlier move");
-  if (n_tq_late != RUN / 2) fail($sformatf("late count %0d after the step", n_tq_late));
+  if (n_tq_late != RUN / 2 + 1) fail($sformatf("late count %0d after the step", n_tq_late));
   if (n_tq_fired != RUN) fail($sformatf("fired count %0d after the step", n_tq_fired));
   if (stat.tq_fill != 0) fail("queue not empty after the step");
   check_counts_from(first);
@@ -552,19 +566,23 @@ task automatic t_phase_step();
   while (ftime.frame_count < 4 * MSG_PERIOD + 10) tick();
   if (n_mismatch != 0) fail($sformatf("mismatch count %0d after the earlier move", n_mismatch));
 
-  // Later capture: the held cycle matches the move and the count runs on
+  // Later capture: the held cycle matches the move and the count runs on.
+  // The command of the cut frame leaves in the next one, late.
   moves   = n_moved;
   reloads = n_reload;
   lates   = n_tq_late;
   stop_upstream(1, 20, first);
-  push_timed(first - 6, mk(8'h3C, 8'b0100));
+  push_timed(first - 7, mk(8'h3C, 8'b0100));
+  push_timed(first - 6, mk(8'h3C, 8'b0010));
   restart_upstream(10'd200);
   wait_sent(first + 4, c0);
   tick(40);
   if (n_moved != moves + 1) fail($sformatf("later move: %0d moves", n_moved - moves));
   if (n_reload != reloads) fail("later move raised a reload event");
-  expect_cmd(find_slot_count(first - 6), mk(8'h3C, 8'b0100), "command before the later move");
-  if (n_tq_late != lates) fail($sformatf("late count %0d after the later move", n_tq_late));
+  if (find_slot_count(first - 6) != cut_cycle) fail("later move cut another frame");
+  expect_cmd(find_slot_count(first - 7), mk(8'h3C, 8'b0100), "command before the later move");
+  expect_cmd(find_slot_count(first - 5), mk(8'h3C, 8'b0010), "command of the cut frame");
+  if (n_tq_late != lates + 1) fail($sformatf("late count %0d after the later move", n_tq_late));
   check_counts_from(first);
 
   while (ftime.frame_count < 5 * MSG_PERIOD + 10) tick();
