@@ -1023,9 +1023,8 @@ before its fix, gave the findings below.
      - High
      - An overdue head is offered and leaves late, and no accepted command
        is removed (interface Section 7)
-     - ``top_timed_reload``, ``top_timed``, ``cmd_unit`` ``timed_stale``
-       and ``phase_step``. ``top_timed_move`` still fails at the frame that
-       straddles the move (TQ-6)
+     - ``top_timed_reload``, ``top_timed_move``, ``top_timed``,
+       ``cmd_unit`` ``timed_stale`` and ``phase_step``
    * - BD-5
      - A request that needs a shared link tag on a port with none for its
        domain, or more reply cells than its domain's minimum and the pool,
@@ -1096,10 +1095,12 @@ requirements and the specification only, gave the findings below.
        move is lost to the receivers. At a move to an earlier capture the
        command of the stepped-over count is taken into that frame
      - High
-     - Open. The selector decides that frame before the move is known, so
-       a fix must keep a command taken into a frame that the move cuts and
-       send it late. Not built
-     - ``top_timed_move`` (fails, listed)
+     - The frame that a move cuts is the one decided in the cycle before
+       the move, and its sel cycle is the move. The time queue keeps a head
+       taken in that cycle and offers it again, late (interface Sections
+       5.3 and 7). A local command in that frame is still lost (known
+       issues)
+     - ``top_timed_move``, ``cmd_unit`` ``phase_step``
    * - TQ-7
      - An insert into a full queue had no stated outcome
      - Medium

@@ -1078,7 +1078,8 @@ passed its fire frame. A command taken into the frame that a frame-phase move
 cuts (Section 5.3) is not removed and is offered again as the head from the
 next frame on, so it also leaves late and is counted fired once. At most one
 timed command leaves in a frame, so the commands behind a late one leave in
-order, each late if its own frame has passed. Fire frames and the count are compared as unsigned 48-bit numbers.
+order, each late if its own frame has passed. Fire frames and the count are
+compared as unsigned 48-bit numbers.
 For the order of commands, a timed command is issued in the frame in which
 it leaves.
 

@@ -172,16 +172,6 @@ The tests in ``dv/known_failures.txt`` are listed below.
      - Passed on the lane that applied the whole setting at frame A and
        kept the k + 33 rule. Interface Section 9.2 replaces both with the
        series of steps. Not yet rerun with the series rules of the model
-   * - ``top_timed_move``
-     - At a frame-phase move to an earlier capture, 24 timed commands on
-       consecutive counts around the move. The commands before the move
-       leave on time and the 12 after the stepped-over count leave late, in
-       order, at every port of their masks. The command of the stepped-over
-       count is taken by the selector into the downstream frame that
-       straddles the move, which interface Section 5.3 does not send whole,
-       so it reaches no port and is not counted late (``TQ_LATES`` 12
-       against 13). By reasoning, not run, a local command taken into that
-       frame is lost the same way (``doc/design_review.rst`` TQ-6)
 
 1.3 Proofs
 ----------
@@ -334,6 +324,13 @@ The limitations below are known in the design as it stands.
        ``POS_LIMIT`` 0 a due timed command leaves only by merging with a
        command of the same code (``doc/design_review.rst`` TQ-2, TQ-3,
        TQ-8)
+   * - Local command at a frame-phase move
+     - A local fast-control command taken into the downstream frame that
+       a frame-phase move cuts (interface Section 5.3) is lost, because the
+       domain queues give up their heads at the decision, before the move
+       is known. A timed command in that frame is kept and sent late. No
+       test places a local command in that frame
+       (``doc/design_review.rst`` TQ-6)
    * - Reload during calibration
      - Found by reading ``nsk_cal_ports``, not run: if a reload cancels a
        port's old pending update just after the calibration pushed a new
