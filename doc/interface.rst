@@ -672,6 +672,17 @@ ranges.
 The falling-edge path covers 160 to 352 without a break, because its capture
 edge stays the same when phi wraps from T to 0.
 
+The crossing settles inside the margin that this rule keeps. Of the T/8
+(1.5625 ns) on either side of the capture edge, 0.25 ns is allotted to clock
+uncertainty, 3 codes (0.146 ns) to the error of the averaged phase and 0.2 ns
+to clock insertion, so every path from a receive clock into ``clk_core``
+must reach its capture flop within +/-0.966 ns of the launch edge, with the
+setup or hold of that flop included. The phase is measured at the DDMTD
+samplers, which see both clocks with another insertion than the crossing
+flops. ``DDMTD_OFFSET`` takes up that difference for the layout as a whole
+(registers Section 4.4), and no lane may differ from it by more than the
+0.2 ns allotted.
+
 5.3 Hub Latency
 ---------------
 

@@ -18,8 +18,10 @@ for {set p 0} {$p < $port_count} {incr p} {
   create_clock -name dn_rx_clk_$p -period $core_period [get_ports "dn_rx_clk\[$p\]"]
 }
 
-set_clock_uncertainty -setup 0.25 [all_clocks]
-set_clock_uncertainty -hold  0.05 [all_clocks]
+set setup_uncertainty 0.25
+set hold_uncertainty  0.05
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold  $hold_uncertainty  [all_clocks]
 
 # =============================================================================
 # Port delays
@@ -75,12 +77,26 @@ set_load 0.02 [all_outputs]
 
 set rx_clocks [get_clocks {up_rx_clk dn_rx_clk_*}]
 
-# The capture path of each lane is chosen from its measured phase so that the
-# core edge comes at least T/4 (3.125 ns) after the launch. The launch-to-capture
-# data delay is therefore held to 2.5 ns, clock insertion excluded because the
-# phase detector measures it, and the word cannot race into the previous capture.
-set_max_delay 2.5 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
-set_min_delay 0.0 -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+# Crossing budget
+set keep_margin     [expr {$core_period / 8}]
+set phase_error     [expr {3 * $core_period / 256}]
+set insertion_skew  0.2
+set crossing_budget [expr {$keep_margin - $setup_uncertainty - $phase_error - $insertion_skew}]
+
+# A lane keeps its capture path down to T/8 of averaged phase on either side
+# of the capture edge. Out of that margin come the setup uncertainty, 3 codes
+# of averaged-phase error (one helper count in each edge time, rounded up)
+# and insertion_skew, which leaves +/-0.966 ns from the launch flop's clock
+# pin to the capture flop's data pin, setup or hold included.
+#
+# Clock latency is left out, because the phase is measured at the DDMTD
+# samplers and DDMTD_OFFSET refers it to the crossing flops. That holds only
+# within insertion_skew, so clock_insertion.sh reports the crossing
+# insertion less the sampler insertion of every lane after clock tree
+# synthesis, gives the offset that centres it and fails when a lane lies
+# further from it.
+set_max_delay $crossing_budget -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+set_min_delay [expr {-$crossing_budget}] -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
 
 # =============================================================================
 # Helper clock
