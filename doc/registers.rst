@@ -582,7 +582,7 @@ are not repeated here.
      - ``VALUE``
      - 0
      - Added to every averaged phase, modulo 239, in the units of
-       ``PORT_PHASE``
+       ``PORT_PHASE``. Set from the layout (Section 4.4)
    * - ``CAL_CTRL``
      - [0]
      - ``START``
@@ -744,6 +744,29 @@ the counter unloaded and no time message is sent. Without
 message matches the count, which returns it to 2. With ``AUTO_RESYNC`` a
 mismatch reloads the counter, is counted in ``TIME_MISMATCHES`` and raises
 its interrupt, and the state reads 2.
+
+4.4 DDMTD Phase Offset
+----------------------
+
+The DDMTD samplers see ``clk_core`` and each receive clock with another
+clock insertion than the flops of the receive crossing, so the averaged
+phase of a lane differs from the phase at its crossing by a delay that the
+layout fixes. ``DDMTD_OFFSET`` is added to every averaged phase and removes
+that delay, so its value belongs to the layout of the product. Software
+writes it after reset and before the lanes lock. A capture path chosen
+before the write keeps its selection until ``CAP_RESELECT``.
+
+The value is measured on the final routed layout by
+``syn/clock_insertion.sh``, which reads the database with its parasitics at
+the slow and fast corners. For each lane it takes the clock insertion at the
+capture flops less that at the launch flops, and subtracts the same
+difference at the lane's samplers, which is ``clk_core`` at the data pin of
+the core sampler less the receive clock at the data pin of the lane sampler,
+each less the ``clk_helper`` insertion at that sampler. ``DDMTD_OFFSET`` is
+the centre of these differences over every lane, path and corner, in units
+of T/61,184 (0.204 ps) modulo 61,184, and the script prints it as
+``DDMTD_OFFSET from layout``. Sign-off fails when a difference lies further
+from the centre than interface Section 5.2 allows.
 
 5 Interrupts
 ============

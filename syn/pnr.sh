@@ -110,6 +110,10 @@ report_checks -path_delay min_max -group_path_count 3 -digits 3
 TCL
 openroad -no_init -no_splash -exit signoff.tcl > signoff.log 2>&1 || { tail -20 signoff.log; echo "pnr $build: sign-off timing failed"; exit 1; }
 
+# Crossing insertion against the samplers, judged by pnr_report.sh
+NSK_FLOW_DIR=${NSK_FLOW_DIR:-/tmp/nsk_flow} "$root/syn/clock_insertion.sh" "$build" \
+  "$results/6_final.odb" "$results/6_final.spef" > insertion.log 2>&1 || true
+
 # =============================================================================
 # Sign-off figures and pass criteria
 # =============================================================================

@@ -113,6 +113,25 @@ for item in "unrouted nets" "ports without delay"; do
 done
 
 # =============================================================================
+# Crossing insertion
+# =============================================================================
+
+# The receive crossing is timed without clock latency, which holds only while
+# every lane stays within the insertion bound of nsk.sdc around DDMTD_OFFSET
+insertion=$work/insertion.log
+offset=$(sed -n 's/^DDMTD_OFFSET from layout: \([0-9]*\)$/\1/p' "$insertion" 2>/dev/null)
+read -r spread bound < <(sed -n 's/^worst difference about the centre: \([0-9.]*\) ns, bound \([0-9.]*\) ns$/\1 \2/p' "$insertion" 2>/dev/null)
+if [ -n "$offset" ] && [ -n "${bound:-}" ]; then
+  figure "DDMTD_OFFSET from layout" "$offset"
+  figure "crossing insertion (ns)" "+/-$spread about the offset, bound $bound"
+  if awk -v s="$spread" -v b="$bound" 'BEGIN {exit !(s > b)}'; then
+    fail "crossing insertion over its bound"
+  fi
+else
+  missing "crossing insertion (ns)" "$insertion"
+fi
+
+# =============================================================================
 # Triplicated registers
 # =============================================================================
 
