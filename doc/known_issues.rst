@@ -43,19 +43,19 @@ the best figure measured and the command that measured it.
        stopped in clock tree synthesis, global placement and hold repair. No
        routed, DRC or sign-off slack figure exists.
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
-     - Five runs, none routed to sign-off. The fifth, on the design before
-       the series of steps and the reader's rate credit, with the helper
-       clock group and middle macro rows that leave two fifths of the core
-       free, ended global routing with no overflow, ended the setup repair
-       after global routing at -0.306 ns on 30 endpoints and was in
-       detailed routing when this was written (``syn/README.rst`` Section
-       7.6.2)
-     - The hold repair at clock tree synthesis now takes under a minute,
-       because the input pins reach only the first registers of the reset
-       tree. The setup paths that remain run from a receive crossing
-       through the word-1 CRC compare into the request assembly and pool
-       entries of ``nsk_sc_fwd`` (about 34 cells). Register stages for them
-       are proposed in ``syn/README.rst`` Section 7.6.2 and are not built.
+     - Six runs, none routed to sign-off. The sixth, on commit ``14358fd``
+       with the former receive crossing rule, ended clock tree
+       synthesis at -0.010 ns setup on 2 endpoints and +0.200 ns hold, and
+       global routing with no overflow at 25.4 % use. Its repair after
+       global routing stopped on a router fault (``GRT-0183``), so it was
+       resumed from the clock tree result without that repair, stood at
+       -4.26 ns setup after global routing and was in detailed routing when
+       this was written (``syn/README.rst`` Section 7.6.3)
+     - The repair after global routing, which sizes the weak cells that
+       drive long routed nets, stops on the router fault in this run, and
+       without it the layout cannot meet setup. The forwarder paths of
+       ``syn/README.rst`` Section 7.6.2 still need their register stages,
+       which are proposed and not built.
    * - No negative setup or hold slack at the slow and fast corners, after
        layout, and a quarter of the period (3.1 ns) of setup slack on core
        paths after gain buffering
@@ -64,11 +64,28 @@ the best figure measured and the command that measured it.
        the word-0 CRC register of its lane, keeps +1.627 ns over 24 cells
        (``syn/time_buffered.sh reduced``, ``syn/README.rst`` Section 7.5.1).
        The merger's pool total has been pipelined and has left the ten
-       worst groups
+       worst groups. On the clock tree database of the sixth reduced run
+       the receive crossing fails its present budget by 0.507 ns at the
+       slow corner, 224 of 451 endpoints (``syn/time_layout.sh reduced``,
+       Section 7.6.3)
      - A read register on the transmit buffer is proposed and not built.
        The small and large builds have not been timed on the design of
        this revision, and the series sequencer of the transmit lane has not
-       been synthesized.
+       been synthesized. The sixth layout was repaired against the former
+       crossing limit of 2.5 ns, so its crossing cells were not sized for
+       the present budget.
+   * - Receive crossing insertion within 0.2 ns of ``DDMTD_OFFSET`` in every
+       lane (interface Section 5.2)
+     - +/-0.351 ns about a centre of -0.449 ns over the lanes and both
+       corners, on the clock tree database of the sixth reduced run
+       (``syn/clock_insertion.sh reduced``, ``syn/README.rst`` Section
+       7.6.3)
+     - The core sampler sees ``clk_core`` within the insertion of the
+       capture flops, but each lane sampler sees its clock 0.5 to 0.7 ns
+       (slow) or 0.2 to 0.4 ns (fast) before the launch flops, because the
+       clock tree synthesis balances no delay into the branch that feeds
+       it. Nothing in ``syn/`` places the lane samplers on the tree of
+       their lane yet. Sign-off fails on this check until it does.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
      - Not measured on two cores. A run on eight cores took 27 min 13 s and
