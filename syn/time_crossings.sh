@@ -79,6 +79,10 @@ proc is_macro {pin} {
   if {\$cell eq "NULL"} { return 0 }
   return [string match RM_IHPSG13* [\$cell name]]
 }
+proc is_port {pin} {
+  if {[catch {set inst [\$pin instance]}]} { return 1 }
+  return [expr {[\$inst liberty_cell] eq "NULL"}]
+}
 proc register_group {pin} {
   set name [get_full_name \$pin]
   regsub {/[^/]*\$} \$name {} name
@@ -88,8 +92,8 @@ proc register_group {pin} {
 }
 
 # Hold endpoints of each clock pair at both corners, those below zero and
-# those below the repair margin, and how many of each have a macro at
-# either end
+# those below the repair margin, how many of each have a macro at either
+# end, and how many of those below zero start at an input pin
 set margin 0.2
 foreach launch [all_clocks] {
   foreach capture [all_clocks] {
@@ -104,6 +108,7 @@ foreach launch [all_clocks] {
       set macros 0
       set negative {0 0}
       set under {0 0}
+      set from_port 0
       foreach path_end \$ends {
         set path_slack [get_property \$path_end slack]
         set slack [expr {min(\$slack, \$path_slack)}]
@@ -111,22 +116,26 @@ foreach launch [all_clocks] {
         set end [get_property \$path_end endpoint]
         set macro [expr {[is_macro \$start] || [is_macro \$end]}]
         incr macros \$macro
-        if {\$path_slack < 0} { lset negative \$macro [expr {[lindex \$negative \$macro] + 1}] }
+        if {\$path_slack < 0} {
+          lset negative \$macro [expr {[lindex \$negative \$macro] + 1}]
+          incr from_port [is_port \$start]
+        }
         if {\$path_slack < \$margin} { lset under \$macro [expr {[lindex \$under \$macro] + 1}] }
         if {\$corner ne "fast"} { continue }
         incr count
         dict incr groups [register_group \$end]
       }
-      lappend figures \$slack \$macros {*}\$negative {*}\$under
+      lappend figures \$slack \$macros {*}\$negative {*}\$under \$from_port
     }
     if {\$count == 0} { continue }
-    lassign \$figures slow macros_slow neg_slow neg_slow_macro under_slow under_slow_macro \\
-      fast macros_fast neg_fast neg_fast_macro under_fast under_fast_macro
+    lassign \$figures slow macros_slow neg_slow neg_slow_macro under_slow under_slow_macro port_slow \\
+      fast macros_fast neg_fast neg_fast_macro under_fast under_fast_macro port_fast
     puts [format "pair %-28s endpoints %6d hold slow %8.3f fast %8.3f macro %5d" \\
       \$pair \$count \$slow \$fast \$macros_fast]
     puts [format "  below 0 slow %5d + %4d macro, fast %5d + %4d macro; below %.1f slow %5d + %4d macro, fast %5d + %4d macro" \\
       \$neg_slow \$neg_slow_macro \$neg_fast \$neg_fast_macro \$margin \\
       \$under_slow \$under_slow_macro \$under_fast \$under_fast_macro]
+    puts [format "  below 0 from an input pin slow %5d, fast %5d" \$port_slow \$port_fast]
     if {[get_property \$launch name] ne [get_property \$capture name]} {
       dict for {group number} \$groups {
         puts [format "  into %-70s %5d" \$group \$number]
