@@ -59,9 +59,9 @@ the best figure measured and the command that measured it.
    * - No negative setup or hold slack at the slow and fast corners, after
        layout, and a quarter of the period (3.1 ns) of setup slack on core
        paths after gain buffering
-     - Reduced build after gain buffering, on the design before the series
-       of steps: the worst core path group, from a transmit buffer macro to
-       the word-0 CRC register of its lane, keeps +1.627 ns over 24 cells
+     - Reduced build after gain buffering, on commit ``14358fd``: the worst
+       core path group, from a transmit buffer macro to the word-0 CRC
+       register of its lane, keeps +1.701 ns over 23 cells
        (``syn/time_buffered.sh reduced``, ``syn/README.rst`` Section 7.5.1).
        The merger's pool total has been pipelined and has left the ten
        worst groups. On the clock tree database of the sixth reduced run
