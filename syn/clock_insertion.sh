@@ -20,9 +20,11 @@ fi
 : "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
 [ -f "$config" ] || { echo "insertion: no configuration for build '$build'"; exit 1; }
 [ -n "$odb" ] && [ -f "$odb" ] || { echo "insertion $build: no database given (4_cts.odb or 6_final.odb)"; exit 1; }
+odb=$(realpath "$odb")
 if [ -z "$spef" ] && [ -f "${odb%.odb}.spef" ]; then
   spef=${odb%.odb}.spef
 fi
+[ -z "$spef" ] || spef=$(realpath "$spef")
 
 work=$flow_dir/insertion_$build
 mkdir -p "$work"

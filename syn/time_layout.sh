@@ -20,9 +20,11 @@ fi
 : "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
 [ -f "$config" ] || { echo "time_layout: no configuration for build '$build'"; exit 1; }
 [ -n "$odb" ] && [ -f "$odb" ] || { echo "time_layout $build: no database given"; exit 1; }
+odb=$(realpath "$odb")
 if [ -z "$spef" ] && [ -f "${odb%.odb}.spef" ]; then
   spef=${odb%.odb}.spef
 fi
+[ -z "$spef" ] || spef=$(realpath "$spef")
 
 work=$flow_dir/time_layout_$build
 mkdir -p "$work"
