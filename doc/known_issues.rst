@@ -49,7 +49,8 @@ the best figure measured and the command that measured it.
        global routing with no overflow at 25.4 % use. Its repair after
        global routing stopped on a router fault (``GRT-0183``), so it was
        resumed from the clock tree result without that repair, stood at
-       -4.26 ns setup after global routing and was in detailed routing when
+       -4.26 ns setup after global routing and was in the second iteration
+       of detailed routing, after 161,547 violations in the first, when
        this was written (``syn/README.rst`` Section 7.6.3)
      - The repair after global routing, which sizes the weak cells that
        drive long routed nets, stops on the router fault in this run, and
