@@ -4,36 +4,14 @@
 # =============================================================================
 set -euo pipefail
 
+tool=insertion
 build=${1:-reduced}
-odb=${2:-}
-spef=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
-config=$root/syn/config_$build.mk
+source "$root/syn/flow_env.sh"
 
-export TMPDIR=/tmp
-if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
-  export TERM=xterm
-fi
-
-: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
-[ -f "$config" ] || { echo "insertion: no configuration for build '$build'"; exit 1; }
-[ -n "$odb" ] && [ -f "$odb" ] || { echo "insertion $build: no database given (4_cts.odb or 6_final.odb)"; exit 1; }
-odb=$(realpath "$odb")
-if [ -z "$spef" ] && [ -f "${odb%.odb}.spef" ]; then
-  spef=${odb%.odb}.spef
-fi
-[ -z "$spef" ] || spef=$(realpath "$spef")
-
-work=$flow_dir/insertion_$build
-mkdir -p "$work"
-cd "$work"
-
-libs() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" --no-print-directory \
-    print-"$1" | sed -n "s/^$1: //p"
-}
+layout_db "${2:-}" "${3:-}"
+flow_work "insertion_$build"
 
 # =============================================================================
 # Insertion per corner

@@ -4,48 +4,22 @@
 # =============================================================================
 set -euo pipefail
 
+tool=time
 build=${1:-small}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
-config=$root/syn/config_$build.mk
 max_fanout=${NSK_MAX_FANOUT:-16}
 
 # A quarter of the core period, the setup slack every core path must keep
 # before placement
 core_margin=3.1
 
-export TMPDIR=/tmp
-if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
-  export TERM=xterm
-fi
-
-: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
-[ -f "$config" ] || { echo "time: no configuration for build '$build'"; exit 1; }
+source "$root/syn/flow_env.sh"
 
 # The layout run's netlist when one exists, the synthesis run's otherwise
-odb=${2:-}
-if [ -z "$odb" ]; then
-  for candidate in "$flow_dir/$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb" \
-    "$flow_dir/pnr_$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb"; do
-    if [ -f "$candidate" ]; then
-      odb=$candidate
-      break
-    fi
-  done
-fi
-[ -n "$odb" ] && [ -f "$odb" ] || { echo "time $build: no synthesized netlist"; exit 1; }
-
-work=$flow_dir/time_$build
-mkdir -p "$work"
-cd "$work"
-
-libs() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" --no-print-directory \
-    print-"$1" | sed -n "s/^$1: //p"
-}
-slow_libs=$(libs SLOW_LIB_FILES)
-fast_libs=$(libs FAST_LIB_FILES)
+synth_netlist "${2:-}"
+flow_work "time_$build"
+flow_libs
 
 # =============================================================================
 # Buffer and time
@@ -56,9 +30,7 @@ fast_libs=$(libs FAST_LIB_FILES)
 # of the resizer is used as well. Wires are not placed, so the slack is that
 # of cells and fanout alone.
 cat > time.tcl <<TCL
-define_corners slow fast
-foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
-foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
+$liberty_tcl
 read_db $odb
 read_sdc $root/syn/nsk.sdc
 remove_buffers

@@ -4,42 +4,15 @@
 # =============================================================================
 set -euo pipefail
 
+tool=crossings
 build=${1:-reduced}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
-config=$root/syn/config_$build.mk
+source "$root/syn/flow_env.sh"
 
-export TMPDIR=/tmp
-if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
-  export TERM=xterm
-fi
-
-: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
-[ -f "$config" ] || { echo "crossings: no configuration for build '$build'"; exit 1; }
-
-odb=${2:-}
-if [ -z "$odb" ]; then
-  for candidate in "$flow_dir/$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb" \
-    "$flow_dir/pnr_$build/results/ihp-sg13g2/nsk_$build/base/1_synth.odb"; do
-    if [ -f "$candidate" ]; then
-      odb=$candidate
-      break
-    fi
-  done
-fi
-[ -n "$odb" ] && [ -f "$odb" ] || { echo "crossings $build: no synthesized netlist"; exit 1; }
-
-work=$flow_dir/crossings_$build
-mkdir -p "$work"
-cd "$work"
-
-libs() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" --no-print-directory \
-    print-"$1" | sed -n "s/^$1: //p"
-}
-slow_libs=$(libs SLOW_LIB_FILES)
-fast_libs=$(libs FAST_LIB_FILES)
+synth_netlist "${2:-}"
+flow_work "crossings_$build"
+flow_libs
 
 # With NSK_NO_CROSSING_RULES=1 the receive crossing, helper clock and wrapper
 # sections are left out of the SDC, so that every path between two clocks
@@ -66,9 +39,7 @@ fi
 # =============================================================================
 
 cat > crossings.tcl <<TCL
-define_corners slow fast
-foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
-foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
+$liberty_tcl
 read_db $odb
 read_sdc $sdc
 $clocks

@@ -4,38 +4,15 @@
 # =============================================================================
 set -euo pipefail
 
+tool=time_layout
 build=${1:-reduced}
-odb=${2:-}
-spef=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_dir=${NSK_FLOW_DIR:-/tmp/nsk_flow}
-config=$root/syn/config_$build.mk
+source "$root/syn/flow_env.sh"
 
-export TMPDIR=/tmp
-if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
-  export TERM=xterm
-fi
-
-: "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts/flow}"
-: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
-[ -f "$config" ] || { echo "time_layout: no configuration for build '$build'"; exit 1; }
-[ -n "$odb" ] && [ -f "$odb" ] || { echo "time_layout $build: no database given"; exit 1; }
-odb=$(realpath "$odb")
-if [ -z "$spef" ] && [ -f "${odb%.odb}.spef" ]; then
-  spef=${odb%.odb}.spef
-fi
-[ -z "$spef" ] || spef=$(realpath "$spef")
-
-work=$flow_dir/time_layout_$build
-mkdir -p "$work"
-cd "$work"
-
-libs() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" --no-print-directory \
-    print-"$1" | sed -n "s/^$1: //p"
-}
-slow_libs=$(libs SLOW_LIB_FILES)
-fast_libs=$(libs FAST_LIB_FILES)
+layout_db "${2:-}" "${3:-}"
+flow_work "time_layout_$build"
+flow_libs
 
 # Routed parasitics when the database has them, placement estimates otherwise
 if [ -n "$spef" ]; then
@@ -51,9 +28,7 @@ fi
 
 # The figures of pnr.sh's sign-off run, and the receive crossing on its own
 cat > time_layout.tcl <<TCL
-define_corners slow fast
-foreach lib {$slow_libs} { read_liberty -corner slow \$lib }
-foreach lib {$fast_libs} { read_liberty -corner fast \$lib }
+$liberty_tcl
 read_db $odb
 read_sdc ${NSK_SDC:-$root/syn/nsk.sdc}
 source $root/syn/time_resets.tcl
