@@ -94,7 +94,7 @@ synth:
 	syn/synth.sh large
 
 pnr:
-	syn/pnr.sh small
+	syn/pnr_units.sh
 
 pnr_reduced:
 	syn/pnr.sh reduced

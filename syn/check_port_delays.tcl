@@ -27,9 +27,15 @@ foreach clock [all_clocks] {
 }
 
 set ports 0
+# Supply pins of a block have no timing
+set block [ord::get_db_block]
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {$name in $clock_ports} {
+    continue
+  }
+  set bterm [$block findBTerm $name]
+  if {$bterm ne "NULL" && [$bterm getSigType] in {POWER GROUND}} {
     continue
   }
   foreach k {min max} {

@@ -8,14 +8,34 @@
 
 set core_period   12.5
 set helper_period 12.5523
-set port_count    [llength [get_ports {dn_rx_clk[*]}]]
-set word_width    [expr {[llength [get_ports {dn_rx_word[*]}]] / $port_count}]
 
-create_clock -name clk_core   -period $core_period   [get_ports clk_core]
-create_clock -name clk_helper -period $helper_period [get_ports clk_helper]
-create_clock -name up_rx_clk  -period $core_period   [get_ports up_rx_clk]
-for {set p 0} {$p < $port_count} {incr p} {
-  create_clock -name dn_rx_clk_$p -period $core_period [get_ports "dn_rx_clk\[$p\]"]
+# The hub has one receive clock per lane. A unit laid out on its own
+# (pnr.sh) has rx_clk, one bit per lane in nsk_ddmtd, and clk_helper only
+# where it uses them.
+set hub [expr {[llength [get_ports -quiet up_rx_clk]] > 0}]
+
+create_clock -name clk_core -period $core_period [get_ports clk_core]
+if {[llength [get_ports -quiet clk_helper]] > 0} {
+  create_clock -name clk_helper -period $helper_period [get_ports clk_helper]
+}
+if {$hub} {
+  set port_count [llength [get_ports {dn_rx_clk[*]}]]
+  set word_width [expr {[llength [get_ports {dn_rx_word[*]}]] / $port_count}]
+  create_clock -name up_rx_clk -period $core_period [get_ports up_rx_clk]
+  for {set p 0} {$p < $port_count} {incr p} {
+    create_clock -name dn_rx_clk_$p -period $core_period [get_ports "dn_rx_clk\[$p\]"]
+  }
+} else {
+  # A bus pattern of a missing port stops get_ports, so the lane clocks are
+  # found by name
+  foreach port [get_ports -quiet rx_clk*] {
+    set name [get_full_name $port]
+    if {$name eq "rx_clk"} {
+      create_clock -name rx_clk -period $core_period $port
+    } elseif {[regexp {^rx_clk\[([0-9]+)\]$} $name -> lane]} {
+      create_clock -name rx_clk_$lane -period $core_period $port
+    }
+  }
 }
 
 set setup_uncertainty 0.25
@@ -32,10 +52,8 @@ set in_min   0.50
 set out_max  3.75
 set out_min -0.20
 
-proc port_delays {clock ports} {
+proc apply_delays {clock inputs outputs} {
   global in_max in_min out_max out_min
-  set inputs  [get_ports $ports -filter "direction == input"]
-  set outputs [get_ports $ports -filter "direction == output"]
   if {[llength $inputs] > 0} {
     set_input_delay  -clock $clock -max $in_max  $inputs
     set_input_delay  -clock $clock -min $in_min  $inputs
@@ -46,26 +64,65 @@ proc port_delays {clock ports} {
   }
 }
 
-# Core domain
-port_delays clk_core {
-  rst_core_n PSEL PENABLE PWRITE PADDR[*] PWDATA[*] PSTRB[*] PPROT[*]
-  PRDATA[*] PREADY PSLVERR irq
-  up_tx_word[*] up_tx_fine[*] dn_tx_word[*] dn_tx_fine[*]
+proc port_delays {clock ports} {
+  apply_delays $clock [get_ports $ports -filter "direction == input"] \
+    [get_ports $ports -filter "direction == output"]
 }
 
-# Helper domain
-port_delays clk_helper {rst_helper_n}
-
-# Receive domains
-port_delays up_rx_clk {up_rx_word[*] up_rx_lock up_rx_bitslip}
-for {set p 0} {$p < $port_count} {incr p} {
-  set lsb [expr {$p * $word_width}]
-  set msb [expr {$lsb + $word_width - 1}]
-  set ports [list "dn_rx_lock\[$p\]" "dn_rx_bitslip\[$p\]"]
-  for {set b $lsb} {$b <= $msb} {incr b} {
-    lappend ports "dn_rx_word\[$b\]"
+if {$hub} {
+  # Core domain
+  port_delays clk_core {
+    rst_core_n PSEL PENABLE PWRITE PADDR[*] PWDATA[*] PSTRB[*] PPROT[*]
+    PRDATA[*] PREADY PSLVERR irq
+    up_tx_word[*] up_tx_fine[*] dn_tx_word[*] dn_tx_fine[*]
   }
-  port_delays dn_rx_clk_$p $ports
+
+  # Helper domain
+  port_delays clk_helper {rst_helper_n}
+
+  # Receive domains
+  port_delays up_rx_clk {up_rx_word[*] up_rx_lock up_rx_bitslip}
+  for {set p 0} {$p < $port_count} {incr p} {
+    set lsb [expr {$p * $word_width}]
+    set msb [expr {$lsb + $word_width - 1}]
+    set ports [list "dn_rx_lock\[$p\]" "dn_rx_bitslip\[$p\]"]
+    for {set b $lsb} {$b <= $msb} {incr b} {
+      lappend ports "dn_rx_word\[$b\]"
+    }
+    port_delays dn_rx_clk_$p $ports
+  }
+} else {
+  # A unit meets the other units at its ports, and every port of a unit
+  # belongs to the core domain but for the SerDes side of a receive lane
+  # and the helper reset.
+  set own {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend own [get_full_name $source]
+    }
+  }
+  foreach port [get_ports -quiet {rx_word* rx_lock rx_bitslip rst_helper_n}] {
+    lappend own [get_full_name $port]
+  }
+  set core_in {}
+  set core_out {}
+  foreach port [get_ports *] {
+    if {[get_full_name $port] in $own} {
+      continue
+    }
+    if {[get_property $port direction] eq "input"} {
+      lappend core_in $port
+    } else {
+      lappend core_out $port
+    }
+  }
+  apply_delays clk_core $core_in $core_out
+  if {[llength [get_ports -quiet rx_lock]] > 0} {
+    port_delays rx_clk {rx_word[*] rx_lock rx_bitslip}
+  }
+  if {[llength [get_ports -quiet rst_helper_n]] > 0} {
+    port_delays clk_helper rst_helper_n
+  }
 }
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs]
@@ -75,7 +132,7 @@ set_load 0.02 [all_outputs]
 # Receive crossings
 # =============================================================================
 
-set rx_clocks [get_clocks {up_rx_clk dn_rx_clk_*}]
+set rx_clocks [get_clocks -quiet {up_rx_clk dn_rx_clk_* rx_clk rx_clk_*}]
 
 # Crossing budget
 set keep_margin     [expr {$core_period / 8}]
@@ -95,8 +152,10 @@ set crossing_budget [expr {$keep_margin - $setup_uncertainty - $phase_error - $i
 # insertion less the sampler insertion of every lane after clock tree
 # synthesis, gives the offset that centres it and fails when a lane lies
 # further from it.
-set_max_delay $crossing_budget -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
-set_min_delay [expr {-$crossing_budget}] -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+if {[llength $rx_clocks] > 0} {
+  set_max_delay $crossing_budget -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+  set_min_delay [expr {-$crossing_budget}] -ignore_clock_latency -from $rx_clocks -to [get_clocks clk_core]
+}
 
 # =============================================================================
 # Helper clock
@@ -109,9 +168,11 @@ set_min_delay [expr {-$crossing_budget}] -ignore_clock_latency -from $rx_clocks 
 # nsk_sync_bit (the sampled clocks and the handshake request and acknowledge)
 # or is the held word of nsk_sync_handshake, so the helper clock is declared
 # asynchronous to all the others.
-set_clock_groups -asynchronous -name helper_async \
-  -group [get_clocks clk_helper] \
-  -group [get_clocks {clk_core up_rx_clk dn_rx_clk_*}]
+if {[llength [get_clocks -quiet clk_helper]] > 0} {
+  set_clock_groups -asynchronous -name helper_async \
+    -group [get_clocks clk_helper] \
+    -group [get_clocks {clk_core up_rx_clk dn_rx_clk_* rx_clk rx_clk_*}]
+}
 
 # =============================================================================
 # Synchronizer wrappers
@@ -130,18 +191,31 @@ set sync_reset [get_pins  -hierarchical -quiet {*.stage[*]$_DFF_PN0_/RESET_B */s
 set hold_word  [get_cells -hierarchical -quiet {*.hold_data[*]$_* */hold_data[*]$_*}]
 set dst_word   [get_cells -hierarchical -quiet {*.dst_data[*]$_* */dst_data[*]$_*}]
 
-foreach {name found} [list "first stage of nsk_sync_bit" $sync_first \
-                           "reset of nsk_sync_reset"     $sync_reset \
-                           "hold_data of nsk_sync_handshake" $hold_word \
-                           "dst_data of nsk_sync_handshake"  $dst_word] {
-  if {[llength $found] == 0} {
+# The hub holds every wrapper. A unit holds those that pnr.sh finds among its
+# modules and lists in NSK_SYNC_WRAPPERS.
+if {$hub} {
+  set expected {bit reset handshake}
+} else {
+  set expected $::env(NSK_SYNC_WRAPPERS)
+}
+foreach {wrapper name found} [list bit       "first stage of nsk_sync_bit"     $sync_first \
+                                   reset     "reset of nsk_sync_reset"         $sync_reset \
+                                   handshake "hold_data of nsk_sync_handshake" $hold_word \
+                                   handshake "dst_data of nsk_sync_handshake"  $dst_word] {
+  if {$wrapper in $expected && [llength $found] == 0} {
     error "nsk.sdc: no $name found in the netlist"
   }
 }
 
-set_false_path -to $sync_first
-set_false_path -to $sync_reset
-set_false_path -from $hold_word -to $dst_word
+if {[llength $sync_first] > 0} {
+  set_false_path -to $sync_first
+}
+if {[llength $sync_reset] > 0} {
+  set_false_path -to $sync_reset
+}
+if {[llength $hold_word] > 0 && [llength $dst_word] > 0} {
+  set_false_path -from $hold_word -to $dst_word
+}
 
 # =============================================================================
 # Resets

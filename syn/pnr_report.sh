@@ -42,11 +42,19 @@ figure "newest log" "$(basename "${running:-none}")"
 # Synthesis
 # =============================================================================
 
-stat=$reports/synth_stat.txt
-cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2>/dev/null)
+# A unit was cut out of a netlist with the hierarchy kept, and its totals
+# follow "design hierarchy" in the statistics of its cut
+if [ -n "${NSK_UNIT_STAT:-}" ]; then
+  stat=$NSK_UNIT_STAT
+  totals=$(sed -n '/^=== design hierarchy ===$/,$p' "$stat" 2>/dev/null)
+else
+  stat=$reports/synth_stat.txt
+  totals=$(cat "$stat" 2>/dev/null)
+fi
+cells=$(awk '/ cells$/ {n = $1} END {print n}' <<< "$totals")
 if [ -n "$cells" ]; then
-  macros=$(awk '/RM_IHPSG13_/ {n += $1} END {print n + 0}' "$stat")
-  buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' "$stat")
+  macros=$(awk '/RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$totals")
+  buffers=$(awk '/ sg13g2_buf_[0-9]+$/ {n += $1} END {print n + 0}' <<< "$totals")
   figure "standard cells (synthesis)" "$((cells - macros))"
   figure "without ABC buffers" "$((cells - macros - buffers))"
   figure "SRAM macros" "$macros"
@@ -118,34 +126,47 @@ done
 
 # The receive crossing is timed without clock latency, which holds only while
 # every lane stays within the insertion bound of nsk.sdc around DDMTD_OFFSET
-insertion=$work/insertion.log
-offset=$(sed -n 's/^DDMTD_OFFSET from layout: \([0-9]*\)$/\1/p' "$insertion" 2>/dev/null)
-read -r spread bound < <(sed -n 's/^worst difference about the centre: \([0-9.]*\) ns, bound \([0-9.]*\) ns$/\1 \2/p' "$insertion" 2>/dev/null)
-if [ -n "$offset" ] && [ -n "${bound:-}" ]; then
-  figure "DDMTD_OFFSET from layout" "$offset"
-  figure "crossing insertion (ns)" "+/-$spread about the offset, bound $bound"
-  if awk -v s="$spread" -v b="$bound" 'BEGIN {exit !(s > b)}'; then
-    fail "crossing insertion over its bound"
+# A unit laid out on its own has no receive lane beside its samplers, so the
+# check belongs to the layouts of the whole hub
+if [ "${build#unit_}" = "$build" ]; then
+  insertion=$work/insertion.log
+  offset=$(sed -n 's/^DDMTD_OFFSET from layout: \([0-9]*\)$/\1/p' "$insertion" 2>/dev/null)
+  read -r spread bound < <(sed -n 's/^worst difference about the centre: \([0-9.]*\) ns, bound \([0-9.]*\) ns$/\1 \2/p' "$insertion" 2>/dev/null)
+  if [ -n "$offset" ] && [ -n "${bound:-}" ]; then
+    figure "DDMTD_OFFSET from layout" "$offset"
+    figure "crossing insertion (ns)" "+/-$spread about the offset, bound $bound"
+    if awk -v s="$spread" -v b="$bound" 'BEGIN {exit !(s > b)}'; then
+      fail "crossing insertion over its bound"
+    fi
+  else
+    missing "crossing insertion (ns)" "$insertion"
   fi
-else
-  missing "crossing insertion (ns)" "$insertion"
 fi
 
 # =============================================================================
 # Triplicated registers
 # =============================================================================
 
+# The path is joined with dots after flat synthesis, with slashes in a
+# layout of a netlist with the hierarchy kept, and a unit netlist names the
+# flop inside its nsk_tmr_reg. The tie cell of a flop takes its name with a
+# number added, which the trailing underscore leaves out.
+copies() {
+  grep -cE "[\\\\./]copy_$1(\\[[0-9]+\\])?\\\$_[A-Z0-9_]*_ " "$2" || true
+}
 netlist=$results/6_final.v
 if [ -f "$netlist" ]; then
-  # The path is joined with dots after flat synthesis and with slashes
-  # after synthesis with the hierarchy kept
-  copies() {
-    grep -cE "[./]copy_$1(\\[[0-9]+\\])?\\\$_" "$netlist" || true
-  }
-  figure "nsk_tmr_reg copies a/b/c" "$(copies a) / $(copies b) / $(copies c)"
-  if [ "$(copies a)" -eq 0 ]; then
+  figure "nsk_tmr_reg copies a/b/c" "$(copies a "$netlist") / $(copies b "$netlist") / $(copies c "$netlist")"
+  if [ -n "${NSK_UNIT_NETLIST:-}" ]; then
+    # A unit keeps every copy of its synthesized netlist, which may have none
+    for copy in a b c; do
+      if [ "$(copies $copy "$netlist")" != "$(copies $copy "$NSK_UNIT_NETLIST")" ]; then
+        fail "register copies $copy: $(copies $copy "$NSK_UNIT_NETLIST") synthesized, $(copies $copy "$netlist") laid out"
+      fi
+    done
+  elif [ "$(copies a "$netlist")" -eq 0 ]; then
     fail "no nsk_tmr_reg copy found in the netlist"
-  elif [ "$(copies a)" != "$(copies b)" ] || [ "$(copies a)" != "$(copies c)" ]; then
+  elif [ "$(copies a "$netlist")" != "$(copies b "$netlist")" ] || [ "$(copies a "$netlist")" != "$(copies c "$netlist")" ]; then
     fail "triplicated register copies were merged"
   fi
 else
