@@ -16,6 +16,72 @@ proc nsk_snap {value origin step {round 0}} {
   return [expr {$origin + (($value - $origin + $round) / $step) * $step}]
 }
 
+# Lower edge of every row, in the order of the rows. Row 0 sits on the bottom
+# of the core and is mirrored so that its pins face up. Row 1 sits on the top,
+# and further rows are spread between the two, from bottom to top in their
+# order, with at least the gap of two halos between neighbouring rows.
+proc nsk_row_positions {heights bottom top origin step gap dbu} {
+  set count [llength $heights]
+  set stack [list 0]
+  for {set index 2} {$index < $count} {incr index} {
+    lappend stack $index
+  }
+  if {$count > 1} {
+    lappend stack 1
+  }
+
+  # Rows packed from the bottom, the least height they can take
+  set lowest [list [nsk_snap $bottom $origin $step [expr {$step - 1}]]]
+  for {set position 1} {$position < $count} {incr position} {
+    set below [lindex $stack [expr {$position - 1}]]
+    set edge [expr {[lindex $lowest end] + [lindex $heights $below] + $gap}]
+    lappend lowest [nsk_snap $edge $origin $step [expr {$step - 1}]]
+  }
+  set last [lindex $stack end]
+  if {[lindex $lowest end] + [lindex $heights $last] > $top} {
+    set halo [expr {$bottom - $origin}]
+    set needed [expr {[lindex $lowest end] + [lindex $heights $last] + $halo - $origin}]
+    set available [expr {$top + $halo - $origin}]
+    error [format "macro_place: the macro rows with their halos need a core\
+      height of %.2f um (%d rows), the core is %.2f um high" \
+      [expr {$needed / double($dbu)}] $count [expr {$available / double($dbu)}]]
+  }
+
+  # Centred at even steps between the bottom and top rows
+  set positions [list [lindex $lowest 0]]
+  if {$count > 1} {
+    lappend positions [nsk_snap [expr {$top - [lindex $heights 1]}] $origin $step]
+  }
+  for {set index 2} {$index < $count} {incr index} {
+    set height [lindex $heights $index]
+    set span [expr {$top - $bottom - 2 * $height}]
+    set y [expr {$bottom + $height + ($index - 1) * $span / ($count - 1) - $height / 2}]
+    lappend positions [nsk_snap $y $origin $step]
+  }
+  set clear 1
+  for {set position 1} {$position < $count} {incr position} {
+    set below [lindex $stack [expr {$position - 1}]]
+    set above [lindex $stack $position]
+    if {[lindex $positions $above] < [lindex $positions $below] + [lindex $heights $below] + $gap} {
+      set clear 0
+    }
+  }
+  if {$clear} {
+    return $positions
+  }
+
+  # Same gaps between all rows
+  # The centred positions take no account of the heights of the other rows
+  # and overlap when there are many tall rows, so the height left over is
+  # then shared equally among the gaps, in whole site rows.
+  set spare [expr {([lindex $positions 1] - [lindex $lowest end]) / $step}]
+  for {set position 1} {$position < $count - 1} {incr position} {
+    lset positions [lindex $stack $position] [expr {[lindex $lowest $position] + \
+      $step * ($spare * $position / ($count - 1))}]
+  }
+  return $positions
+}
+
 proc nsk_place_macros {} {
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
@@ -75,30 +141,25 @@ proc nsk_place_macros {} {
     }
   }
 
+  # Row heights
+  set heights {}
+  foreach row $rows {
+    set height 0
+    foreach inst [dict get $row insts] {
+      set height [expr {max($height, [[$inst getMaster] getHeight])}]
+    }
+    lappend heights $height
+  }
+  set positions [nsk_row_positions $heights $bottom $top [$core yMin] $row_height \
+    [expr {2 * $halo_y}] $dbu]
+
   # Placement
-  # Row 0 sits on the bottom of the core and is mirrored so that its pins face
-  # up. Row 1 sits on the top, and further rows are spread between the two.
   set count [llength $rows]
   for {set index 0} {$index < $count} {incr index} {
     set row [lindex $rows $index]
     set insts [dict get $row insts]
-    set height 0
-    foreach inst $insts {
-      set height [expr {max($height, [[$inst getMaster] getHeight])}]
-    }
-
-    if {$index == 0} {
-      set y [nsk_snap $bottom [$core yMin] $row_height [expr {$row_height - 1}]]
-      set orient MX
-    } elseif {$index == 1} {
-      set y [expr {$top - $height}]
-      set orient R0
-    } else {
-      set span [expr {$top - $bottom - 2 * $height}]
-      set y [expr {$bottom + $height + ($index - 1) * $span / ($count - 1) - $height / 2}]
-      set orient R0
-    }
-    set y [nsk_snap $y [$core yMin] $row_height]
+    set y [lindex $positions $index]
+    set orient [expr {$index == 0 ? "MX" : "R0"}]
 
     # One macro is centred, more are spread from edge to edge of the row
     set widths 0
