@@ -122,7 +122,7 @@ macro_width() {
 die_edge() {
   local name=$1 area pins widest count
   area=$(sed -n "s/^ *Chip area for top module '.nsk_unit_$name': \([0-9.]*\)$/\1/p" "$unit_dir/$name.stat" | tail -1)
-  pins=$(sed -n 's/^ *\([0-9]*\) *port bits$/\1/p' "$unit_dir/$name.stat" | head -1)
+  pins=$(sed -n 's/^ *\([0-9]*\) *- port bits$/\1/p' "$unit_dir/$name.stat" | head -1)
   [ -n "$area" ] && [ -n "$pins" ] || return 1
   widest=0
   count=0
@@ -149,7 +149,10 @@ die_edge() {
 layout() {
   local name=$1 unit_work=$work/$1 config=$root/syn/config_unit.mk edge wrappers
   mkdir -p "$unit_work"
-  edge=$(die_edge "$name") || { echo "pnr $name: no area or pin count" > "$unit_work/summary.txt"; return 1; }
+  edge=$(die_edge "$name") || {
+    printf 'pnr %s: no area or pin count\nexit 1\n' "$name" > "$unit_work/summary.txt"
+    return 1
+  }
 
   wrappers=""
   for wrapper in bit reset handshake; do
@@ -171,7 +174,9 @@ layout() {
   fi
   "$root/syn/pnr_signoff.sh" "$unit_work" nsk_unit_$name "$slow_libs" "$fast_libs" \
     > signoff_run.log 2>&1 || true
-  "$root/syn/pnr_report.sh" "unit_$name" "$unit_work" > summary.txt 2>&1
+  local rc=0
+  "$root/syn/pnr_report.sh" "unit_$name" "$unit_work" > summary.txt 2>&1 || rc=$?
+  echo "exit $rc" >> summary.txt
 }
 
 jobs=${PNR_JOBS:-$(( NUM_CORES >= 8 ? 4 : (NUM_CORES >= 4 ? 2 : 1) ))}
@@ -206,9 +211,8 @@ status=0
     value() {
       sed -n "s/^$1: *//p" "$summary" 2>/dev/null | head -1
     }
-    verdict=pass
-    grep -q '^pnr_report .*: ' "$summary" 2>/dev/null && verdict=fail
-    [ -f "$summary" ] || verdict=fail
+    verdict=fail
+    [ "$(tail -n 1 "$summary" 2>/dev/null)" = "exit 0" ] && verdict=pass
     [ "$verdict" = pass ] || status=1
     printf '%-12s %-9s %-10s %-8s %-8s %-8s %-8s %-8s %s\n' "$name" \
       "$(sed -n 's/^die edge (um): *//p' "$work/$name/setup.txt" 2>/dev/null)" \
