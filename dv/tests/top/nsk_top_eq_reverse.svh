@@ -155,6 +155,7 @@ class nsk_top_eq_reverse extends nsk_top_eq_series;
     place(PORT, PLACED);
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
     env.read_lane(PORT, path, state, phase_ps, valid);
     read_reg(port_addr(PORT, TOP_PORT_STATUS), status);
     start_offset = int'(phase_ps / T_CORE * 256.0 + 0.5) + (status[5] ? 256 : 0) + (status[6] ? 256 : 0);
@@ -264,6 +265,8 @@ class nsk_top_eq_reverse extends nsk_top_eq_series;
                           held_selection, selections[$].value, change_step)));
 
     stop_traffic();
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
   endtask
 
