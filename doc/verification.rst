@@ -576,12 +576,14 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        This test and the four below it run with the slipping CDR and the
        carry model of the serializer (``dv/tb/README.rst`` Sections 3.4 and
        3.8) and the series rules of the model. Each checks every command and
-       time message at the pins and every reply against the model, every
-       change of the code at a serializer against the model's steps (cycle
-       and code), every command and frame marker at its endpoint at the
-       arrival time predicted from its cycle and code within 1 ps, exactly
-       one failed frame at the endpoint per downward carry and no realign,
-       and no slip of any CDR. The model places every port's capture
+       time message at the pins and every reply against the model. From the
+       end of bring-up it compares the almost-full and error bits of every
+       upstream frame with the model, and fails if none was compared. It also
+       checks every change of the code at a serializer against the model's
+       steps (cycle and code), every command and frame marker at its endpoint
+       at the arrival time predicted from its cycle and code within 1 ps,
+       exactly one failed frame at the endpoint per downward carry and no
+       realign, and no slip of any CDR. The model places every port's capture
        offset at selection from its fibers and the endpoint's transmit
        phase, and moves it by every step (with the jump at 64), so that the
        depth choice of interface Section 9.2 is predicted. ``PORT_CRC_ERRS``,
@@ -671,8 +673,8 @@ is run with ``dv/tb/run.sh <test> <seed> [plusargs]``.
        average between those two steps moves the predicted offset down
        through 448 without a step, and the step after it changes the
        selection from falling edge, held, to direct, held. No bound
-       assertion may fail. Fails on the design as it stands (see
-       ``doc/known_issues.rst``)
+       assertion may fail, and the upstream frames are compared as in the
+       tests above
    * - ``top_fc_rules``
      - Sections 4.4, 6.1 to 6.3 and 7
      - The parent moves its count by more than 16,384 frames and sends a

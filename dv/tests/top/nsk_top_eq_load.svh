@@ -75,6 +75,7 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     end
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
     eq_step(3, 128);
 
     // A command to every domain in every frame, and the load
@@ -141,6 +142,8 @@ class nsk_top_eq_load extends nsk_top_eq_series;
     void'(check(blocks_sent > 0 && singles_sent > 0, "block and single reads sent during the series"));
     void'(check(waits > 0, $sformatf("replies of the ports in a series waited %0d frames for credit", waits)));
     void'(check(tag_frames_sent > 0, $sformatf("%0d frames of the parent tagged with a command to every domain", tag_frames_sent)));
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
   endtask
 

@@ -69,6 +69,7 @@ class nsk_top_eq_parent extends nsk_top_eq_series;
     if (!check(nsk_tb_board_pll::enabled, "+board_pll=1 given")) return;
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
     expect_steps      = 0;
     bench.pin_time_on = 0;
     start_traffic(env.all_ports());
@@ -81,6 +82,8 @@ class nsk_top_eq_parent extends nsk_top_eq_series;
     void'(check(bench.all_lanes_up(), $sformatf("every lane up after the series:%s", bench.lane_summary())));
     void'(check(bench.up_missing == 0, $sformatf("%0d upstream frames missing at the hub", bench.up_missing)));
     check_markers();
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
     void'(check(bench.latency.count() > 0 && bench.latency.minimum() == 16.0 && bench.latency.maximum() == 16.0,
                 $sformatf("hub latency 16 on %0d frames through the series", bench.latency.count())));

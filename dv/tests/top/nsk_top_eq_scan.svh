@@ -254,6 +254,7 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
     foreach (env.endpoints[p]) place(p, targets[p % 11] + (p / 11) * 7);
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
 
     // Offsets at selection from the placement, and the lane registers
     // against them
@@ -282,6 +283,8 @@ class nsk_top_eq_scan extends nsk_top_eq_series;
                    name, reads_compared, reads_near, OFFSET_ERROR + OVERSHOOT, changes_seen, early_jumps));
     void'(check(changes_seen > 0 && reads_compared > 0, "selection changes predicted and compared"));
     check_coverage();
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
   endtask
 

@@ -57,6 +57,7 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     nsk_ref_pkg::ref_eq_t start_setting;
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
     start_traffic(env.all_ports());
 
     // Limits of EQ_STEP
@@ -165,6 +166,8 @@ class nsk_top_eq_steps extends nsk_top_eq_series;
     check_irq_bit(TOP_IRQ_EQ_CANCEL, 1, "EQ_CANCEL after the reload");
 
     stop_traffic();
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
   endtask
 

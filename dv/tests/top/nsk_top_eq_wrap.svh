@@ -68,6 +68,7 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
     nsk_ref_pkg::ref_eq_t waiting;
     series_bring_up(ok);
     if (!ok) return;
+    bench.check_upstream = 1;
     domain = WRAP_PORT % env.num_domains;
     eq_step(3, 128);
     start_traffic(env.all_ports());
@@ -149,6 +150,8 @@ class nsk_top_eq_wrap extends nsk_top_eq_series;
                           bench.hub.carries_down, bench.hub.lost_frames[WRAP_PORT].size())));
 
     stop_traffic();
+    void'(check(bench.sb.upstream_checked > 0,
+                $sformatf("%0d upstream frames checked for almost-full and error", bench.sb.upstream_checked)));
     finish_series();
   endtask
 
