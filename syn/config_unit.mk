@@ -53,6 +53,7 @@ export MACRO_PLACE_HALO        = 20 20
 export MACRO_PLACEMENT_TCL     = $(NSK_ROOT)/syn/macro_place.tcl
 export PDN_TCL                 = $(NSK_ROOT)/syn/pdn.tcl
 export MAKE_TRACKS             = $(NSK_ROOT)/syn/make_tracks.tcl
+export FASTROUTE_TCL           = $(NSK_ROOT)/syn/fastroute.tcl
 export PLACE_DENSITY           = 0.45
 
 export REMOVE_ABC_BUFFERS      = 1
