@@ -120,9 +120,6 @@ proc nsk_place_macros {} {
   set rows {}
   foreach entry $macros {
     lassign $entry width name inst
-    if {$width > $middle} {
-      error "macro_place: $name is wider than a middle row"
-    }
     set placed 0
     for {set index 0} {$index < [llength $rows]} {incr index} {
       set row [lindex $rows $index]
@@ -137,6 +134,13 @@ proc nsk_place_macros {} {
       }
     }
     if {!$placed} {
+      # Only the bottom and top rows may be as wide as the core
+      if {[llength $rows] >= 2 && $width > $middle} {
+        error "macro_place: $name is wider than a middle row"
+      }
+      if {$width > $full} {
+        error "macro_place: $name is wider than the core"
+      }
       lappend rows [dict create used $width insts [list $inst]]
     }
   }
