@@ -24,24 +24,27 @@ the best figure measured and the command that measured it.
    * - Target
      - Best figure
      - Reason and state
-   * - ``make pnr`` of the small build, whole
-     - Five runs, none routed. The fifth, with bounded repair
-       (``syn/config_small.mk``), synthesized 340,195 cells (163,685 without
-       ABC buffers) and 17 macros, was placed in 37 minutes, ended the setup
-       repair of clock tree synthesis at -0.446 ns (from -14.5 ns, 529
-       endpoints left) and had brought the hold repair from -1.934 ns on
-       13,646 endpoints to -1.198 ns (-32.3 ns total) when it was stopped
-       about 3 h 40 min after its start (``syn/README.rst`` Section 7.2)
-     - The fifth run took the RTL before the registered reset tree, on four
-       cores of a machine that also ran a long latency measurement and
-       testbench builds at lower priority. Its worst setup paths at the
-       start of clock tree synthesis were synchronous resets of the transmit
-       lanes behind the buffered reset input, which the reset tree now
-       removes. The worst hold path is a pool-entry address of the forwarder
-       at a receive crossing. The first run stopped at macro placement at
-       1800 x 1800 um (``MPL-0065``). The second, third and fourth were
-       stopped in clock tree synthesis, global placement and hold repair. No
-       routed, DRC or sign-off slack figure exists.
+   * - ``make pnr``: every unit of the small build routed with no router
+       DRC violation and no negative slack at the slow and fast corners,
+       and the synthesized netlist passing the gate-level checks
+     - @UNITS@
+     - @UNITS_REASON@
+   * - Synthesized small netlist started from X in Icarus leaves reset with
+       every control output known (``syn/gate_sim.sh``, run by ``make pnr``)
+     - Fails on the netlist of this revision, flat and with the hierarchy
+       kept alike: ``dn_tx_word`` is unknown in 292 of the 301 cycles
+       checked and none of the eleven downstream lanes sends a good frame.
+       The upstream lane, the registers and every other output are known
+     - A probe of every flop of downstream lane 0 found the read data of
+       its equalization buffer macro unknown from the start and then the
+       word-0 CRC register (``crc0_q``) and ``tx_word`` from the first
+       frame. At depth zero the buffer is written but never read, so the
+       macro model keeps its unknown output, and the lane must not use it.
+       Whether the netlist lets that unknown into the CRC through the
+       parity check of the read data or the cell models propagate it
+       pessimistically has not been found. The check passed on a flat
+       netlist before the transmit lane's step sequencer and buffer parity
+       were added. The RTL tests, which start from random values, pass.
    * - ``make pnr_reduced`` (three ports, same configuration and SDC)
      - Seven runs, none routed to sign-off. The seventh, on commit
        ``4ad8fc0`` with routing tracks on the cell pin grid and the repair
@@ -52,7 +55,7 @@ the best figure measured and the command that measured it.
        routing had 97,012 violations after the first iteration and 61,458
        after the second, against 161,547 and 105,314 in the sixth run, and
        was stopped 30 % into the third iteration at 61,059 (``syn/README.rst``
-       Section 7.6.4)
+       Section 7.6)
      - The track file of the installed flow's platform holds the pitches of
        the older cell library, which put the pin vias off the tracks and
        let global routing count 32 % more Metal2 than the layer holds.
@@ -74,7 +77,7 @@ the best figure measured and the command that measured it.
        worst groups. On the clock tree database of the seventh reduced run
        the receive crossing fails its present budget by 0.037 ns at the
        slow corner, 4 of 451 endpoints (``syn/time_layout.sh reduced``,
-       Section 7.6.4)
+       Section 7.6)
      - A read register on the transmit buffer is proposed and not built.
        The small and large builds have not been timed on the design of
        this revision, and the series sequencer of the transmit lane has not
@@ -86,13 +89,16 @@ the best figure measured and the command that measured it.
      - +/-0.333 ns about a centre of -0.382 ns over the lanes and both
        corners, on the clock tree database of the seventh reduced run
        (``syn/clock_insertion.sh reduced``, ``syn/README.rst`` Section
-       7.6.4)
+       7.6)
      - The core sampler sees ``clk_core`` within the insertion of the
        capture flops, but each lane sampler sees its clock 0.4 to 0.7 ns
        (slow) or 0.2 to 0.5 ns (fast) before the launch flops, because the
        clock tree synthesis balances no delay into the branch that feeds
        it. Nothing in ``syn/`` places the lane samplers on the tree of
-       their lane yet. Sign-off fails on this check until it does.
+       their lane yet. Sign-off fails on this check until it does. The unit
+       layouts of ``make pnr`` cannot show it, because the samplers
+       (``nsk_ddmtd``) and the crossing flops (``nsk_rx_lane``) are laid out
+       apart, so only a whole-hub layout (``make pnr_reduced``) checks it.
    * - Continuous integration within half an hour (60 minutes on two
        cores)
      - 75 min 2 s and 8,845 s of CPU on two cores (``taskset -c 2,3``),

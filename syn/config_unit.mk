@@ -11,12 +11,13 @@ export NSK_SRAM               ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 # =============================================================================
 
 # pnr.sh cuts each unit out of the netlist of the small build and sets these
-# four from it: the module name, a short name for the work folder, the unit
-# netlist and the die edge.
+# from it: the module name, a short name for the work folder, the unit
+# netlist, the die edge and the pin placement options.
 NSK_UNIT                      ?= $(error NSK_UNIT is not set)
 NSK_UNIT_MODULE               ?= $(error NSK_UNIT_MODULE is not set)
 NSK_UNIT_NETLIST              ?= $(error NSK_UNIT_NETLIST is not set)
 NSK_UNIT_EDGE                 ?= $(error NSK_UNIT_EDGE is not set)
+NSK_UNIT_PINS_ARGS            ?=
 
 export DESIGN_NAME             = $(NSK_UNIT_MODULE)
 export DESIGN_NICKNAME         = nsk_unit_$(NSK_UNIT)
@@ -55,6 +56,7 @@ export PDN_TCL                 = $(NSK_ROOT)/syn/pdn.tcl
 export MAKE_TRACKS             = $(NSK_ROOT)/syn/make_tracks.tcl
 export FASTROUTE_TCL           = $(NSK_ROOT)/syn/fastroute.tcl
 export PLACE_DENSITY           = 0.45
+export PLACE_PINS_ARGS         = $(NSK_UNIT_PINS_ARGS)
 
 export REMOVE_ABC_BUFFERS      = 1
 

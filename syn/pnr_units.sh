@@ -162,12 +162,22 @@ layout() {
   done
 
   export NSK_UNIT=$name NSK_UNIT_MODULE=nsk_unit_$name NSK_UNIT_NETLIST=$unit_dir/$name.v
+  # A row of one or two macros lies along the bottom edge of the core, and
+  # pins under it could leave only through the halo, where global routing
+  # overflowed, so such a unit has no pins on that edge
+  NSK_UNIT_PINS_ARGS=""
+  macros=$(grep -c '^ *RM_IHPSG13_' "$unit_dir/$name.v" || true)
+  if [ "$macros" -ge 1 ] && [ "$macros" -le 2 ]; then
+    NSK_UNIT_PINS_ARGS="-exclude bottom:*"
+  fi
+  export NSK_UNIT_PINS_ARGS
   export NSK_UNIT_EDGE=$edge NSK_SYNC_WRAPPERS="$wrappers" NSK_UNIT_STAT=$unit_dir/$name.stat
   export NUM_CORES=$unit_cores
   cd "$unit_work"
   {
     echo "die edge (um):               $edge"
     echo "synchronizer wrappers:      ${wrappers:- none}"
+    echo "pin placement options:      ${NSK_UNIT_PINS_ARGS:-none}"
   } > setup.txt
   if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$unit_work" finish > flow.log 2>&1; then
     tail -40 flow.log > failed.txt
