@@ -27,8 +27,20 @@ the best figure measured and the command that measured it.
    * - ``make pnr``: every unit of the small build routed with no router
        DRC violation and no negative slack at the slow and fast corners,
        and the synthesized netlist passing the gate-level checks
-     - @UNITS@
-     - @UNITS_REASON@
+     - Twelve of thirteen unit layouts pass sign-off. ``sc_merge`` routes
+       with no DRC violation and ends at -0.056 ns setup and -0.064 ns hold
+       at the slow corner and -0.007 ns hold at the fast corner
+       (``syn/README.rst`` Section 7.1). The gate-level run from X fails
+       (next row)
+     - The hold miss is at the data pins of a reply staging macro, whose
+       hold was repaired to +0.200 ns after global routing and lost 0.26 ns
+       in detailed routing. The setup miss is a path through the unit from
+       a port to a port (``dn_rx.crc_ok`` to ``alloc.fail_wait``), which has
+       both port budgets of 3.75 ns and carries the hold buffers that the
+       same inputs need for the registers behind them. A register on
+       ``alloc.fail_wait`` in ``nsk_sc_merge`` would end that path in the
+       unit, and changes the timing of the allocation interface, so it
+       needs a change of the specification first. It has not been made.
    * - Synthesized small netlist started from X in Icarus leaves reset with
        every control output known (``syn/gate_sim.sh``, run by ``make pnr``)
      - Fails on the netlist of this revision, flat and with the hierarchy

@@ -10,9 +10,9 @@ export NSK_SRAM               ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 # Design
 # =============================================================================
 
-# pnr.sh cuts each unit out of the netlist of the small build and sets these
-# from it: the module name, a short name for the work folder, the unit
-# netlist, the die edge and the pin placement options.
+# pnr_units.sh cuts each unit out of the netlist of the small build and
+# sets these from it: the module name, a short name for the work folder, the
+# unit netlist, the die edge and the pin placement options.
 NSK_UNIT                      ?= $(error NSK_UNIT is not set)
 NSK_UNIT_MODULE               ?= $(error NSK_UNIT_MODULE is not set)
 NSK_UNIT_NETLIST              ?= $(error NSK_UNIT_NETLIST is not set)

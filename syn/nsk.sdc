@@ -10,8 +10,8 @@ set core_period   12.5
 set helper_period 12.5523
 
 # The hub has one receive clock per lane. A unit laid out on its own
-# (pnr.sh) has rx_clk, one bit per lane in nsk_ddmtd, and clk_helper only
-# where it uses them.
+# (pnr_units.sh) has rx_clk, one bit per lane in nsk_ddmtd, and clk_helper
+# only where it uses them.
 set hub [expr {[llength [get_ports -quiet up_rx_clk]] > 0}]
 
 create_clock -name clk_core -period $core_period [get_ports clk_core]
@@ -171,7 +171,7 @@ if {[llength $rx_clocks] > 0} {
 if {[llength [get_clocks -quiet clk_helper]] > 0} {
   set_clock_groups -asynchronous -name helper_async \
     -group [get_clocks clk_helper] \
-    -group [get_clocks {clk_core up_rx_clk dn_rx_clk_* rx_clk rx_clk_*}]
+    -group [get_clocks -quiet {clk_core up_rx_clk dn_rx_clk_* rx_clk rx_clk_*}]
 }
 
 # =============================================================================
@@ -191,8 +191,8 @@ set sync_reset [get_pins  -hierarchical -quiet {*.stage[*]$_DFF_PN0_/RESET_B */s
 set hold_word  [get_cells -hierarchical -quiet {*.hold_data[*]$_* */hold_data[*]$_*}]
 set dst_word   [get_cells -hierarchical -quiet {*.dst_data[*]$_* */dst_data[*]$_*}]
 
-# The hub holds every wrapper. A unit holds those that pnr.sh finds among its
-# modules and lists in NSK_SYNC_WRAPPERS.
+# The hub holds every wrapper. A unit holds those that pnr_units.sh finds
+# among its modules and lists in NSK_SYNC_WRAPPERS.
 if {$hub} {
   set expected {bit reset handshake}
 } else {
