@@ -58,12 +58,29 @@ done
 # Only opt_clean runs after the flatten. It drops the port names of every
 # cell and the unused inverted-output flop of each cell model, and never
 # merges cells, which would merge the copies of the triplicated registers.
+# A hierarchical netlist marks every module keep_hierarchy. The mark is
+# cleared and the design modules are flattened first, down to the cells, so
+# the statistics of nsk_top count every cell of the netlist. A kept module
+# also keeps flops whose output its parent leaves open. They are removed and
+# counted before the cells are flattened, and a flat netlist must have none.
 cat > "$work/flatten.ys" <<YOSYS
 read_liberty -ignore_miss_func $liberty
 read_liberty -lib $macro_libs
 read_verilog $netlist
 hierarchy -check -top nsk_top
+setattr -mod -unset keep_hierarchy
+setattr -unset keep_hierarchy
+setattr -mod -set keep_hierarchy 1 sg13g2_*
+flatten
+select -assert-none t:nsk_*
 stat
+
+# Cells without a load
+opt_clean
+stat
+
+# Cell models
+setattr -mod -unset keep_hierarchy sg13g2_*
 flatten
 select -assert-none t:sg13g2_*
 opt_clean -purge
@@ -79,19 +96,30 @@ yosys -q -l "$work/flatten.log" "$work/flatten.ys" > /dev/null 2>&1 || {
 }
 flatten_seconds=$(( $(date +%s) - start ))
 
-# Cell counts of nsk_top from the statistics taken before the flatten
-stat_top=$(awk '/^=== / {if (top) exit; top = ($0 == "=== nsk_top ===")} top' "$work/flatten.log")
-cells=$(awk '/ submodules$/ {print $1; exit}' <<< "$stat_top")
-flops=$(awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}' <<< "$stat_top")
-macro_count=$(awk '$2 ~ /^RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$stat_top")
+# Statistics of nsk_top: the netlist, then without unloaded cells, then flat
+stat_count=$(grep -c '^=== nsk_top ===$' "$work/flatten.log" || true)
+[ "$stat_count" -eq 3 ] || { echo "gate_top $build: report section missing: $stat_count of 3 statistics of nsk_top"; exit 1; }
+stat_top() {
+  awk -v want="$1" '/^=== / {top = ($0 == "=== nsk_top ===") && ++seen == want} top' "$work/flatten.log"
+}
+stat_netlist=$(stat_top 1)
+cells=$(awk '/ submodules$/ {print $1; exit}' <<< "$stat_netlist")
+flops=$(awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}' <<< "$stat_netlist")
+macro_count=$(awk '$2 ~ /^RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$stat_netlist")
 [ -n "$cells" ] || { echo "gate_top $build: report section missing: cell count of nsk_top"; exit 1; }
 [ "$flops" -gt 0 ] || { echo "gate_top $build: no flop found in nsk_top"; exit 1; }
+loaded_flops=$(stat_top 2 | awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}')
+open_flops=$((flops - loaded_flops))
+modules=$(grep -c '^module ' "$netlist" || true)
+if [ "$modules" -le 1 ] && [ "$open_flops" -ne 0 ]; then
+  echo "gate_top $build: $open_flops flops without a load in a flat netlist"
+  exit 1
+fi
 
-# Every flop of the netlist must still be there after the clean
-flat_flops=$(awk '/^=== / {top = ($0 == "=== nsk_top ==="); if (top) n = 0}
-  top && $2 ~ /^\$_(DFF|DLATCH|SR)/ {n += $1} END {print n + 0}' "$work/flatten.log")
-if [ "$flat_flops" -ne "$flops" ]; then
-  echo "gate_top $build: $flops flops in the netlist, $flat_flops after the flatten"
+# Every flop with a load must still be there after the clean
+flat_flops=$(stat_top 3 | awk '$2 ~ /^\$_(DFF|DLATCH|SR)/ {n += $1} END {print n + 0}')
+if [ "$flat_flops" -ne "$loaded_flops" ]; then
+  echo "gate_top $build: $loaded_flops flops with a load in the netlist, $flat_flops after the flatten"
   exit 1
 fi
 
@@ -159,6 +187,7 @@ fi
   echo "netlist:                    $netlist"
   echo "standard cells:             $cells"
   echo "flops and latches:          $flops"
+  echo "of which without a load:    $open_flops"
   echo "SRAM macros:                $macro_count"
   echo "flatten time (s):           $flatten_seconds"
   echo "build time (s):             $build_seconds"
