@@ -27,20 +27,15 @@ the best figure measured and the command that measured it.
    * - ``make pnr``: every unit of the small build routed with no router
        DRC violation and no negative slack at the slow and fast corners,
        and the synthesized netlist passing the gate-level checks
-     - Twelve of thirteen unit layouts pass sign-off. ``sc_merge`` routes
-       with no DRC violation and ends at -0.056 ns setup and -0.064 ns hold
-       at the slow corner and -0.007 ns hold at the fast corner
-       (``syn/README.rst`` Section 7.1). The gate-level run from X fails
-       (next row)
-     - The hold miss is at the data pins of a reply staging macro, whose
-       hold was repaired to +0.200 ns after global routing and lost 0.26 ns
-       in detailed routing. The setup miss is a path through the unit from
-       a port to a port (``dn_rx.crc_ok`` to ``alloc.fail_wait``), which has
-       both port budgets of 3.75 ns and carries the hold buffers that the
-       same inputs need for the registers behind them. A register on
-       ``alloc.fail_wait`` in ``nsk_sc_merge`` would end that path in the
-       unit, and changes the timing of the allocation interface, so it
-       needs a change of the specification first. It has not been made.
+     - Each of the thirteen unit layouts passes sign-off, with the smallest
+       margins +0.020 ns setup and +0.027 ns hold in ``sc_merge``. They were
+       laid out from one synthesis in steps while the scripts were being
+       finished, and ``tx_lane_dn`` with the 0.2 ns hold margin where the
+       configuration now gives it 0.4 ns. The top-level smoke test on the
+       netlist with the hierarchy kept had not finished its build
+     - The gate-level run from X fails (next row), so the target fails
+       whatever the layouts give. No single run of the target went from
+       start to end on this revision (``syn/README.rst`` Section 7.1).
    * - Synthesized small netlist started from X in Icarus leaves reset with
        every control output known (``syn/gate_sim.sh``, run by ``make pnr``)
      - Fails on the netlist of this revision, flat and with the hierarchy
@@ -91,9 +86,10 @@ the best figure measured and the command that measured it.
        slow corner, 4 of 451 endpoints (``syn/time_layout.sh reduced``,
        Section 7.6)
      - A read register on the transmit buffer is proposed and not built.
-       The small and large builds have not been timed on the design of
-       this revision, and the series sequencer of the transmit lane has not
-       been synthesized. The seventh layout was repaired against the
+       Every unit of the small build meets both corners after its own
+       layout (``make pnr``), the transmit lanes with their series
+       sequencer included. The large build has not been timed on the design
+       of this revision. The seventh layout was repaired against the
        present crossing budget, and its setup repair at clock tree synthesis
        stopped 0.023 ns short at a receive crossing register.
    * - Receive crossing insertion within 0.2 ns of ``DDMTD_OFFSET`` in every

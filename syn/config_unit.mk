@@ -12,12 +12,13 @@ export NSK_SRAM               ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # pnr_units.sh cuts each unit out of the netlist of the small build and
 # sets these from it: the module name, a short name for the work folder, the
-# unit netlist, the die edge and the pin placement options.
+# unit netlist, the die edge, the pin placement options and the hold margin.
 NSK_UNIT                      ?= $(error NSK_UNIT is not set)
 NSK_UNIT_MODULE               ?= $(error NSK_UNIT_MODULE is not set)
 NSK_UNIT_NETLIST              ?= $(error NSK_UNIT_NETLIST is not set)
 NSK_UNIT_EDGE                 ?= $(error NSK_UNIT_EDGE is not set)
 NSK_UNIT_PINS_ARGS            ?=
+NSK_UNIT_HOLD_MARGIN          ?= 0.2
 
 export DESIGN_NAME             = $(NSK_UNIT_MODULE)
 export DESIGN_NICKNAME         = nsk_unit_$(NSK_UNIT)
@@ -65,5 +66,5 @@ export REMOVE_ABC_BUFFERS      = 1
 # =============================================================================
 
 export CORNERS                 = slow fast
-export HOLD_SLACK_MARGIN       = 0.2
+export HOLD_SLACK_MARGIN       = $(NSK_UNIT_HOLD_MARGIN)
 export SETUP_SLACK_MARGIN      = 0.1

@@ -171,6 +171,15 @@ layout() {
     NSK_UNIT_PINS_ARGS="-exclude bottom:*"
   fi
   export NSK_UNIT_PINS_ARGS
+
+  # The hold of the SRAM data pins (0.7 ns in the library) lost up to
+  # 0.26 ns between the repair after global routing and the routed
+  # extraction in nsk_sc_merge, so units with macros repair hold to 0.4 ns
+  NSK_UNIT_HOLD_MARGIN=0.2
+  if [ "$macros" -ge 1 ]; then
+    NSK_UNIT_HOLD_MARGIN=0.4
+  fi
+  export NSK_UNIT_HOLD_MARGIN
   export NSK_UNIT_EDGE=$edge NSK_SYNC_WRAPPERS="$wrappers" NSK_UNIT_STAT=$unit_dir/$name.stat
   export NUM_CORES=$unit_cores
   cd "$unit_work"
@@ -178,6 +187,7 @@ layout() {
     echo "die edge (um):               $edge"
     echo "synchronizer wrappers:      ${wrappers:- none}"
     echo "pin placement options:      ${NSK_UNIT_PINS_ARGS:-none}"
+    echo "hold repair margin (ns):    $NSK_UNIT_HOLD_MARGIN"
   } > setup.txt
   if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$unit_work" finish > flow.log 2>&1; then
     tail -40 flow.log > failed.txt
