@@ -30,9 +30,8 @@ the best figure measured and the command that measured it.
      - Each of the thirteen unit layouts passes sign-off, with the smallest
        margins +0.020 ns setup and +0.027 ns hold in ``sc_merge``. They were
        laid out from one synthesis in steps while the scripts were being
-       finished, and ``tx_lane_dn`` with the 0.2 ns hold margin where the
-       configuration now gives it 0.4 ns. The top-level smoke test on the
-       netlist with the hierarchy kept had not finished its build
+       finished. ``top_smoke`` passes on the synthesized netlist with the
+       hierarchy kept (155,106 checks)
      - The gate-level run from X fails (next row), so the target fails
        whatever the layouts give. No single run of the target went from
        start to end on this revision (``syn/README.rst`` Section 7.1).
