@@ -120,16 +120,14 @@ macro_width() {
   sed -n 's/^ *SIZE \([0-9.]*\) BY .*/\1/p' "$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lef/$1.lef"
 }
 die_edge() {
-  local name=$1 area pins widest count
+  local name=$1 count=$2 area pins widest
   area=$(sed -n "s/^ *Chip area for top module '.nsk_unit_$name': \([0-9.]*\)$/\1/p" "$unit_dir/$name.stat" | tail -1)
   pins=$(sed -n 's/^ *\([0-9]*\) *- port bits$/\1/p' "$unit_dir/$name.stat" | head -1)
   [ -n "$area" ] && [ -n "$pins" ] || return 1
   widest=0
-  count=0
   for macro in $(grep -o 'RM_IHPSG13_[0-9A-Za-z_]*' "$unit_dir/$name.v" | sort -u); do
     width=$(macro_width "$macro")
     widest=$(awk -v a="$widest" -v b="$width" 'BEGIN {print (b > a) ? b : a}')
-    count=$((count + $(grep -c "^ *$macro " "$unit_dir/$name.v")))
   done
   awk -v area="$area" -v pins="$pins" -v widest="$widest" -v count="$count" 'BEGIN {
     edge = sqrt(area / 0.30)
@@ -147,9 +145,10 @@ die_edge() {
 # =============================================================================
 
 layout() {
-  local name=$1 unit_work=$work/$1 config=$root/syn/config_unit.mk edge wrappers
+  local name=$1 unit_work=$work/$1 config=$root/syn/config_unit.mk edge wrappers macros
   mkdir -p "$unit_work"
-  edge=$(die_edge "$name") || {
+  macros=$(grep -c '^ *RM_IHPSG13_' "$unit_dir/$name.v" || true)
+  edge=$(die_edge "$name" "$macros") || {
     printf 'pnr %s: no area or pin count\nexit 1\n' "$name" > "$unit_work/summary.txt"
     return 1
   }
@@ -166,7 +165,6 @@ layout() {
   # pins under it could leave only through the halo, where global routing
   # overflowed, so such a unit has no pins on that edge
   NSK_UNIT_PINS_ARGS=""
-  macros=$(grep -c '^ *RM_IHPSG13_' "$unit_dir/$name.v" || true)
   if [ "$macros" -ge 1 ] && [ "$macros" -le 2 ]; then
     NSK_UNIT_PINS_ARGS="-exclude bottom:*"
   fi
