@@ -102,13 +102,16 @@ stat_count=$(grep -c '^=== nsk_top ===$' "$work/flatten.log" || true)
 stat_top() {
   awk -v want="$1" '/^=== / {top = ($0 == "=== nsk_top ===") && ++seen == want} top' "$work/flatten.log"
 }
+cell_flops() {
+  awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}'
+}
 stat_netlist=$(stat_top 1)
 cells=$(awk '/ submodules$/ {print $1; exit}' <<< "$stat_netlist")
-flops=$(awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}' <<< "$stat_netlist")
+flops=$(cell_flops <<< "$stat_netlist")
 macro_count=$(awk '$2 ~ /^RM_IHPSG13_/ {n += $1} END {print n + 0}' <<< "$stat_netlist")
 [ -n "$cells" ] || { echo "gate_top $build: report section missing: cell count of nsk_top"; exit 1; }
 [ "$flops" -gt 0 ] || { echo "gate_top $build: no flop found in nsk_top"; exit 1; }
-loaded_flops=$(stat_top 2 | awk '$2 ~ /^sg13g2_(s?dfr|sdfbb|dl[hl])/ {n += $1} END {print n + 0}')
+loaded_flops=$(stat_top 2 | cell_flops)
 open_flops=$((flops - loaded_flops))
 modules=$(grep -c '^module ' "$netlist" || true)
 if [ "$modules" -le 1 ] && [ "$open_flops" -ne 0 ]; then
